@@ -1,0 +1,1128 @@
+kathakali-fel interface specification
+=====================================
+
+kathakali-fel concentrates up to 32 front-end byte streams into one uplink of
+288-bit frames and terminates one downlink of 72-bit frames. The whole block
+runs on one clock, ``clk_i``, at 360 MHz. A frame lasts nine cycles and is
+marked by a one-in-nine frame enable, never by a second clock. This document
+defines what is seen at the ports and in the registers, precisely enough to
+build a reference model and tests without reading the RTL. Where this document
+and the RTL disagree, the RTL is wrong.
+
+Build configuration
+-------------------
+
+The top, ``kk_fel_top``, takes one parameter ``CFG`` of type ``kk_cfg_t``
+(package ``kk_pkg``). Every unit receives the same struct.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Default
+     - Meaning
+   * - ``channels``
+     - 8 to 32
+     - 24
+     - number of front-end channels N
+   * - ``region_bytes``
+     - 512, 1024, 2048, 4096
+     - 1024
+     - circular buffer region of each channel, R
+   * - ``lock_count``
+     - 2 to 15
+     - 8
+     - consecutive exact headers needed to lock the downlink
+   * - ``unlock_threshold``
+     - 2 to ``unlock_window``
+     - 8
+     - bad frames within the window that drop the lock
+   * - ``unlock_window``
+     - 8 to 64
+     - 64
+     - length of the sliding window, in frames
+   * - ``orbit_length``
+     - 2 to 4096
+     - 3564
+     - bunch counter period, in frames
+   * - ``max_burst``
+     - 128
+     - 128
+     - largest burst, in bytes
+
+The builds that ship and are linted and tested are 24 channels with 1 KiB
+regions (default), 8 channels with 512 B, 32 channels with 4 KiB, and the
+default with a lock count of 4, an unlock threshold of 4 and a window of 16.
+
+Ports
+-----
+
+Every output is driven from a voted register. Every input is sampled on the
+rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 360 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``fe_valid_i``
+     - in
+     - N
+     - channel c presents a byte in this cycle
+   * - ``fe_data_i``
+     - in
+     - N x 8
+     - front-end bytes, channel c in bits ``[c]``
+   * - ``up_data_o``
+     - out
+     - 32
+     - uplink word, every cycle, bit 31 first on the wire
+   * - ``up_frame_o``
+     - out
+     - 1
+     - high with word 0 of every uplink frame
+   * - ``dl_data_i``
+     - in
+     - 8
+     - downlink byte, every cycle, bit 7 first on the wire
+   * - ``fc_o``
+     - out
+     - 8 (``kk_fc_t``)
+     - fast command of a good downlink frame, for one cycle
+   * - ``bcnt_o``
+     - out
+     - 12
+     - bunch counter
+   * - ``dl_user_o``
+     - out
+     - 24
+     - user bits of a good downlink frame
+   * - ``dl_user_valid_o``
+     - out
+     - 1
+     - ``dl_user_o`` holds valid user bits, for one cycle
+   * - ``dl_locked_o``
+     - out
+     - 1
+     - voted downlink lock
+   * - ``seu_alarm_o``
+     - out
+     - 1
+     - a disagreement or watchdog event since the last alarm clear
+
+Reset and cycle numbering
+-------------------------
+
+``rst_ni`` is asserted asynchronously and released through three separate
+two-flop synchronizers, one for each copy of every voted register. A single
+upset in one synchronizer therefore resets one copy only, which the vote masks
+and the next edge repairs. The few flops outside voted cells (SEC-DED holding
+registers) take the bitwise majority of the three synchronized resets.
+
+Cycle 0 begins at the second rising edge of ``clk_i`` after ``rst_ni`` rises,
+when the synchronized reset has been released. Inputs are first sampled at the
+end of cycle 0. The internal frame enable is high in cycle 0 and in every ninth
+cycle after it, so frame enable n is in cycle 9n. During reset and in cycles 0
+to 8, ``up_frame_o`` and ``up_data_o`` are zero. Uplink frame m starts in cycle
+9m + 9 with ``up_frame_o`` high, and frames follow every nine cycles without a
+gap.
+
+The phrase "in cycle t" means, for an input, the value sampled at the rising
+edge that ends cycle t, and, for an output, the value that it holds between the
+edge that starts cycle t and the next one.
+
+Front-end channels
+------------------
+
+Packet format
+~~~~~~~~~~~~~
+
+A channel sends at most one byte per cycle (``fe_valid_i[c]`` high) and at most
+four bytes in any frame of the front end's own 40 MHz timing. A channel cannot
+be stalled. The byte stream is a sequence of idle bytes and packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bytes
+     - Value
+   * - idle
+     - 1
+     - ``0x00``, between packets, any number including none
+   * - length L
+     - 1
+     - 1 to 255, payload bytes that follow
+   * - payload
+     - L
+     - any
+   * - CRC
+     - 2
+     - CRC-16 over the length byte and the payload, high byte first
+
+The CRC-16 has polynomial ``0x1021``, initial value ``0xFFFF``, no reflection
+and no final inversion (the check value of the ASCII string ``123456789`` is
+``0x29B1``).
+
+Ingest behaviour
+~~~~~~~~~~~~~~~~
+
+Each channel has a receive state that is one of hunt, sync and drop.
+
+* After any reset the channel is in hunt with a skip count of zero and its
+  hunted flag set. In hunt, non-idle bytes are discarded. An idle byte either
+  decrements a non-zero skip count or, with a skip count of zero, moves the
+  channel to sync.
+* In sync, an idle byte is discarded and a non-zero byte is a length byte L.
+  If L + 1 bytes fit in the region's free space, the length byte, the L payload
+  bytes and the two CRC bytes are received. Otherwise the channel enters drop,
+  discards the next L + 2 bytes whatever they are, counts one dropped packet and
+  returns to sync.
+* A received packet whose CRC matches is committed: its length byte and
+  payload (not the CRC) become part of the channel's byte stream. The hunted
+  flag clears.
+* A received packet whose CRC fails is removed, counted as a bad packet, and
+  the channel enters hunt. If the hunted flag was already set, the channel's
+  skip register first advances one step and the skip count is loaded with its
+  low three bits. Otherwise the skip count is zero. The hunted flag is then set.
+
+The skip register is eight bits with seed ``0xA5``, loaded at every reset of
+the channel, and steps as ``next = {s[6:0], s[7] ^ s[5] ^ s[4] ^ s[3]}``. The
+skip breaks a false resynchronization that repeats with the traffic's period,
+as when a constant ``0x00`` in the payload is taken for idle again and again.
+
+Free space is ``R - (W - P)``, where W is the channel's write pointer (the
+position of the next byte to store, equal to the commit pointer at a length
+byte) and P is its read pointer. The fit test of a length byte in cycle t sees
+every read-pointer advance made at a frame enable in a cycle no later than
+t - 2.
+
+Pointers and regions
+~~~~~~~~~~~~~~~~~~~~
+
+Every channel's stream is addressed by 16-bit byte pointers that count from 0
+after a reset of the channel and wrap at 65536. Byte pointer p is stored at
+byte ``p mod 8`` (byte 0 in bits 63:56) of word ``c * R/8 + (p mod R) / 8`` of
+a flat word space. Word a is held in bank ``(a + c) mod 4`` at row ``a / 4``.
+Consecutive words of a channel therefore rotate over the four banks.
+
+The commit pointer K is the pointer after the last committed byte. The read
+pointer P is the pointer after the last byte taken by a completed burst. The
+committed bytes of a channel are ``K - P``.
+
+Commit visibility
+~~~~~~~~~~~~~~~~~
+
+A packet whose second CRC byte is in cycle t is visible at the frame enable in
+cycle T if and only if ``T >= t + 4``. From that enable on, its bytes count as
+committed for the scheduler, and its arrival is a request. Every committed byte
+is readable by the staging engine from the enable at which it is visible,
+whether it is still held by the ingest or already in a bank.
+
+Roll-back
+~~~~~~~~~
+
+The ingest packs bytes into 64-bit words and queues full words, up to four per
+channel, until the channel's bank accepts them. When a packet fails its CRC,
+the write pointer returns to the commit pointer, and every queued word that was
+completed after the last commit is discarded. The queued words thus always hold
+committed bytes only, in address order, so a word queued at time t0 is the
+oldest of at most four when the fifth is completed, at least 32 byte arrivals
+later.
+
+Buffer banks
+------------
+
+Four single-port banks hold 72-bit words: 64 data bits and 8 check bits of a
+Hsiao (72,64) SEC-DED code. Each bank serves at most one access per cycle in
+this order: the staging engine's read, then one ingest write (round-robin over
+the channels whose oldest queued word maps to that bank), then the scrubber.
+
+A read returns corrected data three cycles after its request. A single-bit
+error is corrected and counted in ``SRAM_SBE``. A double-bit error is flagged
+to the reader and counted in ``SRAM_DED``.
+
+The scrubber walks every row of every bank in order, using only cycles that no
+other access wants. It reads a word and, if it finds a single-bit error, writes
+the corrected word back. It skips each row that holds some channel's partly
+filled word. A write-back is cancelled if any write reached the same word after
+the scrub read it. A double-bit error found by the scrubber is counted and left
+in place.
+
+Write wait bound
+~~~~~~~~~~~~~~~~
+
+A queued word must reach its bank before the channel completes a fifth word.
+At 4 bytes per front-end frame, 32 further byte arrivals take at least 67
+cycles (28 bytes in seven whole frames plus four in the eighth, counted from
+the last arrival of the first frame). In that time the word waits at most for
+31 writes of other channels, because the round-robin serves each of them once
+before it, for at most 17 staging reads on its bank, because the staging
+engine reads one word per cycle and consecutive words of a burst rotate over
+four banks (three bursts of 17 words give at most 13 reads on one bank in 51
+cycles, and a burst started later adds at most 4), and for two cycles of
+pipeline. The total, 50 cycles, is below 67 at 32 channels, so no queued word
+is ever overwritten. Roll-back keeps the bound because discarded words leave
+the queue and a word completed again needs eight new byte arrivals.
+
+Readout scheduler
+-----------------
+
+The scheduler follows the channel model of the DMA controller described in the
+TMS320F2837xD DMA register guide, sections 3 and 4, in its burst, transfer and
+wrap semantics, its shadow registers and its priority channel. That guide's
+16-bit word units, its six channels, its register offsets and its debug halt
+do not apply.
+
+Channel state
+~~~~~~~~~~~~~
+
+Every channel has an enable bit, a shadow configuration written by slow control
+(burst size in bytes, 1 to 128, and transfer count in bursts, 1 to 255), an
+active configuration used by the logic, and a context: the read pointer P, the
+bursts left in its transfer, an in-transfer flag, the bytes before the next
+packet start (``pkt_left``), and the records since its last start flag
+(``since_flag``, 0 to 7). A reset of the channel sets its pointers to zero,
+``pkt_left`` to 0 and ``since_flag`` to 7.
+
+The enable acts at once. The shadow configuration loads into the active one at
+every frame enable at which the channel is not in a transfer, before the grant
+decision at that enable, and at no other time.
+
+Eligibility
+~~~~~~~~~~~
+
+A channel is eligible at a frame enable if it is enabled, has committed bytes
+(``K - P > 0``), has no burst staging and no reset pending, and no priority or
+uplink core reset is pending.
+
+Grant rule
+~~~~~~~~~~
+
+At every frame enable the scheduler first completes the bursts granted five
+enables earlier, then applies the following steps with the state that results.
+
+1. If the active channel has a transfer, is not staging and is not eligible,
+   its transfer ends and the round-robin pointer moves to the channel after it.
+2. If no staging slot is free, nothing is granted.
+3. If the active channel has a transfer and is eligible, it is granted and its
+   bursts left decrease by one. When they reach zero the transfer ends and the
+   round-robin pointer moves to the channel after it.
+4. Otherwise the first eligible channel at or after the round-robin pointer,
+   in increasing order and wrapping at N, other than the active channel, is
+   granted, and the round-robin pointer moves to the channel after it. If no
+   transfer is active, that channel starts one: it becomes the active channel,
+   its shadow configuration loads, and its bursts left are the transfer count
+   less one (a count of one ends the transfer at once). If a transfer is active
+   (its channel is staging), the grant is a single fill burst that leaves the
+   granted channel's transfer state alone.
+
+At most one burst is granted per frame enable. A granted burst of channel c
+covers ``min(active burst size, K - P)`` bytes starting at P.
+
+Pending and overflow
+~~~~~~~~~~~~~~~~~~~~
+
+At a frame enable at which one or more new packets of a channel become visible
+(a request), the channel's pending flag is set. A grant to the channel at the
+same or a later enable clears it. A request that finds the pending flag still
+set and no grant at that enable sets the sticky overflow flag and counts one
+overflow. Software clears the overflow flag by writing one to it.
+
+Priority reset
+~~~~~~~~~~~~~~
+
+A priority reset (``CONTROL`` bit 1) becomes pending at the next frame enable
+and stops new grants. At the first frame enable at which no burst is staging,
+the active transfer ends, the round-robin pointer is set to channel 0 and the
+pending state clears, before that enable's grant decision. Bursts already
+granted complete and are emitted first.
+
+Staging engine
+--------------
+
+A granted burst is read, one word per cycle for the whole engine, from the
+banks or from the ingest's queued and partly filled words, into one of three
+staging slots. A slot holds up to 17 words as SEC-DED codewords, corrected on
+entry and re-encoded. A burst is ready exactly five frame enables after its
+grant. At that enable its staging completes and its channel's read pointer
+advances by the burst length. The record it carries is then ready for the
+frame builder.
+
+A slot is occupied from the grant until the frame builder has taken the last
+byte of its record, including a marker that follows it. A slot is free at a
+frame enable if it was released in an earlier cycle.
+
+Packet starts
+~~~~~~~~~~~~~
+
+A burst contains a packet start if ``pkt_left < length``. Its record carries the
+start flag if it contains a packet start and ``since_flag`` is 7. The start
+offset is then ``pkt_left``. After the record, ``since_flag`` is 0 if the flag
+was set and ``min(since_flag + 1, 7)`` otherwise, and ``pkt_left`` is the
+number of bytes after the burst before the next length byte, found by following
+the length bytes through the burst.
+
+Double-bit error cut
+~~~~~~~~~~~~~~~~~~~~
+
+If a word of the burst has a double-bit error, the record is cut before that
+word: its length becomes the number of burst bytes in the words before it (a
+cut to zero bytes sends no data record). A marker record with reason
+``0x01`` follows the cut record from the same slot, and carries the number of
+bytes dropped, ``K_g - (start + cut length)``, where ``K_g`` is the commit
+pointer seen at the grant. At completion the channel's read pointer is set to
+``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The back end discards the
+channel's packet in progress on a marker.
+
+Uplink record stream
+--------------------
+
+The uplink payload is a continuous byte stream of records, 26 bytes per frame,
+packed across frame boundaries.
+
+Record header
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0
+     - tag: bits 7:6 kind, bit 5 start flag, bits 4:0 channel
+   * - 1
+     - payload length in bytes, 0 to 255
+   * - 2
+     - start offset, present only when the start flag is set
+   * - last
+     - CRC-8 over the preceding header bytes
+
+The CRC-8 has polynomial ``0x07``, initial value ``0xFF``, no reflection and no
+final inversion (check value ``0xFB``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Channel field
+     - Payload
+   * - idle
+     - 0
+     - 0
+     - none, length 0 (bytes ``00 00 D7``)
+   * - data
+     - 1
+     - channel
+     - channel bytes, 1 to 128
+   * - marker
+     - 2
+     - channel
+     - reason, bytes dropped (16 bits, high byte first)
+   * - priority
+     - 3
+     - 0
+     - one priority message
+
+Marker reasons are ``0x01`` double-bit error, ``0x02`` channel reset and
+``0x03`` uplink core reset. The start flag is only ever set on data records.
+
+Record selection
+~~~~~~~~~~~~~~~~
+
+The record that begins in the payload built for frame enable n is chosen from
+the state sampled at enable n, less what earlier records of the same payload
+took. At each record boundary the next record is, in this order:
+
+1. a pending core-reset marker, lowest channel first;
+2. the oldest queued priority message;
+3. a pending channel-reset marker, lowest channel first;
+4. the oldest ready record of a staging slot (a data record, or the double-bit
+   marker that follows a cut record);
+5. an idle record.
+
+A priority message queued in cycle t is available from the first enable after
+t. A burst is ready from the enable at which its staging completes. Whenever a
+priority record is chosen while a staged record was ready, the channel of that
+staged record is shown as the saved channel in ``SCHED_STATUS``.
+
+Payload modes
+~~~~~~~~~~~~~
+
+``UP_MODE`` selects the payload of each frame, changing only at frame enables.
+In record mode the payload is the record stream. In PRBS mode all 208 payload
+bits come from a PRBS-31 generator (x^31 + x^28 + 1), MSB of byte 0 first,
+whose state is set to all ones on entering the mode and runs on from frame to
+frame. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
+last good downlink frame (user bits first) and bytes 6 to 25 are zero. Outside
+record mode the record stream pauses, with no record chosen or emitted, and
+resumes where it stopped.
+
+Uplink frame
+------------
+
+Timing
+~~~~~~
+
+The payload built for frame enable n is sent in uplink frame n + 1, which starts
+in cycle 9n + 18. Uplink frame 0 carries 26 zero payload bytes.
+
+Encoding
+~~~~~~~~
+
+1. The 208 payload bits are scrambled, MSB of byte 0 first, by the
+   self-synchronizing scrambler x^58 + x^39 + 1: each output bit is the input
+   bit XOR the output bits 39 and 58 positions earlier. The scrambler's history
+   carries over from frame to frame and is all ones after reset.
+2. Scrambled byte i goes to codeword A if i is even and to codeword B if i is
+   odd, giving 13 data bytes each, in order.
+3. Each codeword is a systematic RS(17,13) codeword over GF(2^8) with field
+   polynomial x^8 + x^4 + x^3 + x^2 + 1 and generator roots alpha^0 to
+   alpha^3 (alpha = 2). The 13 data bytes are the highest-degree symbols,
+   followed by four parity bytes.
+4. The frame is the 16-bit header ``0xF628``, unscrambled, followed by
+   A0, B0, A1, B1 to A16, B16: 36 bytes.
+5. Word w (0 to 8) of the frame carries bytes 4w to 4w + 3, byte 4w in bits
+   31:24. Word 0 goes out in the cycle with ``up_frame_o`` high.
+
+Scrambling starts with uplink frame 0, so the history after reset first
+scrambles frame 0's zero payload.
+
+Byte interleaving spreads a burst of up to 25 bits over at most two symbols of
+each codeword, which each code corrects.
+
+Priority messages
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Bytes
+     - Content
+   * - reply
+     - 8
+     - ``0x01``, sequence number, command, address high, address low, data
+       high, data low, status
+   * - status
+     - 5
+     - ``0x02``, status sequence number, frame number high, frame number low,
+       flags (bit 0 ``dl_locked_o``, bit 1 ``seu_alarm_o``)
+
+A reply echoes the request's sequence number, command and address. Its data is
+the value written, or the value read. Its status is ``0x00``, or ``0x01`` for an
+address that holds no register (a read then returns zero and a write has no
+effect).
+
+A status message is queued at frame enable n when the status timer reaches the
+active ``STATUS_INTERVAL`` less one. The timer counts frame enables from zero
+after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
+or above the interval less one. The frame number is n modulo 65536. The status
+sequence number counts status messages from zero after ``rst_ni``. The flags are
+the output values in the cycle of enable n.
+
+The queue holds four messages. A message that finds it full is dropped and
+counted in ``SC_LOST``, never overwriting another. Four is enough in record
+mode: the longest record (128 payload bytes and a four-byte header) ends within
+seven frames, in which at most two requests (five frames each including the
+idle word) and one status message can arrive. In PRBS and loopback modes the
+queue does not drain, so replies may be lost and are counted.
+
+Downlink frame
+--------------
+
+A downlink frame is 72 bits, sent as nine bytes per frame at an unknown bit
+offset: the 8-bit header ``0xE4`` followed by one RS(8,6) codeword c0 to c7,
+each bit 7 first. c0 to c5 carry 48 scrambled data bits. c6 and c7 are parity
+of a systematic RS(8,6) code over the same field with generator roots alpha^0
+and alpha^1, c0 being the highest-degree symbol.
+
+The data bits are scrambled by the self-synchronizing scrambler x^23 + x^18 + 1,
+whose history carries over from frame to frame: each scrambled bit is the data
+bit XOR the scrambled bits 18 and 23 positions earlier. The receiver undoes it
+with the received bits. In transmission order the descrambled bits are the 24
+user bits (``dl_user_o[23]`` first), the 16-bit slow-control word (MSB first)
+and the 8-bit fast command (``fc_o`` bit 7 first).
+
+Header choice
+~~~~~~~~~~~~~
+
+``0xE4`` (11100100) differs from itself shifted by 1 to 6 bits in at least two
+of the overlapping bits, so an 8-bit window that overlaps the header at a shift
+of 1 to 6 bits differs from the header in at least two bits whatever the data
+bits. At a shift of 7 bits only one bit overlaps and it differs, so such a
+window can match the header exactly only if the seven data bits beside it
+happen to. No 8-bit header does better at that shift. Every window of a frame
+whose 64 codeword bits are zero, other than the header itself, differs from the
+header in at least three bits. Static content cannot plant a second header
+because the scrambler runs across frames.
+
+Aligner
+~~~~~~~
+
+Number the downlink bits k = 0, 1, 2 and so on from bit 7 of the byte in cycle
+0. Offset o (0 to 71) is the class of frame starts k with ``k mod 72 = o``. The
+header of the frame starting at k is checked in the cycle in which bit k + 7
+arrives. The frame's last bit, k + 71, arrives in cycle ``t_last = (k + 71) / 8``
+(integer division).
+
+* Every offset keeps a count of consecutive exact header matches, saturating at
+  ``lock_count``. A check that matches exactly increments it and any other check
+  clears it. Counts keep running while locked.
+* While unlocked, the first check that leaves a count at ``lock_count`` locks to
+  that offset. Among offsets checked in the same cycle the lowest offset wins.
+  The frame of that check is the first locked frame.
+* While locked, every frame at the locked offset is delivered to the decoder.
+  Its header is accepted if it differs from ``0xE4`` in at most one bit. A frame
+  is bad if its header is rejected or its codeword is uncorrectable.
+* The verdict of a frame is applied in cycle ``t_last + 4``. The lock drops when
+  the bad frames among the last ``unlock_window`` locked frames reach
+  ``unlock_threshold``. The history clears at every lock. The count of the
+  offset that was unlocked restarts from zero. A check in a cycle after the
+  verdict may lock again at once.
+
+Three identical cores make up the aligner. Every state bit is voted across the
+three cores, and the voted state is written back into all three every cycle.
+A core whose state differs from the vote in any bit is counted in its
+``ALIGN_RESYNC`` counter.
+
+Decoder
+~~~~~~~
+
+The decoder corrects any single byte error of the RS(8,6) codeword. A codeword
+with syndromes that fit no single-byte error is uncorrectable. A delivered frame
+is good if its header was accepted and its codeword was correct or corrected.
+Corrected codewords are counted in ``DL_CORRECTED``. Uncorrectable codewords and
+rejected headers are counted in ``DL_UNCORRECTABLE``.
+
+A frame's user bits are valid if the frame is good and the frame delivered 72
+bits before it was good too, because the descrambler needs the previous
+frame's last 23 data bits. The first frame after a lock therefore has invalid
+user bits.
+
+Fast commands and timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every good frame, ``fc_o`` carries its fast command in cycle
+``t_last + 10`` and is zero in other cycles. In the same cycle
+``dl_user_valid_o`` is high if the user bits are valid, with ``dl_user_o``
+holding them. The latency of ten cycles is the same at every bit offset and
+across every relock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``fc_o`` bit
+     - Name
+     - Action
+   * - 0
+     - ``l1a``
+     - trigger accept
+   * - 1
+     - ``bc0``
+     - bunch counter zero
+   * - 2
+     - ``ecr``
+     - event counter reset
+   * - 3
+     - ``ocr``
+     - orbit counter reset
+   * - 4
+     - ``calib``
+     - calibration pulse
+   * - 7:5
+     - ``user``
+     - user commands
+
+``bcnt_o`` is zero in cycle 0, advances by one every ninth cycle and wraps from
+``orbit_length - 1`` to zero. In the cycle in which ``fc_o`` carries BC0,
+``bcnt_o`` is zero, and it advances nine cycles later and every ninth cycle
+after. It keeps counting while the downlink is unlocked.
+
+``dl_locked_o`` changes in cycle ``t_last + 10`` of a delivered frame and then
+shows the lock state after that frame's verdict. It rises with the first locked
+frame and falls with the frame whose verdict dropped the lock.
+
+Slow control
+------------
+
+Request words
+~~~~~~~~~~~~~
+
+Slow control uses the 16-bit slow-control word of consecutive good frames. The
+idle word is ``0x0000``. A request is four words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - start
+     - bits 15:12 ``0xA``, bits 11:8 command, bits 7:0 sequence number
+   * - address
+     - register address
+   * - data
+     - write data (any value for a read)
+   * - check
+     - bits 15:8 zero, bits 7:0 CRC-8 over the six bytes of start, address and
+       data, high bytes first
+
+Commands are ``0x1`` write and ``0x2`` read.
+
+Agent behaviour
+~~~~~~~~~~~~~~~
+
+* After any reset the agent waits for an idle word. A start word is accepted
+  only in the word directly after an idle word.
+* Any other non-idle word where a start word could be accepted, and a start word
+  with an unknown command, abort (counted in ``SC_ABORT``).
+* A bad frame, which always accompanies a loss of lock, aborts a request in
+  progress (counted in ``SC_ABORT``) and otherwise breaks the idle-start
+  sequence.
+* A check word with non-zero high byte or a wrong CRC is counted in ``SC_CRC``.
+* After an abort, a CRC error or a completed request, the agent waits for an
+  idle word again. Non-idle words while waiting are ignored and not counted.
+
+A random good-looking word after an idle word passes as a request with
+probability 2^-23 (tag 1/16, command 2/16, zero high byte and matching CRC
+1/65536).
+
+A valid request that equals the last executed request in sequence number,
+command, address and data is a duplicate. It is not executed, it is counted in
+``SC_DUPLICATE``, and the stored reply is queued again, identical. Any other
+valid request is executed on the register bus, stored with its reply, and its
+reply is queued. Every reset of the agent clears the stored request, so the
+first request after a reset always executes.
+
+The back end must give every new request a sequence number different from
+that of the request before it. A request equal to the last one in every field
+is taken for a retry and answered with the stored reply, so a new read of a
+changing register under a reused number would return the old value. The
+protocol model (``make model``) finds that case when the back end reuses
+numbers and finds none when it does not. A request whose reply was lost before
+a reset is executed again if it is retried after the reset, because the reset
+clears the stored request.
+
+The register access and the queueing of the reply happen in cycle
+``t_last + 16`` of the frame carrying the check word. A read returns the
+register's value in that cycle.
+
+Registers
+---------
+
+All registers are 16 bits at 16-bit addresses. Reserved bits read as zero and
+ignore writes. Counters are 16 bits, saturate at ``0xFFFF`` and clear on any
+write. Configuration registers (marked shadow) are written into a shadow copy
+and read back from it; the logic uses the active copy, which loads from the
+shadow at the first frame enable after the write, except the per-channel burst
+size and transfer count, which load at the channel's transfer boundary. The
+per-channel active copies are readable. Write-one bits act once and read as
+zero.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x4B46``
+     -
+   * - ``0x0001``
+     - ``VERSION``
+     - RO
+     - ``0x0100``
+     -
+   * - ``0x0002``
+     - ``BUILD``
+     - RO
+     - build
+     - 5:0 channels, 11:8 log2 of region bytes
+   * - ``0x0004``
+     - ``CONTROL``
+     - W1
+     - 0
+     - 0 uplink core reset, 1 priority reset, 2 alarm clear
+   * - ``0x0005``
+     - ``UP_MODE``
+     - shadow
+     - 0
+     - 1:0 payload mode (0 records, 1 PRBS, 2 loopback, 3 records)
+   * - ``0x0006``
+     - ``STATUS_INTERVAL``
+     - shadow
+     - 1024
+     - status interval in frames; a write below 64 stores 64
+   * - ``0x0007``
+     - ``DL_CONTROL``
+     - RW
+     - 0
+     - 0 downlink PRBS check enable
+   * - ``0x0008``
+     - ``SCHED_STATUS``
+     - RO
+     - 0
+     - 4:0 active channel, 5 active valid, 12:8 saved channel, 13 saved valid,
+       14 priority reset pending
+   * - ``0x0009``
+     - ``DL_STATUS``
+     - RO
+     - 0
+     - 0 locked, 7:1 locked offset
+   * - ``0x000A``
+     - ``SEU_STATUS``
+     - RO
+     - 0
+     - 0 alarm
+   * - ``0x0010`` + i
+     - counters
+     - counter
+     - 0
+     - see below
+   * - ``0x0020`` + u
+     - ``SEU_*``
+     - counter
+     - 0
+     - disagreement cycles of unit u
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset i
+     - Counter
+     - Counts
+   * - 0
+     - ``DL_CORRECTED``
+     - downlink codewords corrected
+   * - 1
+     - ``DL_UNCORRECTABLE``
+     - delivered downlink frames that were bad
+   * - 2
+     - ``SC_CRC``
+     - slow-control check word failures
+   * - 3
+     - ``SC_ABORT``
+     - slow-control aborts
+   * - 4
+     - ``SC_DUPLICATE``
+     - duplicate requests answered by replay
+   * - 5
+     - ``SC_LOST``
+     - priority messages dropped on a full queue
+   * - 6
+     - ``SRAM_SBE``
+     - corrected bank words (readout and scrub)
+   * - 7
+     - ``SRAM_DED``
+     - double-bit bank words (readout and scrub)
+   * - 8
+     - ``DL_PRBS``
+     - good downlink frames with a PRBS error in their user bits
+   * - 9
+     - ``WATCHDOG``
+     - watchdog events
+   * - 10 to 12
+     - ``ALIGN_RESYNC0`` to ``2``
+     - cycles in which aligner core k disagreed with the vote
+
+Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
+3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
+9 slow control, 10 register file, 11 monitor and reset tree. A unit's counter
+advances in every cycle in which any of its voted cells has a disagreeing copy.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel c has its registers at ``0x0100 + 16c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0
+     - ``CH_CONTROL``
+     - RW, W1
+     - 1
+     - 0 enable, 1 channel reset (write one)
+   * - 1
+     - ``CH_STATUS``
+     - RO, W1C
+     - 0
+     - 0 pending, 1 overflow (write one to clear), 2 in transfer, 3 reset
+       pending
+   * - 2
+     - ``BURST_ACTIVE``
+     - RO
+     - 128
+     - active burst size
+   * - 3
+     - ``COUNT_ACTIVE``
+     - RO
+     - 1
+     - active transfer count
+   * - 4
+     - ``COUNT_SHADOW``
+     - shadow
+     - 1
+     - transfer count; 0 stores 1
+   * - 5
+     - ``BURST_SHADOW``
+     - shadow
+     - 128
+     - burst size; 0 stores 1, above 128 stores 128
+   * - 6
+     - ``OVERFLOWS``
+     - counter
+     - 0
+     - requests that found the pending flag set
+   * - 7
+     - ``BAD_PACKETS``
+     - counter
+     - 0
+     - packets that failed their CRC
+   * - 8
+     - ``DROPPED``
+     - counter
+     - 0
+     - packets that did not fit in the region
+   * - 9
+     - ``READ_POINTER``
+     - RO
+     - 0
+     - read pointer P
+   * - 10
+     - ``COMMIT_POINTER``
+     - RO
+     - 0
+     - commit pointer K
+
+Downlink PRBS check
+~~~~~~~~~~~~~~~~~~~
+
+With ``DL_CONTROL`` bit 0 set, the user bits of every good frame with valid user
+bits are checked as a PRBS-23 (x^23 + x^18 + 1) stream: a user bit is in error
+if it differs from the XOR of the user bits 18 and 23 positions earlier in the
+stream of checked bits. A frame with any error is counted in ``DL_PRBS``.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Takes effect
+     - Clears
+     - Keeps
+   * - ``rst_ni``
+     - at once
+     - everything
+     -
+   * - uplink core reset
+     - first frame enable T after the write
+     - ingest state and queued words, pointers, scheduler contexts, staging
+       slots, frame builder records
+     - downlink, slow-control agent, register file, priority queue, encoder
+       state and frame phase
+   * - channel reset
+     - first frame enable T' after the write at which the channel has no burst
+       staging or ready
+     - that channel's ingest, queued words, pointers and context
+     - everything else
+   * - priority reset
+     - first frame enable with no burst staging
+     - active transfer and round-robin pointer
+     - everything else
+
+Uplink core reset
+~~~~~~~~~~~~~~~~~
+
+Written in cycle t_w, it takes effect at the first frame enable T after t_w.
+Every channel discards its input in cycles t_w + 1 to T and hunts for idle from
+cycle T + 1. At T, the data or marker record in flight is completed with zero
+bytes up to its stated length. A priority record in flight completes normally.
+Next, one marker with reason ``0x03`` and zero bytes dropped is sent for every
+channel, channel 0 first, ahead of every other record. The scrambler and the
+frame phase keep running, so the back end never loses the frame or the record
+stream.
+
+Channel reset
+~~~~~~~~~~~~~
+
+Written in cycle t_w, it discards channel c's input from cycle t_w + 1 and stops
+new grants to it from the next frame enable. Its burst staging completes and
+its ready records are emitted. At the first frame enable T' at which it has
+neither, the channel is cleared: its pointers are set to zero, its region is
+empty, the bytes it held (``K - P``) are reported in a marker with reason
+``0x02``, and it hunts for idle from cycle T' + 1.
+
+First access after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After ``rst_ni``, a byte in cycle 0 is seen by the hunt, and a downlink byte in
+cycle 0 is bit positions 0 to 7. After an uplink core reset or a channel reset,
+a byte in cycle T + 1 (or T' + 1) is seen by the hunt.
+
+Watchdog
+~~~~~~~~
+
+In record mode, if no record boundary passes for 16 frames, the watchdog counts
+an event, raises the alarm and applies an uplink core reset.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - staging read and ingest write on one bank in one cycle
+     - the read goes first, the write waits
+   * - two ingest writes on one bank
+     - round-robin over channels, per bank
+   * - scrub and any other access
+     - the scrub waits; its write-back is cancelled if a write reached the word
+       after the scrub read
+   * - staging read of a word that is still queued in the ingest
+     - served from the ingest in the same cycle, whether or not the word is
+       written to its bank in that cycle
+   * - shadow write and active load in one cycle
+     - the active copy takes the old shadow value; the new one loads at the next
+       boundary
+   * - counter event and clear in one cycle
+     - the clear wins and the event is lost
+   * - overflow event and overflow clear in one cycle
+     - the flag stays set
+   * - request and grant of one channel at one enable
+     - the grant clears the pending flag and the request sets it again
+   * - several records ready at one boundary
+     - the order of record selection above
+   * - reply and status message queued in one cycle
+     - the reply first
+   * - channel reset and uplink core reset pending together
+     - the core reset acts first and the channel reset is then complete
+
+Internal interfaces
+-------------------
+
+The units are connected by the packed structs of ``kk_pkg``, passed as type
+parameters where a unit is generic. Every unit takes ``clk_i``, the three
+reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
+the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
+its voted cells' disagreement bits, to the monitor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+     - Contract
+   * - frame timer
+     - all uplink units
+     - ``frame_en``
+     - high in cycles 9n from cycle 0
+   * - ingest c
+     - scheduler
+     - ``kk_ingest_status_t``
+     - ``commit_ptr`` in cycle T covers packets whose last byte was in a cycle
+       up to T - 4; ``request`` is high in cycle T when that value differs from
+       the one covered at the previous enable
+   * - scheduler
+     - ingest c
+     - ``kk_ingest_ctrl_t``
+     - ``read_ptr`` changes in cycle T + 1 for an advance at enable T;
+       ``discard`` drops input bytes; ``clear`` (one cycle, at T or T') empties
+       the channel and starts the hunt
+   * - ingest c
+     - buffer manager
+     - write valid, ready, ``kk_bank_wr_req_t``
+     - oldest queued word; a word is gone when ready is high with valid
+   * - ingest c
+     - buffer manager
+     - ``kk_open_word_t``
+     - row that the scrubber must skip
+   * - staging
+     - buffer manager, every ingest
+     - ``kk_rd_req_t``
+     - one read per cycle, broadcast
+   * - ingest c
+     - buffer manager
+     - ``kk_byp_rsp_t``
+     - one cycle after the request: hit and codeword of a word the ingest
+       still holds, looked up in the request's cycle
+   * - buffer manager
+     - staging
+     - ``kk_rd_rsp_t``
+     - three cycles after the request, corrected data from the ingest on a hit
+       and from the bank otherwise, with its error flags
+   * - staging
+     - frame builder
+     - ``kk_rec_head_t``, ``kk_rec_pull_t``
+     - head of the oldest ready record and its next four payload bytes; the
+       builder takes up to four bytes a cycle and marks the last
+   * - scheduler
+     - frame builder
+     - ``kk_chm_t`` and a pop
+     - lowest pending channel-reset marker
+   * - scheduler
+     - frame builder
+     - core clear
+     - one cycle at the enable T of an uplink core reset
+   * - slow-control agent
+     - frame builder
+     - valid, ``kk_prio_msg_t``, pop
+     - oldest queued priority message
+   * - frame builder
+     - encoder
+     - ``kk_payload_t``, valid
+     - the payload for enable n, valid in cycle 9n + 9
+   * - aligner
+     - decoder
+     - ``kk_dl_frame_t``
+     - a delivered frame in cycle t_last + 1
+   * - decoder
+     - aligner
+     - verdict valid, bad
+     - in cycle t_last + 3, applied by the aligner in t_last + 4
+   * - decoder
+     - fast-command unit, agent
+     - ``kk_dl_fields_t``
+     - in cycle t_last + 6, with the lock state after the verdict
+   * - agent
+     - register file
+     - ``kk_reg_req_t``, ``kk_reg_rsp_t``
+     - request for one cycle; response in the next cycle
+   * - register file
+     - units
+     - ``kk_reg2hw_t``, ``kk_ch_reg2hw_t``
+     - active copies and one-cycle write-one pulses; the per-channel burst and
+       count are the shadow values, and the scheduler holds their active copies
+   * - units
+     - register file
+     - ``kk_hw2reg_t``, ``kk_ch_hw2reg_t``
+     - status values and one-cycle event pulses for the counters
