@@ -1,0 +1,193 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started.
+Each finding below was shown with a concrete case and changed the plan. The
+last column names the test or run that covers it, or says that none does yet.
+The specification (the interface document) carries every fix.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A channel granted in two consecutive frames was read twice from the
+       same read pointer, and with a separate grant pointer a double-bit cut
+       left the next burst of that channel in flight after the marker.
+     - high
+     - A channel never has two bursts staging. The read pointer advances at
+       staging completion and a cut sets it to the commit pointer seen at the
+       grant.
+     - ``make test TEST=readout`` (consecutive grants of one channel,
+       double-bit cut with more packets committed); top-level ``ded``
+   * - 2
+     - The enable sat in the shadow set, which loaded only when a transfer
+       started, so a disabled channel could never be enabled again.
+     - high
+     - The enable acts at once. The shadow set loads at transfer start and at
+       every frame enable outside a transfer.
+     - ``make test TEST=readout`` (disable then enable, shadow write during a
+       transfer); top-level ``shadow_write``
+   * - 3
+     - A channel reset cleared the ingest's words while a granted burst still
+       read them through the bypass, so stale bytes went out with no marker.
+     - high
+     - The reset discards input at once, lets staging and staged records
+       finish, then clears the channel and sends a marker.
+     - ``make test TEST=readout`` (channel reset while a burst stages from
+       bypass words); top-level ``channel_reset``
+   * - 4
+     - Whole aligner cores were compared as one state, so two upsets in
+       different cores and voter groups in one cycle left no majority and
+       dropped the lock.
+     - medium
+     - Every state bit is its own voter group, voted and written back every
+       cycle.
+     - ``make test TEST=dl_aligner`` (two upsets in two cores); TMR cell proofs
+       in ``make formal``
+   * - 5
+     - Duplicate suppression keyed on the sequence number alone dropped new
+       requests that reused it, including the first request after a reset.
+     - medium
+     - A duplicate equals the last request in sequence number, command,
+       address and data. Every reset clears the stored request.
+     - ``make test TEST=control``; top-level ``sc_roundtrip``
+   * - 6
+     - A downlink scrambler restarted every frame let static content repeat the
+       frame and plant a second header, and a slipped lock could survive on a
+       header that still passed the one-bit check.
+     - high
+     - The downlink scrambler is self-synchronizing and runs across frames.
+       Uncorrectable frames count as bad headers and the unlocked offset
+       restarts its count.
+     - ``make test TEST=dl_aligner`` (constant user bits at every offset and
+       slip); top-level ``ber`` and ``aligner_slip``
+   * - 7
+     - A lost start word made the agent take address, data and check words as
+       start words, losing back-to-back requests and passing about one false
+       request in 256.
+     - medium
+     - A start word is accepted only directly after an idle word, the idle word
+       is never a start word, and the agent waits for idle after any abort.
+     - ``make test TEST=control`` (bad frame on a start word, then
+       back-to-back requests); top-level ``slip_in_sc``
+   * - 8
+     - Two waiting words per channel did not cover the worst bank wait at 24
+       and 32 channels.
+     - high
+     - Four queued words per channel as SEC-DED codewords, with the bound
+       worked in the specification.
+     - ``make test TEST=ingest_buf`` (32 channels, every next word on one
+       bank); queue-overflow assertion in the ingest
+   * - 9
+     - Two staging slots pushed the second burst's last read too close to its
+       ready frame, with no slack at four frames and idle gaps at five.
+     - medium
+     - Three staging slots and a staging time of five frames.
+     - ``make test TEST=readout`` (three grants in consecutive frames, staged
+       before ready asserted)
+   * - 10
+     - The efficiency budget left out status records, which at short intervals
+       pulled the channel-data share below 97%.
+     - medium
+     - Status interval reset value of 1,024 frames with a floor of 64, records
+       of at most 16 bytes, target measured with status at its default.
+     - top-level ``efficiency``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - After one uncorrectable uplink frame the back end cannot tell where a
+       channel's next packet starts inside a dense record, so it splits every
+       later packet of that channel wrongly.
+     - high
+     - Data records carry a start flag and a start offset byte, at least once
+       every eight records of a channel that contain a packet start. The back
+       end discards a channel's data after a lost frame until a flagged record.
+     - ``make test TEST=readout`` (flags and offsets checked against the
+       testbench model); ``model/fel.py decode`` resynchronization
+   * - 12
+     - Constant ``00 10`` bytes inside periodic packets let the ingest take a
+       payload byte for idle after every hunt, so the channel never received a
+       good packet again.
+     - high
+     - After a CRC failure of a packet found by hunting, the ingest skips a
+       number of idle bytes taken from a per-channel pseudo-random register.
+     - ``make test TEST=ingest_buf`` (false resynchronization case); top-level
+       ``false_resync``
+   * - 13
+     - One upset in the single reset synchronizer reset all three copies of
+       every voted cell.
+     - high
+     - Three synchronizers and three reset nets, one per copy. Flops that hold
+       SEC-DED words take the majority of the three.
+     - ``make test TEST=prim`` (pulse on one synchronizer); top-level
+       ``seu_campaign`` includes the synchronizer flops
+   * - 14
+     - An uplink core reset cut a record in flight and joined old and new
+       packets with no indication.
+     - high
+     - The record in flight is padded to its length, the scrambler and frame
+       phase keep running, and every channel gets a marker before new data.
+     - top-level ``core_reset``
+   * - 15
+     - With transfers of several small bursts, the active channel held the
+       engine while its burst staged, leaving two slots empty and the link
+       mostly idle.
+     - medium
+     - Free slots go to other eligible channels as fill bursts while the
+       active channel stages.
+     - ``make test TEST=readout`` (burst 32, transfer count 8); top-level
+       ``burst32``
+   * - 16
+     - Roll-back restored a word that was already queued, so bad one-byte
+       packets completed the same word every five bytes and could overrun the
+       queue.
+     - high
+     - Roll-back discards queued words completed after the last commit, and the
+       write-wait bound is worked again with it.
+     - ``make test TEST=ingest_buf`` (open word with seven committed bytes and
+       bad one-byte packets)
+
+Found while writing the specification
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The plan asked for a downlink header that differs in at least two bits
+       from every window overlapping it at another shift, whatever the data.
+       At a shift of seven bits only one bit overlaps, so no 8-bit header can
+       meet that.
+     - low
+     - The header ``0xE4`` meets the rule for shifts of one to six bits, differs
+       in the one overlapping bit at seven, and is at distance three or more
+       from every window of an all-zero frame. The lock needs eight exact
+       matches, and the scrambler makes a false match at shift seven a random
+       event.
+     - ``model/test_fel.py`` (distance property); top-level ``ber``
