@@ -1,0 +1,24 @@
+# commands of the team's simulator, synthesis, router and equivalence checker
+
+SIM_RUN       := poppy sim
+SIM_RANDOM     = --two-state=random:$(SEED) --two-state-module $(1)
+SIM_BUILD     := poppy verilate
+
+ELAB_CMD       = gatesyn lint --top $(1) --rules chip --no-latches --check-all
+ELAB_TOOL     := gatesyn
+
+SYNTH_CMD     := gatesyn
+SYNTH_SCRIPT  := tools/synth.tcl
+PNR_EXE       := /usr/local/bin/laypnr
+EQUIV_CMD     := eqcheck
+
+tool-versions:
+	@gatesyn --version 2>&1 | head -1
+	@poppy --version 2>&1 | head -1
+	@laypnr -version 2>&1 | head -1
+	@eqcheck --version 2>&1 | head -1
+
+tool-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
