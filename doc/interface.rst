@@ -587,7 +587,9 @@ arrives. The frame's last bit, k + 71, arrives in cycle ``t_last = (k + 71) / 8`
 * While locked, every frame at the locked offset is delivered to the decoder.
   Its header is accepted if it differs from ``0xE4`` in at most one bit. A frame
   is bad if its header is rejected or its codeword is uncorrectable.
-* The verdict of a frame is applied in cycle ``t_last + 4``. The lock drops when
+* The verdict of a frame is applied in cycle ``t_last + 4``: the lock state in
+  that cycle and later includes it, and a check in that cycle may already
+  relock. The lock drops when
   the bad frames among the last ``unlock_window`` locked frames reach
   ``unlock_threshold``. The history clears at every lock. The count of the
   offset that was unlocked restarts from zero. A check in a cycle after the
@@ -604,7 +606,8 @@ Decoder
 The decoder corrects any single byte error of the RS(8,6) codeword. A codeword
 with syndromes that fit no single-byte error is uncorrectable. A delivered frame
 is good if its header was accepted and its codeword was correct or corrected.
-Corrected codewords are counted in ``DL_CORRECTED``. Uncorrectable codewords and
+Corrected codewords are counted in ``DL_CORRECTED``, also when the frame's
+header was rejected. Uncorrectable codewords and
 rejected headers are counted in ``DL_UNCORRECTABLE``.
 
 A frame's user bits are valid if the frame is good and the frame delivered 72
@@ -925,7 +928,10 @@ Downlink PRBS check
 With ``DL_CONTROL`` bit 0 set, the user bits of every good frame with valid user
 bits are checked as a PRBS-23 (x^23 + x^18 + 1) stream: a user bit is in error
 if it differs from the XOR of the user bits 18 and 23 positions earlier in the
-stream of checked bits. A frame with any error is counted in ``DL_PRBS``.
+stream of checked bits. Bits with fewer than 23 checked bits before them since
+reset are not checked. A frame with any error is counted in ``DL_PRBS``. A
+frame whose user bits are not checked leaves a gap in the stream, so the first
+checked frame after it can be counted once without a real error.
 
 Resets
 ------
@@ -1109,6 +1115,11 @@ its voted cells' disagreement bits, to the monitor.
      - aligner
      - verdict valid, bad
      - in cycle t_last + 3, applied by the aligner in t_last + 4
+   * - aligner
+     - decoder
+     - ``locked``
+     - voted lock state, sampled by the decoder in cycle t_last + 4, after the
+       frame's verdict
    * - decoder
      - fast-command unit, agent
      - ``kk_dl_fields_t``
