@@ -1,0 +1,1861 @@
+`define TB_CHECK(COND, TEXT) \
+  if (!(COND)) begin \
+    report(TEXT); \
+  end
+
+// the reference model mixes int, longint and bus widths on purpose, its per-cycle process
+// updates model state with blocking assignments on the falling edge, stimulus variables start
+// from declared values, some returned status and index variables go unused, and that process
+// also drives the reset nets
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off SYNCASYNCNET
+module tb_control;
+
+  import kk_pkg::*;
+
+  localparam kk_cfg_t Cfg = KK_CFG_DEFAULT;
+  localparam int unsigned ShortOrbit = 7;
+  localparam kk_cfg_t CfgShort = '{
+      channels: 24,
+      region_bytes: 1024,
+      lock_count: 8,
+      unlock_threshold: 8,
+      unlock_window: 64,
+      orbit_length: ShortOrbit,
+      max_burst: 128
+  };
+  localparam int unsigned Channels = Cfg.channels;
+  localparam int unsigned FrameCycles = 9;
+  localparam int unsigned FcDelay = 4;
+  localparam int unsigned ExecDelay = 10;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned WatchdogFrames = 16;
+  localparam longint unsigned CycleLimit = 1_500_000;
+  localparam int unsigned MaxReports = 30;
+
+  // spec values typed in from the register map
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrVersion = 16'h0001;
+  localparam logic [15:0] AddrBuild = 16'h0002;
+  localparam logic [15:0] AddrControl = 16'h0004;
+  localparam logic [15:0] AddrUpMode = 16'h0005;
+  localparam logic [15:0] AddrInterval = 16'h0006;
+  localparam logic [15:0] AddrDlControl = 16'h0007;
+  localparam logic [15:0] AddrSchedStatus = 16'h0008;
+  localparam logic [15:0] AddrDlStatus = 16'h0009;
+  localparam logic [15:0] AddrSeuStatus = 16'h000A;
+  localparam logic [15:0] AddrCounters = 16'h0010;
+  localparam logic [15:0] AddrSeu = 16'h0020;
+  localparam logic [15:0] AddrChannels = 16'h0100;
+  localparam int unsigned NumCounters = 13;
+  localparam int unsigned NumUnits = 12;
+  localparam int unsigned CntDlCorrected = 0;
+  localparam int unsigned CntScCrc = 2;
+  localparam int unsigned CntScAbort = 3;
+  localparam int unsigned CntScDuplicate = 4;
+  localparam int unsigned CntScLost = 5;
+
+  typedef struct packed {
+    logic [15:0] word;
+    logic        good;
+    logic        locked;
+    logic [7:0]  gap;
+  } tx_t;
+
+  typedef struct packed {
+    logic [4:0]      length;
+    logic [7:0][7:0] bytes;
+  } msg_t;
+
+  typedef struct packed {
+    logic [7:0]  seq;
+    logic [3:0]  cmd;
+    logic [15:0] addr;
+    logic [15:0] data;
+  } request_t;
+
+  typedef struct packed {
+    kk_fc_t      fc;
+    logic [23:0] user;
+    logic        user_valid;
+    logic        locked;
+  } fc_out_t;
+
+  typedef enum int {
+    M_WAIT,
+    M_ARMED,
+    M_ADDRESS,
+    M_DATA,
+    M_CHECK
+  } model_state_e;
+
+  // clock, reset and frame enable
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  kk_rst_t rst_n = '1;
+  logic rst_vote_n;
+  assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[0] & rst_n[2]) | (rst_n[1] & rst_n[2]);
+
+  logic frame_en = 1'b0;
+  kk_dl_fields_t fields = '0;
+
+  // units under test
+  kk_fc_t fc;
+  logic [11:0] bcnt;
+  logic [23:0] dl_user;
+  logic dl_user_valid;
+  logic dl_locked;
+  logic fc_mismatch;
+  kk_fc_t fc_short;
+  logic [11:0] bcnt_short;
+  logic [23:0] dl_user_short;
+  logic dl_user_valid_short;
+  logic dl_locked_short;
+  logic fc_short_mismatch;
+
+  kk_fc_timing #(
+      .CFG(Cfg)
+  ) u_fc (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .fields_i       (fields),
+      .fc_o           (fc),
+      .bcnt_o         (bcnt),
+      .dl_user_o      (dl_user),
+      .dl_user_valid_o(dl_user_valid),
+      .dl_locked_o    (dl_locked),
+      .mismatch_o     (fc_mismatch)
+  );
+
+  kk_fc_timing #(
+      .CFG(CfgShort)
+  ) u_fc_short (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .fields_i       (fields),
+      .fc_o           (fc_short),
+      .bcnt_o         (bcnt_short),
+      .dl_user_o      (dl_user_short),
+      .dl_user_valid_o(dl_user_valid_short),
+      .dl_locked_o    (dl_locked_short),
+      .mismatch_o     (fc_short_mismatch)
+  );
+
+  kk_reg_req_t reg_req;
+  kk_reg_rsp_t reg_rsp;
+  logic prio_valid;
+  logic [2:0] prio_count;
+  kk_prio_msg_t prio_msg;
+  logic prio_pop = 1'b0;
+  logic status_locked = 1'b0;
+  logic status_alarm = 1'b0;
+  logic sc_crc_error;
+  logic sc_abort;
+  logic sc_duplicate;
+  logic sc_lost;
+  logic sc_mismatch;
+  kk_reg2hw_t reg2hw;
+  kk_ch_reg2hw_t [Channels-1:0] ch_reg2hw;
+  kk_hw2reg_t hw2reg;
+  kk_ch_hw2reg_t [Channels-1:0] ch_hw2reg = '0;
+  logic regfile_mismatch;
+  logic [NumCounters-1:0] hw_counter_event = '0;
+  logic [NumUnits-1:0] hw_seu_event = '0;
+  kk_hw2reg_t hw_status = '0;
+
+  kk_sc_agent #(
+      .CFG  (Cfg),
+      .REQ_T(kk_reg_req_t),
+      .RSP_T(kk_reg_rsp_t)
+  ) u_agent (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .rst_vote_ni      (rst_vote_n),
+      .frame_en_i       (frame_en),
+      .fields_i         (fields),
+      .reg_req_o        (reg_req),
+      .reg_rsp_i        (reg_rsp),
+      .prio_valid_o     (prio_valid),
+      .prio_count_o     (prio_count),
+      .prio_msg_o       (prio_msg),
+      .prio_pop_i       (prio_pop),
+      .status_interval_i(reg2hw.status_interval),
+      .dl_locked_i      (status_locked),
+      .seu_alarm_i      (status_alarm),
+      .crc_error_o      (sc_crc_error),
+      .abort_o          (sc_abort),
+      .duplicate_o      (sc_duplicate),
+      .lost_o           (sc_lost),
+      .mismatch_o       (sc_mismatch)
+  );
+
+  // counter events wired as at the top, the rest driven here
+  always_comb begin
+    hw2reg = hw_status;
+    hw2reg.counter_event = hw_counter_event;
+    hw2reg.counter_event[CntScCrc] = sc_crc_error;
+    hw2reg.counter_event[CntScAbort] = sc_abort;
+    hw2reg.counter_event[CntScDuplicate] = sc_duplicate;
+    hw2reg.counter_event[CntScLost] = sc_lost;
+    hw2reg.seu_event = hw_seu_event;
+  end
+
+  kk_regfile #(
+      .CFG  (Cfg),
+      .REQ_T(kk_reg_req_t),
+      .RSP_T(kk_reg_rsp_t)
+  ) u_regs (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .frame_en_i (frame_en),
+      .reg_req_i  (reg_req),
+      .reg_rsp_o  (reg_rsp),
+      .reg2hw_o   (reg2hw),
+      .ch_reg2hw_o(ch_reg2hw),
+      .hw2reg_i   (hw2reg),
+      .ch_hw2reg_i(ch_hw2reg),
+      .mismatch_o (regfile_mismatch)
+  );
+
+  logic [NumUnits-1:0] mon_mismatch = '0;
+  logic mon_boundary = 1'b0;
+  logic mon_record = 1'b1;
+  logic mon_clear = 1'b0;
+  logic [NumUnits-1:0] mon_seu_event;
+  logic mon_watchdog;
+  logic mon_alarm;
+  logic monitor_mismatch;
+
+  kk_seu_monitor #(
+      .CFG(Cfg)
+  ) u_monitor (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .frame_en_i   (frame_en),
+      .mismatch_i   (mon_mismatch),
+      .boundary_i   (mon_boundary),
+      .record_mode_i(mon_record),
+      .alarm_clear_i(mon_clear),
+      .seu_event_o  (mon_seu_event),
+      .watchdog_o   (mon_watchdog),
+      .seu_alarm_o  (mon_alarm),
+      .mismatch_o   (monitor_mismatch)
+  );
+
+  // random source, the same on every simulator
+  int unsigned rng_state = 32'h1;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return rand32() % limit;
+  endfunction
+
+  function automatic bit chance(int unsigned num, int unsigned den);
+    return below(den) < num;
+  endfunction
+
+  // CRC-8 (0x07, init 0xFF), bit-serial
+  function automatic logic [7:0] ref_crc8(input logic [7:0] data[6]);
+    logic [7:0] crc;
+    logic feedback;
+    crc = 8'hFF;
+    for (int i = 0; i < 6; i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        feedback = crc[7] ^ data[i][b];
+        crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [7:0] ref_crc8_string(string text);
+    logic [7:0] crc;
+    logic feedback;
+    crc = 8'hFF;
+    for (int i = 0; i < text.len(); i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        feedback = crc[7] ^ text[i][b];
+        crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [7:0] request_crc(request_t r);
+    logic [7:0] data[6];
+    data[0] = {4'hA, r.cmd};
+    data[1] = r.seq;
+    data[2] = r.addr[15:8];
+    data[3] = r.addr[7:0];
+    data[4] = r.data[15:8];
+    data[5] = r.data[7:0];
+    return ref_crc8(data);
+  endfunction
+
+  // bookkeeping
+  longint unsigned cycle = 0;
+  longint unsigned total_cycles = 0;
+  int errors = 0;
+  int tests_passed = 0;
+  int tests_failed = 0;
+  int test_errors_at_start = 0;
+  string test_name = "";
+
+  task automatic report(string text);
+    errors++;
+    if (errors <= MaxReports) begin
+      $display("ERROR: [%s] cycle %0d: %s", test_name, cycle, text);
+    end
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    test_errors_at_start = errors;
+  endtask
+
+  task automatic end_test();
+    if (errors == test_errors_at_start) begin
+      tests_passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s (%0d errors)", test_name, errors - test_errors_at_start);
+    end
+  endtask
+
+  task automatic expect_true(bit condition, string text);
+    if (!condition) begin
+      report(text);
+    end
+  endtask
+
+  // stimulus knobs, written by the scenario on rising edges
+  tx_t tx_q[$];
+  int reset_hold = 0;
+  int glitch_net = -1;
+  bit in_reset = 1'b1;
+  bit pop_enable = 1'b1;
+  bit hw_random = 1'b0;
+  bit hw_saturate = 1'b0;
+  bit event_on_exec = 1'b0;
+  bit pop_on_exec = 1'b0;
+  bit pop_anytime = 1'b0;
+  bit bc0_enable = 1'b1;
+  bit random_fields = 1'b1;
+  bit monitor_random = 1'b0;
+  int align_phase = -1;
+  bit record_mode = 1'b1;
+  bit boundary_request = 1'b0;
+  bit clear_request = 1'b0;
+  int glitch_recent = 0;
+
+  msg_t popped[$];
+  longint unsigned popped_cycle[$];
+  longint unsigned access_cycle[$];
+  msg_t none[$];
+
+  // reference model of the agent, queue, register file, fast commands and monitor
+  model_state_e m_state;
+  request_t m_req;
+  bit m_exec_valid;
+  longint unsigned m_exec_cycle;
+  request_t m_exec_req;
+  bit m_stored_valid;
+  request_t m_stored_req;
+  msg_t m_stored_msg;
+  msg_t m_queue[$];
+  bit m_lost_carry;
+  int unsigned m_timer;
+  int unsigned m_frame;
+  int unsigned m_status_seq;
+
+  logic [1:0] m_mode_shadow;
+  logic [1:0] m_mode_active;
+  logic [15:0] m_interval_shadow;
+  logic [15:0] m_interval_active;
+  logic m_prbs;
+  logic [2:0] m_pulse;
+  logic m_ch_enable[Channels];
+  logic [7:0] m_ch_burst[Channels];
+  logic [7:0] m_ch_count[Channels];
+  logic [1:0] m_ch_pulse[Channels];
+  int unsigned m_counter[NumCounters];
+  int unsigned m_seu[NumUnits];
+  int unsigned m_ch_counter[Channels][3];
+
+  fc_out_t m_fc_pending[longint unsigned];
+  fc_out_t m_fc_out;
+  int unsigned m_bcnt;
+  int unsigned m_phase;
+  int unsigned m_bcnt_short;
+  int unsigned m_phase_short;
+
+  logic [NumUnits-1:0] m_mon_event;
+  bit m_mon_watchdog;
+  bit m_mon_alarm;
+  int unsigned m_mon_idle;
+
+  int unsigned m_total[4];
+  int unsigned m_total_history[3][4];
+  int unsigned dut_total[4];
+  int unsigned stat_total[4];
+  int unsigned bcnt_wraps;
+  int unsigned bcnt_short_wraps;
+  int unsigned watchdog_events;
+  int unsigned double_drops;
+  int unsigned pop_meets_full;
+  int unsigned dut_watchdogs;
+  logic [1:0] m_mode_shadow_before;
+  logic [15:0] m_interval_shadow_before;
+
+  task automatic model_reset();
+    m_state = M_WAIT;
+    m_req = '0;
+    m_exec_valid = 1'b0;
+    m_exec_cycle = 0;
+    m_exec_req = '0;
+    m_stored_valid = 1'b0;
+    m_stored_req = '0;
+    m_stored_msg = '0;
+    m_queue.delete();
+    m_lost_carry = 1'b0;
+    m_timer = 0;
+    m_frame = 0;
+    m_status_seq = 0;
+    m_mode_shadow = 2'd0;
+    m_mode_active = 2'd0;
+    m_interval_shadow = 16'd1024;
+    m_interval_active = 16'd1024;
+    m_prbs = 1'b0;
+    m_pulse = '0;
+    for (int c = 0; c < Channels; c++) begin
+      m_ch_enable[c] = 1'b1;
+      m_ch_burst[c]  = 8'd128;
+      m_ch_count[c]  = 8'd1;
+      m_ch_pulse[c]  = '0;
+      for (int k = 0; k < 3; k++) begin
+        m_ch_counter[c][k] = 0;
+      end
+    end
+    for (int i = 0; i < NumCounters; i++) begin
+      m_counter[i] = 0;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      m_seu[u] = 0;
+    end
+    m_fc_pending.delete();
+    m_fc_out = '0;
+    m_bcnt = 0;
+    m_phase = 0;
+    m_bcnt_short = 0;
+    m_phase_short = 0;
+    m_mon_event = '0;
+    m_mon_watchdog = 1'b0;
+    m_mon_alarm = 1'b0;
+    m_mon_idle = 0;
+    for (int e = 0; e < 4; e++) begin
+      m_total[e]   = 0;
+      dut_total[e] = 0;
+      for (int h = 0; h < 3; h++) begin
+        m_total_history[h][e] = 0;
+      end
+    end
+  endtask
+
+  // register reads and writes as the register map defines them
+  function automatic bit channel_address(logic [15:0] addr, output int channel, output int offset);
+    channel = 0;
+    offset  = 0;
+    if (addr < AddrChannels || addr >= AddrChannels + 16'(16 * Channels)) begin
+      return 1'b0;
+    end
+    channel = int'((addr - AddrChannels) / 16);
+    offset  = int'(addr % 16);
+    return offset <= 10;
+  endfunction
+
+  function automatic bit model_read(logic [15:0] addr, output logic [15:0] value);
+    int channel;
+    int offset;
+    value = '0;
+    if (addr == AddrId) begin
+      value = 16'h4B46;
+    end else if (addr == AddrVersion) begin
+      value = 16'h0100;
+    end else if (addr == AddrBuild) begin
+      value = 16'(Channels) | (16'd10 << 8);
+    end else if (addr == AddrControl) begin
+      value = '0;
+    end else if (addr == AddrUpMode) begin
+      value = 16'(m_mode_shadow);
+    end else if (addr == AddrInterval) begin
+      value = m_interval_shadow;
+    end else if (addr == AddrDlControl) begin
+      value = 16'(m_prbs);
+    end else if (addr == AddrSchedStatus) begin
+      value = 16'(hw_status.active_channel) | (16'(hw_status.active_valid) << 5) |
+          (16'(hw_status.saved_channel) << 8) | (16'(hw_status.saved_valid) << 13) |
+          (16'(hw_status.prio_reset_pending) << 14);
+    end else if (addr == AddrDlStatus) begin
+      value = 16'(hw_status.dl_locked) | (16'(hw_status.dl_offset) << 1);
+    end else if (addr == AddrSeuStatus) begin
+      value = 16'(hw_status.seu_alarm);
+    end else if (addr >= AddrCounters && addr < AddrCounters + 16'(NumCounters)) begin
+      value = 16'(m_counter[addr-AddrCounters]);
+    end else if (addr >= AddrSeu && addr < AddrSeu + 16'(NumUnits)) begin
+      value = 16'(m_seu[addr-AddrSeu]);
+    end else if (channel_address(addr, channel, offset)) begin
+      case (offset)
+        0: value = 16'(m_ch_enable[channel]);
+        1:
+        value = 16'(ch_hw2reg[channel].pending) | (16'(ch_hw2reg[channel].overflow) << 1) |
+            (16'(ch_hw2reg[channel].in_transfer) << 2) |
+            (16'(ch_hw2reg[channel].reset_pending) << 3);
+        2: value = 16'(ch_hw2reg[channel].burst_active);
+        3: value = 16'(ch_hw2reg[channel].count_active);
+        4: value = 16'(m_ch_count[channel]);
+        5: value = 16'(m_ch_burst[channel]);
+        6, 7, 8: value = 16'(m_ch_counter[channel][offset-6]);
+        9: value = ch_hw2reg[channel].read_ptr;
+        default: value = ch_hw2reg[channel].commit_ptr;
+      endcase
+    end else begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // outputs for the current cycle from the model state
+  function automatic bit exec_now(output bit duplicate);
+    duplicate = m_stored_valid && m_stored_req == m_exec_req;
+    return m_exec_valid && m_exec_cycle == cycle;
+  endfunction
+
+  task automatic check_outputs();
+    bit duplicate;
+    bit executing;
+    fc_out_t expected_fc;
+    logic [2:0] pulse;
+
+    // fast commands
+    expected_fc = m_fc_out;
+    `TB_CHECK(
+        fc == expected_fc.fc && dl_user == expected_fc.user && dl_user_valid == expected_fc.user_valid && dl_locked == expected_fc.locked,
+        $sformatf("fast command output %h/%h/%b/%b, expected %h/%h/%b/%b", fc, dl_user,
+                  dl_user_valid, dl_locked, expected_fc.fc, expected_fc.user,
+                  expected_fc.user_valid, expected_fc.locked))
+    `TB_CHECK(
+        fc_short == expected_fc.fc && dl_user_short == expected_fc.user && dl_user_valid_short == expected_fc.user_valid && dl_locked_short == expected_fc.locked,
+        "short-orbit unit output differs")
+    `TB_CHECK(bcnt == 12'(m_bcnt), $sformatf("bcnt %0d, expected %0d", bcnt, m_bcnt))
+    `TB_CHECK(bcnt_short == 12'(m_bcnt_short), $sformatf("short bcnt %0d, expected %0d",
+                                                         bcnt_short, m_bcnt_short))
+
+    // register access
+    executing = exec_now(duplicate);
+    if (executing && !duplicate) begin
+      `TB_CHECK(
+          reg_req.valid && reg_req.write == (m_exec_req.cmd == 4'h1) && reg_req.addr == m_exec_req.addr && reg_req.wdata == m_exec_req.data,
+          $sformatf("register request %p, expected access to %h", reg_req, m_exec_req.addr))
+    end else begin
+      `TB_CHECK(!reg_req.valid, "register request outside the access cycle")
+    end
+
+    // priority queue head
+    `TB_CHECK(prio_count == 3'(m_queue.size()), $sformatf("prio_count %0d, model holds %0d",
+                                                          prio_count, m_queue.size()))
+    `TB_CHECK(prio_valid == (m_queue.size() != 0), $sformatf("prio_valid %b, model holds %0d",
+                                                             prio_valid, m_queue.size()))
+    if (prio_valid && m_queue.size() != 0) begin
+      `TB_CHECK(prio_msg.length == m_queue[0].length,
+                $sformatf("message length %0d, expected %0d", prio_msg.length, m_queue[0].length))
+      for (int b = 0; b < 16; b++) begin
+        logic [7:0] expected;
+        expected = b < 8 && b < int'(m_queue[0].length) ? m_queue[0].bytes[b] : 8'h00;
+        `TB_CHECK(prio_msg.bytes[b] == expected, $sformatf(
+                  "message byte %0d is %h, expected %h", b, prio_msg.bytes[b], expected))
+      end
+    end
+
+    // register outputs
+    pulse = {reg2hw.core_reset, reg2hw.prio_reset, reg2hw.alarm_clear};
+    `TB_CHECK(pulse == {m_pulse[0], m_pulse[1], m_pulse[2]},
+              $sformatf("control pulses %b, expected %b", pulse, {
+                        m_pulse[0], m_pulse[1], m_pulse[2]}))
+    `TB_CHECK(reg2hw.up_mode == kk_up_mode_e'(m_mode_active),
+              $sformatf("active mode %0d, expected %0d", reg2hw.up_mode, m_mode_active))
+    `TB_CHECK(reg2hw.status_interval == m_interval_active,
+              $sformatf("active interval %0d, expected %0d", reg2hw.status_interval,
+                        m_interval_active))
+    `TB_CHECK(reg2hw.prbs_check == m_prbs, "prbs_check differs")
+    for (int c = 0; c < Channels; c++) begin
+      `TB_CHECK(
+          ch_reg2hw[c].enable == m_ch_enable[c] &&
+                      ch_reg2hw[c].reset == m_ch_pulse[c][0] &&
+                      ch_reg2hw[c].overflow_clear == m_ch_pulse[c][1] &&
+                      ch_reg2hw[c].burst_shadow == m_ch_burst[c] &&
+                      ch_reg2hw[c].count_shadow == m_ch_count[c],
+          $sformatf("channel %0d outputs %p", c, ch_reg2hw[c]))
+    end
+
+    // copies disagree only around a single reset net pulse
+    `TB_CHECK(
+        glitch_recent > 0 || !(fc_mismatch || fc_short_mismatch || sc_mismatch || regfile_mismatch || monitor_mismatch),
+        "voted copies disagree without an injected fault")
+
+    // monitor
+    `TB_CHECK(
+        mon_seu_event == m_mon_event && mon_watchdog == m_mon_watchdog && mon_alarm == m_mon_alarm,
+        $sformatf("monitor %h/%b/%b, expected %h/%b/%b", mon_seu_event, mon_watchdog, mon_alarm,
+                  m_mon_event, m_mon_watchdog, m_mon_alarm))
+  endtask
+
+  // one cycle of the reference
+  task automatic model_step();
+    bit duplicate;
+    bit executing;
+    int unsigned room;
+    int drops;
+    logic [2:0] next_pulse;
+    logic [1:0] next_ch_pulse[Channels];
+    bit counter_clear[NumCounters];
+    bit seu_clear[NumUnits];
+    bit ch_clear[Channels][3];
+    bit events[4];
+    msg_t reply;
+    bit have_reply;
+    fc_out_t issued;
+    bit bc0;
+    logic [NumUnits-1:0] seu_now;
+
+    for (int e = 0; e < 4; e++) begin
+      events[e] = 1'b0;
+    end
+    for (int i = 0; i < NumCounters; i++) begin
+      counter_clear[i] = 1'b0;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      seu_clear[u] = 1'b0;
+    end
+    next_pulse = '0;
+    for (int c = 0; c < Channels; c++) begin
+      next_ch_pulse[c] = '0;
+      for (int k = 0; k < 3; k++) begin
+        ch_clear[c][k] = 1'b0;
+      end
+    end
+    have_reply = 1'b0;
+    reply = '0;
+
+    // request words
+    if (fields.valid) begin
+      case (m_state)
+        M_WAIT: begin
+          if (fields.good && fields.sc == 16'h0000) begin
+            m_state = M_ARMED;
+          end
+        end
+        M_ARMED: begin
+          if (!fields.good) begin
+            m_state = M_WAIT;
+          end else if (fields.sc != 16'h0000) begin
+            if (fields.sc[15:12] == 4'hA && (fields.sc[11:8] == 4'h1 || fields.sc[11:8] == 4'h2))
+            begin
+              m_state   = M_ADDRESS;
+              m_req.seq = fields.sc[7:0];
+              m_req.cmd = fields.sc[11:8];
+            end else begin
+              m_state   = M_WAIT;
+              events[1] = 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (!fields.good) begin
+            m_state   = M_WAIT;
+            events[1] = 1'b1;
+          end else if (m_state == M_ADDRESS) begin
+            m_req.addr = fields.sc;
+            m_state = M_DATA;
+          end else if (m_state == M_DATA) begin
+            m_req.data = fields.sc;
+            m_state = M_CHECK;
+          end else begin
+            m_state = M_WAIT;
+            if (fields.sc[15:8] == 8'h00 && fields.sc[7:0] == request_crc(m_req)) begin
+              m_exec_valid = 1'b1;
+              m_exec_cycle = cycle + ExecDelay;
+              m_exec_req   = m_req;
+            end else begin
+              events[0] = 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+
+    // register access
+    executing = exec_now(duplicate);
+    if (executing) begin
+      m_exec_valid = 1'b0;
+      have_reply   = 1'b1;
+      if (duplicate) begin
+        reply = m_stored_msg;
+        events[2] = 1'b1;
+      end else begin
+        logic [15:0] value;
+        bit hit;
+        request_t r;
+        int channel;
+        int offset;
+        r = m_exec_req;
+        if (r.cmd == 4'h2) begin
+          hit = model_read(r.addr, value);
+        end else begin
+          hit   = model_read(r.addr, value);
+          value = r.data;
+          if (r.addr == AddrUpMode) begin
+            m_mode_shadow = r.data[1:0];
+          end else if (r.addr == AddrInterval) begin
+            m_interval_shadow = r.data < 16'd64 ? 16'd64 : r.data;
+          end else if (r.addr == AddrDlControl) begin
+            m_prbs = r.data[0];
+          end else if (r.addr == AddrControl) begin
+            next_pulse = {r.data[2], r.data[1], r.data[0]};
+          end else if (r.addr >= AddrCounters && r.addr < AddrCounters + 16'(NumCounters)) begin
+            counter_clear[r.addr-AddrCounters] = 1'b1;
+          end else if (r.addr >= AddrSeu && r.addr < AddrSeu + 16'(NumUnits)) begin
+            seu_clear[r.addr-AddrSeu] = 1'b1;
+          end else if (channel_address(r.addr, channel, offset)) begin
+            case (offset)
+              0: begin
+                m_ch_enable[channel] = r.data[0];
+                next_ch_pulse[channel][0] = r.data[1];
+              end
+              1: next_ch_pulse[channel][1] = r.data[1];
+              4: m_ch_count[channel] = r.data[7:0] == 8'd0 ? 8'd1 : r.data[7:0];
+              5: begin
+                if (r.data[7:0] == 8'd0) begin
+                  m_ch_burst[channel] = 8'd1;
+                end else if (r.data[7:0] > 8'd128) begin
+                  m_ch_burst[channel] = 8'd128;
+                end else begin
+                  m_ch_burst[channel] = r.data[7:0];
+                end
+              end
+              6, 7, 8: ch_clear[channel][offset-6] = 1'b1;
+              default: ;
+            endcase
+          end
+        end
+        if (!hit) begin
+          value = r.cmd == 4'h2 ? 16'h0000 : r.data;
+        end
+        reply.length   = 5'd8;
+        reply.bytes[0] = 8'h01;
+        reply.bytes[1] = r.seq;
+        reply.bytes[2] = {4'h0, r.cmd};
+        reply.bytes[3] = r.addr[15:8];
+        reply.bytes[4] = r.addr[7:0];
+        reply.bytes[5] = value[15:8];
+        reply.bytes[6] = value[7:0];
+        reply.bytes[7] = hit ? 8'h00 : 8'h01;
+        m_stored_valid = 1'b1;
+        m_stored_req   = r;
+        m_stored_msg   = reply;
+      end
+    end
+
+    // queue, judged on its count at the start of the cycle
+    room  = QueueDepth - m_queue.size();
+    drops = 0;
+    if (prio_pop && m_queue.size() != 0) begin
+      void'(m_queue.pop_front());
+    end
+    if (have_reply) begin
+      if (room > 0) begin
+        m_queue.push_back(reply);
+        room--;
+      end else begin
+        drops++;
+      end
+    end
+    if (frame_en) begin
+      if (m_timer + 1 >= int'(m_interval_active)) begin
+        msg_t status;
+        status = '0;
+        status.length = 5'd5;
+        status.bytes[0] = 8'h02;
+        status.bytes[1] = 8'(m_status_seq);
+        status.bytes[2] = 8'(m_frame >> 8);
+        status.bytes[3] = 8'(m_frame);
+        status.bytes[4] = {6'b0, status_alarm, status_locked};
+        m_status_seq++;
+        m_timer = 0;
+        if (room > 0) begin
+          m_queue.push_back(status);
+          room--;
+        end else begin
+          drops++;
+        end
+      end else begin
+        m_timer++;
+      end
+      m_frame = (m_frame + 1) % 65536;
+    end
+    events[3] = drops > 0 || m_lost_carry;
+    m_lost_carry = drops == 2;
+    double_drops += int'(drops == 2);
+    pop_meets_full += int'(prio_pop && have_reply && room == 0);
+
+    // counters, where a clear beats an event in the same cycle
+    for (int i = 0; i < NumCounters; i++) begin
+      bit event_in;
+      event_in = hw_counter_event[i];
+      if (i == CntScCrc) event_in = events[0];
+      if (i == CntScAbort) event_in = events[1];
+      if (i == CntScDuplicate) event_in = events[2];
+      if (i == CntScLost) event_in = events[3];
+      if (counter_clear[i]) begin
+        m_counter[i] = 0;
+      end else if (event_in && m_counter[i] < 65535) begin
+        m_counter[i]++;
+      end
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      if (seu_clear[u]) begin
+        m_seu[u] = 0;
+      end else if (hw_seu_event[u] && m_seu[u] < 65535) begin
+        m_seu[u]++;
+      end
+    end
+    for (int c = 0; c < Channels; c++) begin
+      bit ch_event[3];
+      ch_event[0] = ch_hw2reg[c].overflow_event;
+      ch_event[1] = ch_hw2reg[c].bad_packet_event;
+      ch_event[2] = ch_hw2reg[c].drop_event;
+      for (int k = 0; k < 3; k++) begin
+        if (ch_clear[c][k]) begin
+          m_ch_counter[c][k] = 0;
+        end else if (ch_event[k] && m_ch_counter[c][k] < 65535) begin
+          m_ch_counter[c][k]++;
+        end
+      end
+      m_ch_pulse[c] = next_ch_pulse[c];
+    end
+    m_pulse = next_pulse;
+
+    // active copies take the shadow as it was before this cycle's write
+    if (frame_en) begin
+      m_mode_active = m_mode_shadow_before;
+      m_interval_active = m_interval_shadow_before;
+    end
+
+    for (int e = 0; e < 4; e++) begin
+      m_total[e] += int'(events[e]);
+    end
+    for (int h = 2; h > 0; h--) begin
+      m_total_history[h] = m_total_history[h-1];
+    end
+    for (int e = 0; e < 4; e++) begin
+      m_total_history[0][e] = m_total[e];
+    end
+
+    // fast commands and bunch counters
+    if (fields.valid) begin
+      issued = '0;
+      issued.locked = fields.locked;
+      if (fields.good) begin
+        issued.fc = fields.fc;
+        issued.user_valid = fields.user_valid;
+        issued.user = fields.user_valid ? fields.user : '0;
+      end
+      m_fc_pending[cycle+FcDelay] = issued;
+    end
+    if (m_fc_pending.exists(cycle + 1)) begin
+      m_fc_out = m_fc_pending[cycle+1];
+      m_fc_pending.delete(cycle + 1);
+    end else begin
+      m_fc_out.fc = '0;
+      m_fc_out.user = '0;
+      m_fc_out.user_valid = 1'b0;
+    end
+    bc0 = m_fc_out.fc.bc0;
+    if (bc0) begin
+      m_bcnt = 0;
+      m_phase = 0;
+      m_bcnt_short = 0;
+      m_phase_short = 0;
+    end else begin
+      if (m_phase == FrameCycles - 1) begin
+        if (m_bcnt == Cfg.orbit_length - 1) bcnt_wraps++;
+        m_bcnt  = (m_bcnt + 1) % Cfg.orbit_length;
+        m_phase = 0;
+      end else begin
+        m_phase++;
+      end
+      if (m_phase_short == FrameCycles - 1) begin
+        if (m_bcnt_short == ShortOrbit - 1) bcnt_short_wraps++;
+        m_bcnt_short  = (m_bcnt_short + 1) % ShortOrbit;
+        m_phase_short = 0;
+      end else begin
+        m_phase_short++;
+      end
+    end
+
+    // monitor
+    m_mon_alarm = (m_mon_alarm && !mon_clear) || (|m_mon_event) || m_mon_watchdog;
+    seu_now = mon_mismatch;
+    m_mon_event = seu_now;
+    m_mon_watchdog = 1'b0;
+    if (mon_boundary || !mon_record) begin
+      m_mon_idle = 0;
+    end else if (frame_en) begin
+      if (m_mon_idle == WatchdogFrames - 1) begin
+        m_mon_watchdog = 1'b1;
+        m_mon_idle = 0;
+        watchdog_events++;
+      end else begin
+        m_mon_idle++;
+      end
+    end
+  endtask
+
+  // what a frame builder and a bus observer would see
+  task automatic log_outputs();
+    msg_t taken;
+    if (prio_pop) begin
+      taken.length = prio_msg.length;
+      for (int b = 0; b < 8; b++) begin
+        taken.bytes[b] = prio_msg.bytes[b];
+      end
+      popped.push_back(taken);
+      popped_cycle.push_back(cycle);
+    end
+    if (reg_req.valid) begin
+      access_cycle.push_back(cycle);
+    end
+    if (mon_watchdog) begin
+      dut_watchdogs++;
+    end
+  endtask
+
+  // agent event pulses may trail the model by up to two cycles
+  task automatic check_event_totals();
+    string names[4];
+    names = '{"crc", "abort", "duplicate", "lost"};
+    dut_total[0] += int'(sc_crc_error);
+    dut_total[1] += int'(sc_abort);
+    dut_total[2] += int'(sc_duplicate);
+    dut_total[3] += int'(sc_lost);
+    stat_total[0] += int'(sc_crc_error);
+    stat_total[1] += int'(sc_abort);
+    stat_total[2] += int'(sc_duplicate);
+    stat_total[3] += int'(sc_lost);
+    for (int e = 0; e < 4; e++) begin
+      `TB_CHECK(dut_total[e] <= m_total[e] && dut_total[e] >= m_total_history[2][e], $sformatf(
+                "%s events %0d, model %0d", names[e], dut_total[e], m_total[e]))
+    end
+  endtask
+
+  // stimulus for one cycle
+  int frame_countdown = 0;
+
+  task automatic drive_inputs();
+    tx_t item;
+    kk_dl_fields_t next;
+
+    frame_en = cycle % FrameCycles == 0;
+
+    // downlink frames
+    next = '0;
+    if (frame_countdown > 0) begin
+      frame_countdown--;
+    end
+    if (frame_countdown == 0) begin
+      item = '{word: 16'h0000, good: 1'b1, locked: 1'b1, gap: 8'd0};
+      if (tx_q.size() != 0) begin
+        item = tx_q[0];
+      end
+      if (item.gap != 0) begin
+        tx_q[0].gap = 8'd0;
+        frame_countdown = int'(item.gap);
+      end else if (align_phase >= 0 && int'(cycle % FrameCycles) != align_phase) begin
+        frame_countdown = 1;
+      end else begin
+        align_phase = -1;
+        if (tx_q.size() != 0) begin
+          void'(tx_q.pop_front());
+        end
+        next.valid = 1'b1;
+        next.good = item.good;
+        next.locked = item.locked;
+        next.uncorrectable = !item.good;
+        next.corrected = random_fields && chance(1, 8);
+        next.sc = item.word;
+        if (random_fields) begin
+          next.user_valid = chance(3, 4);
+          next.user = 24'(rand32());
+          next.fc = kk_fc_t'(8'(rand32()));
+          if (!bc0_enable || !chance(1, 6)) begin
+            next.fc.bc0 = 1'b0;
+          end
+        end
+        frame_countdown = FrameCycles;
+      end
+    end
+    fields = next;
+
+    // register file inputs
+    hw_counter_event = '0;
+    hw_seu_event = '0;
+    if (hw_random) begin
+      hw_counter_event = NumCounters'(rand32() & rand32() & rand32());
+      hw_seu_event = NumUnits'(rand32() & rand32() & rand32());
+      if (chance(1, 40)) begin
+        hw_status = kk_hw2reg_t'($bits(kk_hw2reg_t)'({rand32(), rand32()}));
+        status_locked = chance(1, 2);
+        status_alarm = chance(1, 2);
+      end
+      for (int c = 0; c < Channels; c++) begin
+        kk_ch_hw2reg_t value;
+        value = ch_hw2reg[c];
+        if (chance(1, 60)) begin
+          value = kk_ch_hw2reg_t'($bits(kk_ch_hw2reg_t)'({rand32(), rand32()}));
+        end
+        value.overflow_event = chance(1, 24);
+        value.bad_packet_event = chance(1, 24);
+        value.drop_event = chance(1, 24);
+        ch_hw2reg[c] = value;
+      end
+    end else begin
+      for (int c = 0; c < Channels; c++) begin
+        ch_hw2reg[c].overflow_event = 1'b0;
+        ch_hw2reg[c].bad_packet_event = 1'b0;
+        ch_hw2reg[c].drop_event = 1'b0;
+      end
+    end
+    if (hw_saturate) begin
+      hw_counter_event[CntDlCorrected] = 1'b1;
+    end
+    if (event_on_exec && m_exec_valid && m_exec_cycle == cycle) begin
+      hw_counter_event[CntDlCorrected] = 1'b1;
+    end
+
+    // priority pops at frame enables, as the frame builder takes them
+    prio_pop = (pop_enable && (frame_en || pop_anytime && chance(1, 6)) ||
+                pop_on_exec && m_exec_valid && m_exec_cycle == cycle) && prio_valid;
+
+    // monitor inputs
+    mon_mismatch = '0;
+    mon_clear = clear_request;
+    mon_boundary = boundary_request;
+    clear_request = 1'b0;
+    boundary_request = 1'b0;
+    if (monitor_random) begin
+      if (chance(1, 50)) begin
+        mon_mismatch = NumUnits'(1) << below(NumUnits);
+      end
+      mon_clear = chance(1, 30);
+      mon_boundary = chance(1, 200);
+      if (chance(1, 3000)) begin
+        record_mode = !record_mode;
+      end
+    end
+    mon_record = record_mode;
+  endtask
+
+  // per-cycle process on falling edges
+  always @(negedge clk) begin
+    total_cycles++;
+    if (total_cycles > CycleLimit) begin
+      $display("ERROR: cycle limit reached");
+      $fatal(1, "watchdog");
+    end
+    if (reset_hold > 0) begin
+      rst_n = '0;
+      reset_hold--;
+      in_reset = 1'b1;
+      model_reset();
+      fields = '0;
+      prio_pop = 1'b0;
+      frame_en = 1'b0;
+      frame_countdown = 0;
+    end else begin
+      if (in_reset) begin
+        in_reset = 1'b0;
+        cycle = 0;
+      end else begin
+        cycle++;
+      end
+      rst_n = '1;
+      if (glitch_recent > 0) begin
+        glitch_recent--;
+      end
+      // a second pulse before the first copy is repaired would be a double fault
+      if (glitch_net >= 0 && glitch_recent == 0) begin
+        rst_n[glitch_net] = 1'b0;
+        glitch_recent = 3;
+      end
+      glitch_net = -1;
+      drive_inputs();
+      #1;
+      check_outputs();
+      log_outputs();
+      m_mode_shadow_before = m_mode_shadow;
+      m_interval_shadow_before = m_interval_shadow;
+      model_step();
+      check_event_totals();
+    end
+  end
+
+  // scenario helpers, run on rising edges
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic send(logic [15:0] word, bit good = 1'b1, bit locked = 1'b1, int gap = 0);
+    tx_q.push_back('{word: word, good: good, locked: locked, gap: 8'(gap)});
+  endtask
+
+  task automatic send_request(logic [3:0] cmd, logic [7:0] seq, logic [15:0] addr,
+                              logic [15:0] data, bit idle_first = 1'b1);
+    request_t r;
+    r = '{seq: seq, cmd: cmd, addr: addr, data: data};
+    if (idle_first) begin
+      send(16'h0000);
+    end
+    send({4'hA, cmd, seq});
+    send(addr);
+    send(data);
+    send({8'h00, request_crc(r)});
+  endtask
+
+  task automatic drain();
+    while (tx_q.size() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(4 * FrameCycles);
+  endtask
+
+  task automatic do_reset(int cycles = 3);
+    reset_hold = cycles;
+    wait_cycles(cycles + 1);
+  endtask
+
+  int log_mark = 0;
+
+  task automatic mark_log();
+    log_mark = popped.size();
+  endtask
+
+  function automatic msg_t reply_bytes(logic [7:0] seq, logic [3:0] cmd, logic [15:0] addr,
+                                       logic [15:0] data, logic [7:0] status);
+    msg_t m;
+    m = '0;
+    m.length = 5'd8;
+    m.bytes[0] = 8'h01;
+    m.bytes[1] = seq;
+    m.bytes[2] = {4'h0, cmd};
+    m.bytes[3] = addr[15:8];
+    m.bytes[4] = addr[7:0];
+    m.bytes[5] = data[15:8];
+    m.bytes[6] = data[7:0];
+    m.bytes[7] = status;
+    return m;
+  endfunction
+
+  // replies popped since the mark, status messages left out
+  task automatic take_replies(output msg_t replies[$]);
+    replies.delete();
+    for (int i = log_mark; i < popped.size(); i++) begin
+      if (popped[i].bytes[0] == 8'h01) begin
+        replies.push_back(popped[i]);
+      end
+    end
+  endtask
+
+  task automatic expect_replies(msg_t expected[$]);
+    msg_t got[$];
+    take_replies(got);
+    expect_true(got.size() == expected.size(), $sformatf(
+                "%0d replies, expected %0d", got.size(), expected.size()));
+    for (int i = 0; i < expected.size() && i < got.size(); i++) begin
+      expect_true(got[i] == expected[i], $sformatf(
+                  "reply %0d is %h, expected %h", i, got[i].bytes, expected[i].bytes));
+    end
+  endtask
+
+  // one request and its reply value, read through the reply stream
+  logic [7:0] next_seq = 8'd1;
+
+  task automatic read_register(logic [15:0] addr, output logic [15:0] value,
+                               output logic [7:0] status);
+    msg_t got[$];
+    mark_log();
+    send_request(4'h2, next_seq, addr, 16'h0000);
+    next_seq++;
+    drain();
+    take_replies(got);
+    value  = '0;
+    status = 8'hFF;
+    if (got.size() == 1) begin
+      value  = {got[0].bytes[5], got[0].bytes[6]};
+      status = got[0].bytes[7];
+    end else begin
+      report($sformatf("read of %h returned %0d replies", addr, got.size()));
+    end
+  endtask
+
+  task automatic write_register(logic [15:0] addr, logic [15:0] value);
+    msg_t expected[$];
+    mark_log();
+    expected.push_back(reply_bytes(next_seq, 4'h1, addr, value, 8'h00));
+    send_request(4'h1, next_seq, addr, value);
+    next_seq++;
+    drain();
+    expect_replies(expected);
+  endtask
+
+  task automatic expect_read(logic [15:0] addr, logic [15:0] expected, string what);
+    logic [15:0] value;
+    logic [ 7:0] status;
+    read_register(addr, value, status);
+    expect_true(value == expected && status == 8'h00, $sformatf(
+                "%s: read %h status %h, expected %h", what, value, status, expected));
+  endtask
+
+  // directed tests
+  task automatic test_crc_reference();
+    begin_test("crc_reference");
+    expect_true(ref_crc8_string("123456789") == 8'hFB, "CRC-8 check value");
+    end_test();
+  endtask
+
+  task automatic test_first_access();
+    msg_t expected[$];
+    begin_test("first_cycle_after_reset");
+    reset_hold = 3;
+    // the idle word is delivered in cycle 0
+    tx_q.delete();
+    tx_q.push_back('{word: 16'h0000, good: 1'b1, locked: 1'b1, gap: 8'd0});
+    send_request(4'h2, 8'h11, AddrId, 16'h0000, 1'b0);
+    wait_cycles(5);
+    mark_log();
+    drain();
+    expected.push_back(reply_bytes(8'h11, 4'h2, AddrId, 16'h4B46, 8'h00));
+    expect_replies(expected);
+    expect_true(
+        access_cycle.size() != 0 &&
+                    access_cycle[access_cycle.size()-1] == 4 * FrameCycles + ExecDelay,
+        "first request accessed in cycle t_last + 16 of its check word");
+    end_test();
+  endtask
+
+  task automatic test_round_trip();
+    begin_test("write_read_round_trip");
+    write_register(AddrInterval, 16'd300);
+    expect_read(AddrInterval, 16'd300, "status interval");
+    write_register(AddrInterval, 16'd10);
+    expect_read(AddrInterval, 16'd64, "status interval floor");
+    write_register(AddrDlControl, 16'hFFFF);
+    expect_read(AddrDlControl, 16'h0001, "DL_CONTROL reserved bits");
+    write_register(AddrUpMode, 16'h0002);
+    expect_read(AddrUpMode, 16'h0002, "UP_MODE");
+    write_register(AddrChannels + 16'h0015, 16'd0);
+    expect_read(AddrChannels + 16'h0015, 16'd1, "burst 0 stores 1");
+    write_register(AddrChannels + 16'h0015, 16'h00FF);
+    expect_read(AddrChannels + 16'h0015, 16'd128, "burst 255 stores 128");
+    write_register(AddrChannels + 16'h0015, 16'd200);
+    expect_read(AddrChannels + 16'h0015, 16'd128, "burst above 128 stores 128");
+    write_register(AddrChannels + 16'h0015, 16'd77);
+    expect_read(AddrChannels + 16'h0015, 16'd77, "burst");
+    write_register(AddrChannels + 16'h0024, 16'd0);
+    expect_read(AddrChannels + 16'h0024, 16'd1, "count 0 stores 1");
+    write_register(AddrChannels + 16'h0024, 16'd9);
+    expect_read(AddrChannels + 16'h0024, 16'd9, "count");
+    write_register(AddrChannels + 16'h0030, 16'h0000);
+    expect_read(AddrChannels + 16'h0030, 16'h0000, "channel 3 disabled");
+    write_register(AddrChannels + 16'h0030, 16'h0003);
+    expect_read(AddrChannels + 16'h0030, 16'h0001, "channel reset reads zero");
+    write_register(AddrControl, 16'h0007);
+    expect_read(AddrControl, 16'h0000, "CONTROL reads zero");
+    expect_read(AddrId, 16'h4B46, "ID");
+    expect_read(AddrVersion, 16'h0100, "VERSION");
+    expect_read(AddrBuild, 16'h0A18, "BUILD");
+    end_test();
+  endtask
+
+  task automatic test_unknown_address();
+    logic [15:0] value;
+    logic [7:0] status;
+    msg_t expected[$];
+    begin_test("unknown_address");
+    read_register(16'h0003, value, status);
+    expect_true(value == 16'h0000 && status == 8'h01, "read of a gap");
+    read_register(AddrCounters + 16'd13, value, status);
+    expect_true(status == 8'h01, "read past the counters");
+    read_register(AddrSeu + 16'd12, value, status);
+    expect_true(status == 8'h01, "read past the unit counters");
+    read_register(AddrChannels + 16'(16 * Channels), value, status);
+    expect_true(status == 8'h01, "read past the last channel");
+    read_register(AddrChannels + 16'h000B, value, status);
+    expect_true(status == 8'h01, "read of channel offset 11");
+    mark_log();
+    expected.push_back(reply_bytes(next_seq, 4'h1, 16'h1234, 16'hBEEF, 8'h01));
+    send_request(4'h1, next_seq, 16'h1234, 16'hBEEF);
+    next_seq++;
+    drain();
+    expect_replies(expected);
+    end_test();
+  endtask
+
+  task automatic test_same_sequence();
+    msg_t expected[$];
+    begin_test("same_sequence_new_address");
+    write_register(AddrCounters + 16'(CntScDuplicate), 16'h0000);
+    mark_log();
+    send_request(4'h2, 8'h05, AddrId, 16'h0000);
+    send_request(4'h2, 8'h05, AddrVersion, 16'h0000);
+    send_request(4'h2, 8'h05, AddrVersion, 16'h0001);
+    drain();
+    expected.push_back(reply_bytes(8'h05, 4'h2, AddrId, 16'h4B46, 8'h00));
+    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expect_replies(expected);
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'd0, "no duplicates counted");
+    end_test();
+  endtask
+
+  task automatic test_retry_replays();
+    msg_t got[$];
+    msg_t first;
+    begin_test("identical_retry_replays");
+    write_register(AddrCounters + 16'(CntScDuplicate), 16'h0000);
+    mark_log();
+    send_request(4'h1, 8'h07, AddrCounters + 16'(CntDlCorrected), 16'h5A5A);
+    drain();
+    // twenty events after the clear
+    hw_saturate = 1'b1;
+    wait_cycles(20);
+    hw_saturate = 1'b0;
+    send_request(4'h1, 8'h07, AddrCounters + 16'(CntDlCorrected), 16'h5A5A);
+    drain();
+    take_replies(got);
+    expect_true(got.size() == 2, $sformatf("%0d replies to the retry pair", got.size()));
+    if (got.size() == 2) begin
+      first = reply_bytes(8'h07, 4'h1, AddrCounters + 16'(CntDlCorrected), 16'h5A5A, 8'h00);
+      expect_true(got[0] == first, "first reply bytes");
+      expect_true(got[1] == got[0], "replayed reply is identical");
+    end
+    expect_read(AddrCounters + 16'(CntDlCorrected), 16'd20, "counter not cleared by the retry");
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'd1, "one duplicate counted");
+    end_test();
+  endtask
+
+  task automatic test_first_after_reset();
+    msg_t got[$];
+    begin_test("first_request_after_reset_executes");
+    send_request(4'h1, 8'h09, AddrCounters + 16'(CntDlCorrected), 16'h0000);
+    drain();
+    // reset while the next frames are in flight
+    send(16'h0000);
+    send(16'hA209);
+    wait_cycles(FrameCycles + 3);
+    do_reset(2);
+    tx_q.delete();
+    hw_saturate = 1'b1;
+    wait_cycles(30);
+    hw_saturate = 1'b0;
+    mark_log();
+    send_request(4'h1, 8'h09, AddrCounters + 16'(CntDlCorrected), 16'h0000);
+    drain();
+    take_replies(got);
+    expect_true(got.size() == 1, "reply to the first request after reset");
+    expect_read(AddrCounters + 16'(CntDlCorrected), 16'd0, "counter cleared, so executed");
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'd0, "not taken for a duplicate");
+    end_test();
+  endtask
+
+  task automatic test_bad_start();
+    msg_t expected[$];
+    request_t r;
+    begin_test("bad_start_then_back_to_back");
+    write_register(AddrCounters + 16'(CntScAbort), 16'h0000);
+    mark_log();
+    r = '{seq: 8'h21, cmd: 4'h2, addr: AddrVersion, data: 16'h1234};
+    send(16'h0000);
+    send({4'hA, 4'h2, 8'h21}, 1'b0, 1'b0, 0);
+    send(r.addr, 1'b1, 1'b1, 6);
+    send(r.data);
+    send({8'h00, request_crc(r)});
+    send_request(4'h2, 8'h22, AddrVersion, 16'h0000);
+    send_request(4'h2, 8'h23, AddrId, 16'h0000);
+    drain();
+    expected.push_back(reply_bytes(8'h22, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expected.push_back(reply_bytes(8'h23, 4'h2, AddrId, 16'h4B46, 8'h00));
+    expect_replies(expected);
+    expect_read(AddrCounters + 16'(CntScAbort), 16'd0, "a lost start word is no abort");
+    end_test();
+  endtask
+
+  task automatic test_abort_mid_request();
+    msg_t expected[$];
+    begin_test("abort_on_bad_frame");
+    write_register(AddrCounters + 16'(CntScAbort), 16'h0000);
+    mark_log();
+    send(16'h0000);
+    send(16'hA230);
+    send(AddrId);
+    send(16'h0000, 1'b0, 1'b0, 0);
+    send(16'h00AA, 1'b1, 1'b1, 11);
+    send_request(4'h2, 8'h31, AddrId, 16'h0000);
+    // bad frame on the check word
+    send(16'h0000);
+    send(16'hA232);
+    send(AddrId);
+    send(16'h0000);
+    send(16'h0000, 1'b0, 1'b1, 0);
+    drain();
+    expected.push_back(reply_bytes(8'h31, 4'h2, AddrId, 16'h4B46, 8'h00));
+    expect_replies(expected);
+    expect_read(AddrCounters + 16'(CntScAbort), 16'd2, "two aborts counted");
+    end_test();
+  endtask
+
+  task automatic test_crc_error();
+    request_t r;
+    logic [15:0] interval;
+    logic [7:0] status;
+    begin_test("crc_error");
+    read_register(AddrInterval, interval, status);
+    write_register(AddrCounters + 16'(CntScCrc), 16'h0000);
+    mark_log();
+    r = '{seq: 8'h40, cmd: 4'h1, addr: AddrInterval, data: 16'd500};
+    send(16'h0000);
+    send({4'hA, r.cmd, r.seq});
+    send(r.addr);
+    send(r.data);
+    send({8'h00, request_crc(r) ^ 8'h01});
+    send(16'h0000);
+    send({4'hA, r.cmd, r.seq});
+    send(r.addr);
+    send(r.data);
+    send({8'h01, request_crc(r)});
+    drain();
+    expect_replies(none);
+    expect_read(AddrCounters + 16'(CntScCrc), 16'd2, "two CRC errors counted");
+    expect_read(AddrInterval, interval, "interval not written");
+    end_test();
+  endtask
+
+  task automatic test_unknown_command();
+    request_t r;
+    begin_test("unknown_command");
+    write_register(AddrCounters + 16'(CntScAbort), 16'h0000);
+    mark_log();
+    r = '{seq: 8'h50, cmd: 4'h3, addr: AddrVersion, data: 16'h1234};
+    send(16'h0000);
+    send({4'hA, r.cmd, r.seq});
+    send(r.addr);
+    send(r.data);
+    send({8'h00, request_crc(r)});
+    send(16'h0000);
+    send(16'h1234);
+    send(16'h0000);
+    send(16'h0000);
+    send(16'hA000);
+    drain();
+    expect_replies(none);
+    expect_read(AddrCounters + 16'(CntScAbort), 16'd3, "unknown command and stray words");
+    end_test();
+  endtask
+
+  task automatic test_queue_full();
+    msg_t expected[$];
+    logic [15:0] value;
+    logic [7:0] status;
+    begin_test("queue_full_counting");
+    do_reset(2);
+    tx_q.delete();
+    pop_enable = 1'b0;
+    mark_log();
+    for (int i = 0; i < 6; i++) begin
+      send_request(4'h2, 8'(8'h60 + i), AddrVersion, 16'(i));
+    end
+    drain();
+    expect_true(prio_valid, "queue holds messages");
+    pop_enable = 1'b1;
+    wait_cycles(6 * FrameCycles);
+    for (int i = 0; i < 4; i++) begin
+      expected.push_back(reply_bytes(8'(8'h60 + i), 4'h2, AddrVersion, 16'h0100, 8'h00));
+    end
+    expect_replies(expected);
+    read_register(AddrCounters + 16'(CntScLost), value, status);
+    expect_true(value == 16'd2, $sformatf("SC_LOST %0d, expected 2", value));
+    end_test();
+  endtask
+
+  // a pop in the cycle of a reply does not make room in a full queue
+  task automatic test_pop_meets_full();
+    msg_t got[$];
+    int unsigned previous;
+    begin_test("pop_in_cycle_of_full_queue");
+    pop_enable = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      send_request(4'h2, next_seq, AddrId, 16'(i));
+      next_seq++;
+    end
+    drain();
+    expect_true(m_queue.size() == 4, "queue full before the test");
+    previous = pop_meets_full;
+    mark_log();
+    align_phase = 8;
+    wait_cycles(2 * FrameCycles);
+    pop_on_exec = 1'b1;
+    send_request(4'h2, next_seq, AddrVersion, 16'h0000);
+    next_seq++;
+    drain();
+    pop_on_exec = 1'b0;
+    expect_true(pop_meets_full == previous + 1, "the pop met a reply at a full queue");
+    pop_enable = 1'b1;
+    wait_cycles(6 * FrameCycles);
+    take_replies(got);
+    expect_true(got.size() == 4, $sformatf("%0d replies, expected 4", got.size()));
+    for (int i = 0; i < got.size(); i++) begin
+      expect_true({got[i].bytes[3], got[i].bytes[4]} == AddrId, "the late reply was dropped");
+    end
+    end_test();
+  endtask
+
+  // a reply and a status message dropped in one cycle are both counted
+  task automatic test_double_drop();
+    int unsigned previous;
+    logic [15:0] value;
+    logic [7:0] status;
+    begin_test("reply_and_status_dropped_together");
+    write_register(AddrInterval, 16'd64);
+    write_register(AddrCounters + 16'(CntScLost), 16'h0000);
+    pop_enable = 1'b0;
+    previous = double_drops;
+    align_phase = 8;
+    wait_cycles(2 * FrameCycles);
+    for (int i = 0; i < 80 && double_drops == previous; i++) begin
+      send_request(4'h2, next_seq, AddrId, 16'h0000);
+      next_seq++;
+      while (tx_q.size() > 2) begin
+        @(posedge clk);
+      end
+    end
+    drain();
+    expect_true(double_drops > previous, "a reply and a status met a full queue");
+    pop_enable = 1'b1;
+    wait_cycles(6 * FrameCycles);
+    read_register(AddrCounters + 16'(CntScLost), value, status);
+    expect_true(value > 16'd4, $sformatf("SC_LOST %0d", value));
+    write_register(AddrInterval, 16'd1024);
+    end_test();
+  endtask
+
+  task automatic test_status_messages(logic [15:0] interval, int unsigned expected_spacing);
+    int unsigned frames[$];
+    int unsigned seqs  [$];
+    begin_test($sformatf("status_interval_%0d", interval));
+    write_register(AddrInterval, interval);
+    wait_cycles(int'(expected_spacing) * FrameCycles * 4);
+    for (int i = log_mark; i < popped.size(); i++) begin
+      if (popped[i].bytes[0] == 8'h02) begin
+        frames.push_back({popped[i].bytes[2], popped[i].bytes[3]});
+        seqs.push_back(popped[i].bytes[1]);
+      end
+    end
+    expect_true(frames.size() >= 3, $sformatf("%0d status messages", frames.size()));
+    for (int i = 2; i < frames.size(); i++) begin
+      expect_true((frames[i] - frames[i-1]) % 65536 == expected_spacing, $sformatf(
+                  "status frames %0d and %0d", frames[i-1], frames[i]));
+      expect_true((seqs[i] - seqs[i-1]) % 256 == 1, "status sequence steps by one");
+    end
+    end_test();
+  endtask
+
+  task automatic test_shadow_timing();
+    longint unsigned write_cycle;
+    longint unsigned change_cycle;
+    logic [1:0] previous;
+    begin_test("shadow_active_timing");
+    for (int phase = 0; phase < 2; phase++) begin
+      previous = reg2hw.up_mode;
+      // fields in cycle 8 mod 9 put the access on a frame enable
+      align_phase = phase == 0 ? 8 : 0;
+      wait_cycles(2 * FrameCycles);
+      mark_log();
+      send_request(4'h1, next_seq, AddrUpMode, 16'(previous ^ 2'b01));
+      next_seq++;
+      write_cycle  = 0;
+      change_cycle = 0;
+      while (tx_q.size() != 0 || change_cycle == 0) begin
+        @(negedge clk);
+        #2;
+        if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
+        if (write_cycle != 0 && change_cycle == 0 && reg2hw.up_mode != previous) begin
+          change_cycle = cycle;
+        end
+        if (write_cycle != 0 && cycle > write_cycle + 30) break;
+      end
+      if (phase == 0) begin
+        expect_true(write_cycle % FrameCycles == 0, "write lands on a frame enable");
+        expect_true(change_cycle == write_cycle + FrameCycles + 1, $sformatf(
+                    "write in %0d, active in %0d", write_cycle, change_cycle));
+      end else begin
+        expect_true(write_cycle % FrameCycles == 1, "write one cycle after an enable");
+        expect_true(change_cycle == write_cycle + FrameCycles, $sformatf(
+                    "write in %0d, active in %0d", write_cycle, change_cycle));
+      end
+      @(posedge clk);
+      drain();
+    end
+    end_test();
+  endtask
+
+  task automatic test_counter_saturation();
+    begin_test("counter_saturation_and_clear");
+    write_register(AddrCounters + 16'(CntDlCorrected), 16'h0000);
+    hw_saturate = 1'b1;
+    wait_cycles(65600);
+    hw_saturate = 1'b0;
+    expect_read(AddrCounters + 16'(CntDlCorrected), 16'hFFFF, "saturated counter");
+    // an event in the clearing cycle is lost
+    event_on_exec = 1'b1;
+    write_register(AddrCounters + 16'(CntDlCorrected), 16'h1234);
+    expect_read(AddrCounters + 16'(CntDlCorrected), 16'd0, "clear wins over the event");
+    expect_read(AddrCounters + 16'(CntDlCorrected), 16'd1, "event of the previous read");
+    event_on_exec = 1'b0;
+    end_test();
+  endtask
+
+  task automatic test_bunch_counter();
+    bit seen_top;
+    bit seen_wrap;
+    begin_test("bunch_counter_wrap");
+    expect_true(bcnt_short_wraps > 0, "short orbit wrapped");
+    bc0_enable = 1'b0;
+    seen_top   = 1'b0;
+    seen_wrap  = 1'b0;
+    repeat (Cfg.orbit_length * FrameCycles + 20) begin
+      @(negedge clk);
+      #2;
+      if (bcnt == 12'(Cfg.orbit_length - 1)) seen_top = 1'b1;
+      if (seen_top && bcnt == 12'd0) seen_wrap = 1'b1;
+    end
+    @(posedge clk);
+    expect_true(seen_top && seen_wrap, "bcnt reached orbit_length - 1 and wrapped");
+    expect_true(bcnt_wraps > 0, "model saw the default orbit wrap");
+    bc0_enable = 1'b1;
+    end_test();
+  endtask
+
+  task automatic test_fast_commands();
+    int unsigned issued;
+    begin_test("fast_command_latency");
+    issued = 0;
+    for (int i = 0; i < 60; i++) begin
+      send(16'h0000, chance(7, 8), 1'b1, chance(1, 4) ? 4 + int'(below(40)) : 0);
+    end
+    while (tx_q.size() != 0) begin
+      @(negedge clk);
+      #2;
+      if (fc != '0) issued++;
+    end
+    @(posedge clk);
+    expect_true(issued > 10, $sformatf("%0d fast commands issued", issued));
+    end_test();
+  endtask
+
+  task automatic test_monitor();
+    int unsigned previous;
+    begin_test("seu_monitor");
+    monitor_random = 1'b0;
+    record_mode = 1'b1;
+    boundary_request = 1'b1;
+    wait_cycles(1);
+    previous = dut_watchdogs;
+    wait_cycles((WatchdogFrames - 1) * FrameCycles);
+    expect_true(dut_watchdogs == previous, "no watchdog within 15 frames of a boundary");
+    wait_cycles(2 * FrameCycles);
+    expect_true(dut_watchdogs == previous + 1, "watchdog after 16 frames without a boundary");
+    expect_true(mon_alarm, "watchdog raises the alarm");
+    clear_request = 1'b1;
+    wait_cycles(3);
+    expect_true(!mon_alarm, "alarm clear");
+    record_mode = 1'b0;
+    previous = dut_watchdogs;
+    wait_cycles(40 * FrameCycles);
+    expect_true(dut_watchdogs == previous, "no watchdog outside record mode");
+    record_mode = 1'b1;
+    monitor_random = 1'b1;
+    wait_cycles(20000);
+    monitor_random = 1'b0;
+    record_mode = 1'b1;
+    end_test();
+  endtask
+
+  task automatic test_reset_net_glitch();
+    begin_test("single_reset_net_masked");
+    hw_random = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      send_request(4'h2, next_seq, AddrId, 16'h0000);
+      next_seq++;
+      wait_cycles(int'(below(50)));
+      glitch_net = int'(below(3));
+    end
+    drain();
+    hw_random = 1'b0;
+    end_test();
+  endtask
+
+  // random traffic
+  function automatic logic [15:0] random_address();
+    int unsigned pick;
+    pick = below(10);
+    case (pick)
+      0: return 16'(below(16));
+      1, 2: return AddrCounters + 16'(below(16));
+      3: return AddrSeu + 16'(below(16));
+      4, 5, 6: return AddrChannels + 16'(below(16 * (Channels + 2)));
+      7: return AddrInterval;
+      8: return 16'(rand32());
+      default: return 16'(below(8));
+    endcase
+  endfunction
+
+  task automatic random_request(ref request_t last);
+    request_t r;
+    int unsigned kind;
+    r.seq  = 8'(rand32());
+    r.cmd  = chance(1, 2) ? 4'h1 : 4'h2;
+    r.addr = random_address();
+    r.data = chance(1, 3) ? 16'(below(200)) : 16'(rand32());
+    if (r.addr == AddrControl && chance(3, 4)) begin
+      r.data = 16'h0004;
+    end
+    kind = below(20);
+    if (kind < 4) begin
+      r = last;
+    end else if (kind < 6) begin
+      r.seq = last.seq;
+    end
+    last = r;
+    send(16'h0000);
+    if (chance(1, 12)) begin
+      send(16'h0000);
+    end
+    kind = below(25);
+    send({4'hA, kind == 0 ? 4'(below(16)) : r.cmd, r.seq}, kind != 1, 1'b1, 0);
+    send(r.addr, kind != 2, kind != 2, kind == 2 ? 5 : 0);
+    send(r.data, kind != 3);
+    send({kind == 4 ? 8'h80 : 8'h00, request_crc(r) ^ (kind == 5 ? 8'h10 : 8'h00)}, kind != 6);
+    if (kind == 7) begin
+      send(16'(rand32()));
+    end
+  endtask
+
+  task automatic test_random(int unsigned requests);
+    request_t last;
+    begin_test("random_traffic");
+    last = '{seq: 8'h00, cmd: 4'h2, addr: AddrId, data: 16'h0000};
+    hw_random = 1'b1;
+    monitor_random = 1'b1;
+    pop_anytime = 1'b1;
+    for (int unsigned i = 0; i < requests; i++) begin
+      random_request(last);
+      while (tx_q.size() > 6) begin
+        @(posedge clk);
+      end
+      if (chance(1, 10)) begin
+        pop_enable = !pop_enable;
+      end
+      if (chance(1, 60)) begin
+        send(16'h0000, 1'b1, 1'b1, 3 + int'(below(60)));
+      end
+      if (chance(1, 150)) begin
+        wait_cycles(int'(below(9 * 6)));
+        reset_hold = 1 + int'(below(3));
+      end
+      if (chance(1, 40)) begin
+        glitch_net = int'(below(3));
+      end
+    end
+    pop_enable  = 1'b1;
+    pop_anytime = 1'b0;
+    drain();
+    wait_cycles(8 * FrameCycles);
+    hw_random = 1'b0;
+    monitor_random = 1'b0;
+    record_mode = 1'b1;
+    end_test();
+  endtask
+
+  // main sequence
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = $urandom();
+    end
+    $display("seed %0d", seed);
+    rng_state = seed == 0 ? 32'h1 : seed;
+    for (int i = 0; i < 8; i++) begin
+      void'(rand32());
+    end
+    model_reset();
+    // reset goes low before the first clock edge
+    #1 rst_n = '0;
+    reset_hold = 4;
+    wait_cycles(8);
+
+    test_crc_reference();
+    test_first_access();
+    test_round_trip();
+    test_unknown_address();
+    test_same_sequence();
+    test_retry_replays();
+    test_first_after_reset();
+    test_bad_start();
+    test_abort_mid_request();
+    test_crc_error();
+    test_unknown_command();
+    test_queue_full();
+    test_pop_meets_full();
+    test_double_drop();
+    test_status_messages(16'd10, 64);
+    test_status_messages(16'd100, 100);
+    test_shadow_timing();
+    test_counter_saturation();
+    test_bunch_counter();
+    test_fast_commands();
+    test_monitor();
+    test_reset_net_glitch();
+    test_random(1500);
+
+    $display(
+        "cycles %0d, requests executed %0d, duplicates %0d, aborts %0d, CRC errors %0d, lost %0d",
+        total_cycles, access_cycle.size(), stat_total[2], stat_total[1], stat_total[0],
+        stat_total[3]);
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0 || errors != 0) begin
+      $fatal(1, "%0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,453 @@
+module kk_regfile
+  import kk_pkg::*;
+#(
+    parameter kk_cfg_t CFG   = KK_CFG_DEFAULT,
+    parameter type     REQ_T = kk_pkg::kk_reg_req_t,
+    parameter type     RSP_T = kk_pkg::kk_reg_rsp_t
+) (
+    input  logic                             clk_i,
+    input  kk_rst_t                          rst_ni,
+    input  logic                             frame_en_i,
+    input  REQ_T                             reg_req_i,
+    output RSP_T                             reg_rsp_o,
+    output kk_reg2hw_t                       reg2hw_o,
+    output kk_ch_reg2hw_t [CFG.channels-1:0] ch_reg2hw_o,
+    input  kk_hw2reg_t                       hw2reg_i,
+    input  kk_ch_hw2reg_t [CFG.channels-1:0] ch_hw2reg_i,
+    output logic                             mismatch_o
+);
+
+  localparam int unsigned Channels = CFG.channels;
+  localparam int unsigned DataWidth = KK_REG_DATA_W;
+  localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
+  localparam int unsigned ChannelCounters = 3;
+  localparam int unsigned CellsGlobal = 4;
+  localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
+  localparam int unsigned NumCells =
+      CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS + Channels * CellsPerChannel;
+  localparam logic [3:0] RegionLog2 = 4'(unsigned'($clog2(CFG.region_bytes)));
+  localparam logic [DataWidth-1:0] BuildValue = {4'h0, RegionLog2, 2'b00, 6'(Channels)};
+
+  typedef logic [DataWidth-1:0] data_t;
+
+  typedef struct packed {
+    logic [1:0] up_mode;
+    data_t      status_interval;
+    logic       prbs_check;
+  } config_t;
+
+  typedef struct packed {
+    logic [1:0] up_mode;
+    data_t      status_interval;
+  } active_t;
+
+  typedef struct packed {
+    logic core_reset;
+    logic prio_reset;
+    logic alarm_clear;
+  } pulse_t;
+
+  typedef struct packed {
+    logic       enable;
+    logic [7:0] burst;
+    logic [7:0] count;
+  } ch_config_t;
+
+  typedef struct packed {
+    logic reset;
+    logic overflow_clear;
+  } ch_pulse_t;
+
+  localparam config_t ConfigReset = '{
+      up_mode: 2'(KK_MODE_RECORDS),
+      status_interval: KK_STATUS_INTERVAL_RESET,
+      prbs_check: 1'b0
+  };
+
+  localparam active_t ActiveReset = '{
+      up_mode: 2'(KK_MODE_RECORDS),
+      status_interval: KK_STATUS_INTERVAL_RESET
+  };
+
+  localparam ch_config_t ChConfigReset = '{
+      enable: 1'b1,
+      burst: KK_BURST_RESET,
+      count: KK_COUNT_RESET
+  };
+
+  logic       [         NumCells-1:0]                      cell_mismatch;
+
+  logic                                                    write;
+  logic       [    KK_REG_ADDR_W-1:0]                      addr;
+  data_t                                                   wdata;
+  logic                                                    global_page;
+  logic       [                  7:0]                      global_offset;
+  logic       [ChannelIndexWidth-1:0]                      channel_index;
+  logic                                                    channel_page;
+  logic       [                  3:0]                      register_offset;
+
+  config_t                                                 config_d;
+  config_t                                                 config_q;
+  active_t                                                 active_d;
+  active_t                                                 active_q;
+  pulse_t                                                  pulse_d;
+  pulse_t                                                  pulse_q;
+  RSP_T                                                    rsp_d;
+
+  logic       [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
+  logic       [     KK_NUM_UNITS-1:0][      DataWidth-1:0] seu_value;
+  ch_config_t [         Channels-1:0]                      ch_config_q;
+  ch_pulse_t  [         Channels-1:0]                      ch_pulse_q;
+  data_t      [         Channels-1:0][ChannelCounters-1:0] ch_counter_value;
+  logic       [         Channels-1:0]                      channel_write;
+  data_t      [         Channels-1:0]                      channel_read;
+
+  logic                                                    hit;
+  data_t      [                 15:0]                      counter_table;
+  data_t      [                 15:0]                      seu_table;
+  data_t      [  KK_MAX_CHANNELS-1:0]                      channel_table;
+  data_t                                                   read_value;
+
+  // request decode
+  assign write = reg_req_i.valid && reg_req_i.write;
+  assign addr = reg_req_i.addr;
+  assign wdata = reg_req_i.wdata;
+  assign global_page = addr[KK_REG_ADDR_W-1:8] == '0;
+  assign global_offset = addr[7:0];
+  assign channel_index = ChannelIndexWidth'((addr - KK_ADDR_CHANNEL_BASE) >> 4);
+  assign channel_page = addr >= KK_ADDR_CHANNEL_BASE &&
+      channel_index < ChannelIndexWidth'(Channels);
+  assign register_offset = addr[3:0];
+
+  function automatic logic write_to(logic write_en, logic [KK_REG_ADDR_W-1:0] address,
+                                    logic [KK_REG_ADDR_W-1:0] target);
+    return write_en && address == target;
+  endfunction
+
+  // global configuration
+  always_comb begin
+    config_d = config_q;
+    if (write_to(write, addr, KK_ADDR_UP_MODE)) begin
+      config_d.up_mode = wdata[1:0];
+    end
+    if (write_to(write, addr, KK_ADDR_STATUS_INTERVAL)) begin
+      config_d.status_interval = wdata < KK_STATUS_INTERVAL_MIN ? KK_STATUS_INTERVAL_MIN : wdata;
+    end
+    if (write_to(write, addr, KK_ADDR_DL_CONTROL)) begin
+      config_d.prbs_check = wdata[0];
+    end
+  end
+
+  kk_tmr_reg #(
+      .T          (config_t),
+      .RESET_VALUE(ConfigReset)
+  ) u_config (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (config_d),
+      .q_o       (config_q),
+      .mismatch_o(cell_mismatch[0])
+  );
+
+  // shadows load at every frame enable, which is the first one after any write, and a write
+  // in the enable cycle itself lands one enable later
+  always_comb begin
+    active_d = active_q;
+    if (frame_en_i) begin
+      active_d.up_mode = config_q.up_mode;
+      active_d.status_interval = config_q.status_interval;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T          (active_t),
+      .RESET_VALUE(ActiveReset)
+  ) u_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (active_d),
+      .q_o       (active_q),
+      .mismatch_o(cell_mismatch[1])
+  );
+
+  // control pulses
+  always_comb begin
+    pulse_d = '0;
+    if (write_to(write, addr, KK_ADDR_CONTROL)) begin
+      pulse_d.core_reset  = wdata[KK_CTRL_CORE_RESET];
+      pulse_d.prio_reset  = wdata[KK_CTRL_PRIO_RESET];
+      pulse_d.alarm_clear = wdata[KK_CTRL_ALARM_CLEAR];
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(pulse_t)
+  ) u_pulse (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pulse_d),
+      .q_o       (pulse_q),
+      .mismatch_o(cell_mismatch[2])
+  );
+
+  always_comb begin
+    reg2hw_o = '0;
+    reg2hw_o.core_reset = pulse_q.core_reset;
+    reg2hw_o.prio_reset = pulse_q.prio_reset;
+    reg2hw_o.alarm_clear = pulse_q.alarm_clear;
+    reg2hw_o.up_mode = kk_up_mode_e'(active_q.up_mode);
+    reg2hw_o.status_interval = active_q.status_interval;
+    reg2hw_o.prbs_check = config_q.prbs_check;
+  end
+
+  // global counters
+  for (genvar i = 0; i < KK_NUM_COUNTERS; i++) begin : g_counter
+    kk_tmr_counter #(
+        .WIDTH    (DataWidth),
+        .MAX_VALUE('1),
+        .SATURATE (1'b1)
+    ) u_counter (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clr_i       (write_to(write, addr, KK_ADDR_COUNTER_BASE + 16'(i))),
+        .load_i      (1'b0),
+        .load_value_i('0),
+        .inc_i       (hw2reg_i.counter_event[i]),
+        .q_o         (counter_value[i]),
+        .mismatch_o  (cell_mismatch[CellsGlobal+i])
+    );
+  end
+
+  for (genvar u = 0; u < KK_NUM_UNITS; u++) begin : g_seu
+    kk_tmr_counter #(
+        .WIDTH    (DataWidth),
+        .MAX_VALUE('1),
+        .SATURATE (1'b1)
+    ) u_counter (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clr_i       (write_to(write, addr, KK_ADDR_SEU_BASE + 16'(u))),
+        .load_i      (1'b0),
+        .load_value_i('0),
+        .inc_i       (hw2reg_i.seu_event[u]),
+        .q_o         (seu_value[u]),
+        .mismatch_o  (cell_mismatch[CellsGlobal+KK_NUM_COUNTERS+u])
+    );
+  end
+
+  // channel registers
+  for (genvar c = 0; c < Channels; c++) begin : g_channel
+    localparam int unsigned CellBase = CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS +
+        c * CellsPerChannel;
+
+    ch_config_t            ch_config_d;
+    ch_pulse_t             ch_pulse_d;
+    logic       [2:0]      counter_event;
+    logic       [2:0][3:0] counter_offset;
+
+    assign channel_write[c] = write && channel_page && channel_index == ChannelIndexWidth'(c);
+
+    always_comb begin
+      ch_config_d = ch_config_q[c];
+      ch_pulse_d  = '0;
+      if (channel_write[c]) begin
+        case (register_offset)
+          KK_CH_CONTROL: begin
+            ch_config_d.enable = wdata[0];
+            ch_pulse_d.reset   = wdata[1];
+          end
+          KK_CH_STATUS: ch_pulse_d.overflow_clear = wdata[1];
+          KK_CH_COUNT_SHADOW: ch_config_d.count = wdata[7:0] == '0 ? 8'd1 : wdata[7:0];
+          KK_CH_BURST_SHADOW: begin
+            if (wdata[7:0] == '0) begin
+              ch_config_d.burst = 8'd1;
+            end else if (wdata[7:0] > KK_BURST_RESET) begin
+              ch_config_d.burst = KK_BURST_RESET;
+            end else begin
+              ch_config_d.burst = wdata[7:0];
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    kk_tmr_reg #(
+        .T          (ch_config_t),
+        .RESET_VALUE(ChConfigReset)
+    ) u_ch_config (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (ch_config_d),
+        .q_o       (ch_config_q[c]),
+        .mismatch_o(cell_mismatch[CellBase])
+    );
+
+    kk_tmr_reg #(
+        .T(ch_pulse_t)
+    ) u_ch_pulse (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (ch_pulse_d),
+        .q_o       (ch_pulse_q[c]),
+        .mismatch_o(cell_mismatch[CellBase+1])
+    );
+
+    assign counter_event = {
+      ch_hw2reg_i[c].drop_event, ch_hw2reg_i[c].bad_packet_event, ch_hw2reg_i[c].overflow_event
+    };
+    assign counter_offset = {KK_CH_DROPPED, KK_CH_BAD_PACKETS, KK_CH_OVERFLOWS};
+
+    for (genvar k = 0; k < ChannelCounters; k++) begin : g_ch_counter
+      kk_tmr_counter #(
+          .WIDTH    (DataWidth),
+          .MAX_VALUE('1),
+          .SATURATE (1'b1)
+      ) u_counter (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .clr_i       (channel_write[c] && register_offset == counter_offset[k]),
+          .load_i      (1'b0),
+          .load_value_i('0),
+          .inc_i       (counter_event[k]),
+          .q_o         (ch_counter_value[c][k]),
+          .mismatch_o  (cell_mismatch[CellBase+2+k])
+      );
+    end
+
+    always_comb begin
+      ch_reg2hw_o[c] = '0;
+      ch_reg2hw_o[c].enable = ch_config_q[c].enable;
+      ch_reg2hw_o[c].reset = ch_pulse_q[c].reset;
+      ch_reg2hw_o[c].overflow_clear = ch_pulse_q[c].overflow_clear;
+      ch_reg2hw_o[c].burst_shadow = ch_config_q[c].burst;
+      ch_reg2hw_o[c].count_shadow = ch_config_q[c].count;
+    end
+
+    // channel read view
+    always_comb begin
+      case (register_offset)
+        KK_CH_CONTROL: channel_read[c] = data_t'(ch_config_q[c].enable);
+        KK_CH_STATUS:
+        channel_read[c] = data_t'({
+          ch_hw2reg_i[c].reset_pending,
+          ch_hw2reg_i[c].in_transfer,
+          ch_hw2reg_i[c].overflow,
+          ch_hw2reg_i[c].pending
+        });
+        KK_CH_BURST_ACTIVE: channel_read[c] = data_t'(ch_hw2reg_i[c].burst_active);
+        KK_CH_COUNT_ACTIVE: channel_read[c] = data_t'(ch_hw2reg_i[c].count_active);
+        KK_CH_COUNT_SHADOW: channel_read[c] = data_t'(ch_config_q[c].count);
+        KK_CH_BURST_SHADOW: channel_read[c] = data_t'(ch_config_q[c].burst);
+        KK_CH_OVERFLOWS: channel_read[c] = ch_counter_value[c][0];
+        KK_CH_BAD_PACKETS: channel_read[c] = ch_counter_value[c][1];
+        KK_CH_DROPPED: channel_read[c] = ch_counter_value[c][2];
+        KK_CH_READ_POINTER: channel_read[c] = ch_hw2reg_i[c].read_ptr;
+        KK_CH_COMMIT_POINTER: channel_read[c] = ch_hw2reg_i[c].commit_ptr;
+        default: channel_read[c] = '0;
+      endcase
+    end
+  end
+
+  // read data
+  // the views are padded to a power of two so that no index runs past an array
+  always_comb begin
+    counter_table = '0;
+    seu_table = '0;
+    channel_table = '0;
+    counter_table[KK_NUM_COUNTERS-1:0] = counter_value;
+    seu_table[KK_NUM_UNITS-1:0] = seu_value;
+    channel_table[Channels-1:0] = channel_read;
+  end
+
+  always_comb begin
+    hit = 1'b0;
+    read_value = '0;
+    if (global_page) begin
+      hit = 1'b1;
+      case (global_offset)
+        KK_ADDR_ID[7:0]: read_value = KK_ID_VALUE;
+        KK_ADDR_VERSION[7:0]: read_value = KK_VERSION_VALUE;
+        KK_ADDR_BUILD[7:0]: read_value = BuildValue;
+        KK_ADDR_CONTROL[7:0]: read_value = '0;
+        KK_ADDR_UP_MODE[7:0]: read_value = data_t'(config_q.up_mode);
+        KK_ADDR_STATUS_INTERVAL[7:0]: read_value = config_q.status_interval;
+        KK_ADDR_DL_CONTROL[7:0]: read_value = data_t'(config_q.prbs_check);
+        KK_ADDR_SCHED_STATUS[7:0]: begin
+          read_value = data_t'({
+            hw2reg_i.prio_reset_pending,
+            hw2reg_i.saved_valid,
+            hw2reg_i.saved_channel,
+            2'b00,
+            hw2reg_i.active_valid,
+            hw2reg_i.active_channel
+          });
+        end
+        KK_ADDR_DL_STATUS[7:0]: read_value = data_t'({hw2reg_i.dl_offset, hw2reg_i.dl_locked});
+        KK_ADDR_SEU_STATUS[7:0]: read_value = data_t'(hw2reg_i.seu_alarm);
+        default: begin
+          if (global_offset >= KK_ADDR_COUNTER_BASE[7:0] &&
+              global_offset < KK_ADDR_COUNTER_BASE[7:0] + 8'(KK_NUM_COUNTERS)) begin
+            read_value = counter_table[global_offset[3:0]];
+          end else if (global_offset >= KK_ADDR_SEU_BASE[7:0] &&
+              global_offset < KK_ADDR_SEU_BASE[7:0] + 8'(KK_NUM_UNITS)) begin
+            read_value = seu_table[global_offset[3:0]];
+          end else begin
+            hit = 1'b0;
+          end
+        end
+      endcase
+    end else if (channel_page && register_offset <= KK_CH_COMMIT_POINTER) begin
+      hit = 1'b1;
+      read_value = channel_table[channel_index[KK_CH_W-1:0]];
+    end
+  end
+
+  // response
+  always_comb begin
+    rsp_d = '0;
+    rsp_d.valid = reg_req_i.valid;
+    rsp_d.error = reg_req_i.valid && !hit;
+    rsp_d.rdata = reg_req_i.valid && !reg_req_i.write ? read_value : '0;
+  end
+
+  kk_tmr_reg #(
+      .T(RSP_T)
+  ) u_response (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (rsp_d),
+      .q_o       (reg_rsp_o),
+      .mismatch_o(cell_mismatch[3])
+  );
+
+  assign mismatch_o = |cell_mismatch;
+
+`ifndef SYNTHESIS
+  logic rst_vote_n;
+  assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+
+  a_response_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) reg_rsp_o.valid == $past(
+      reg_req_i.valid
+  ));
+
+  a_error_reads_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      reg_rsp_o.error |-> reg_rsp_o.rdata == '0);
+
+  a_interval_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      config_q.status_interval >= KK_STATUS_INTERVAL_MIN);
+
+  for (genvar c = 0; c < Channels; c++) begin : g_check_channel
+    a_burst_range :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        ch_config_q[c].burst >= 8'd1 && ch_config_q[c].burst <= KK_BURST_RESET);
+
+    a_count_range :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n) ch_config_q[c].count != '0);
+  end
+`endif
+
+endmodule

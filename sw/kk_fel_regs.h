@@ -1,0 +1,265 @@
+#ifndef KK_FEL_REGS_H
+#define KK_FEL_REGS_H
+
+#include <stdint.h>
+
+/* global registers */
+#define KK_FEL_ID                    0x0000u
+#define KK_FEL_VERSION               0x0001u
+#define KK_FEL_BUILD                 0x0002u
+#define KK_FEL_CONTROL               0x0004u
+#define KK_FEL_UP_MODE               0x0005u
+#define KK_FEL_STATUS_INTERVAL       0x0006u
+#define KK_FEL_DL_CONTROL            0x0007u
+#define KK_FEL_SCHED_STATUS          0x0008u
+#define KK_FEL_DL_STATUS             0x0009u
+#define KK_FEL_SEU_STATUS            0x000Au
+#define KK_FEL_COUNTER_BASE          0x0010u
+#define KK_FEL_SEU_BASE              0x0020u
+#define KK_FEL_CHANNEL_BASE          0x0100u
+#define KK_FEL_CHANNEL_STRIDE        0x0010u
+
+/* reset values */
+#define KK_FEL_ID_VALUE              0x4B46u
+#define KK_FEL_VERSION_VALUE         0x0100u
+#define KK_FEL_CONTROL_RESET         0x0000u
+#define KK_FEL_UP_MODE_RESET         0x0000u
+#define KK_FEL_STATUS_INTERVAL_RESET 1024u
+#define KK_FEL_DL_CONTROL_RESET      0x0000u
+#define KK_FEL_SCHED_STATUS_RESET    0x0000u
+#define KK_FEL_DL_STATUS_RESET       0x0000u
+#define KK_FEL_SEU_STATUS_RESET      0x0000u
+#define KK_FEL_COUNTER_RESET         0x0000u
+#define KK_FEL_COUNTER_MAX           0xFFFFu
+
+/* BUILD */
+#define KK_FEL_BUILD_CHANNELS_SHIFT    0u
+#define KK_FEL_BUILD_CHANNELS_MASK     0x003Fu
+#define KK_FEL_BUILD_REGION_LOG2_SHIFT 8u
+#define KK_FEL_BUILD_REGION_LOG2_MASK  0x0F00u
+
+/* CONTROL, write one */
+#define KK_FEL_CONTROL_CORE_RESET_SHIFT  0u
+#define KK_FEL_CONTROL_CORE_RESET        0x0001u
+#define KK_FEL_CONTROL_PRIO_RESET_SHIFT  1u
+#define KK_FEL_CONTROL_PRIO_RESET        0x0002u
+#define KK_FEL_CONTROL_ALARM_CLEAR_SHIFT 2u
+#define KK_FEL_CONTROL_ALARM_CLEAR       0x0004u
+
+/* UP_MODE */
+#define KK_FEL_UP_MODE_SHIFT    0u
+#define KK_FEL_UP_MODE_MASK     0x0003u
+#define KK_FEL_UP_MODE_RECORDS  0u
+#define KK_FEL_UP_MODE_PRBS     1u
+#define KK_FEL_UP_MODE_LOOPBACK 2u
+
+/* STATUS_INTERVAL, in frames */
+#define KK_FEL_STATUS_INTERVAL_MASK 0xFFFFu
+#define KK_FEL_STATUS_INTERVAL_MIN  64u
+
+/* DL_CONTROL */
+#define KK_FEL_DL_CONTROL_PRBS_CHECK_SHIFT 0u
+#define KK_FEL_DL_CONTROL_PRBS_CHECK       0x0001u
+
+/* SCHED_STATUS */
+#define KK_FEL_SCHED_ACTIVE_CHANNEL_SHIFT 0u
+#define KK_FEL_SCHED_ACTIVE_CHANNEL_MASK  0x001Fu
+#define KK_FEL_SCHED_ACTIVE_VALID_SHIFT   5u
+#define KK_FEL_SCHED_ACTIVE_VALID         0x0020u
+#define KK_FEL_SCHED_SAVED_CHANNEL_SHIFT  8u
+#define KK_FEL_SCHED_SAVED_CHANNEL_MASK   0x1F00u
+#define KK_FEL_SCHED_SAVED_VALID_SHIFT    13u
+#define KK_FEL_SCHED_SAVED_VALID          0x2000u
+#define KK_FEL_SCHED_PRIO_RESET_SHIFT     14u
+#define KK_FEL_SCHED_PRIO_RESET_PENDING   0x4000u
+
+/* DL_STATUS */
+#define KK_FEL_DL_STATUS_LOCKED_SHIFT 0u
+#define KK_FEL_DL_STATUS_LOCKED       0x0001u
+#define KK_FEL_DL_STATUS_OFFSET_SHIFT 1u
+#define KK_FEL_DL_STATUS_OFFSET_MASK  0x00FEu
+
+/* SEU_STATUS */
+#define KK_FEL_SEU_STATUS_ALARM_SHIFT 0u
+#define KK_FEL_SEU_STATUS_ALARM       0x0001u
+
+/* global counters, offsets from KK_FEL_COUNTER_BASE */
+#define KK_FEL_CNT_DL_CORRECTED     0u
+#define KK_FEL_CNT_DL_UNCORRECTABLE 1u
+#define KK_FEL_CNT_SC_CRC           2u
+#define KK_FEL_CNT_SC_ABORT         3u
+#define KK_FEL_CNT_SC_DUPLICATE     4u
+#define KK_FEL_CNT_SC_LOST          5u
+#define KK_FEL_CNT_SRAM_SBE         6u
+#define KK_FEL_CNT_SRAM_DED         7u
+#define KK_FEL_CNT_DL_PRBS          8u
+#define KK_FEL_CNT_WATCHDOG         9u
+#define KK_FEL_CNT_ALIGN_RESYNC0    10u
+#define KK_FEL_CNT_ALIGN_RESYNC1    11u
+#define KK_FEL_CNT_ALIGN_RESYNC2    12u
+#define KK_FEL_NUM_COUNTERS         13u
+
+/* disagreement counters, offsets from KK_FEL_SEU_BASE */
+#define KK_FEL_UNIT_INGEST  0u
+#define KK_FEL_UNIT_BUFFER  1u
+#define KK_FEL_UNIT_SCHED   2u
+#define KK_FEL_UNIT_STAGE   3u
+#define KK_FEL_UNIT_FRAMER  4u
+#define KK_FEL_UNIT_ENCODER 5u
+#define KK_FEL_UNIT_ALIGNER 6u
+#define KK_FEL_UNIT_DECODER 7u
+#define KK_FEL_UNIT_FC      8u
+#define KK_FEL_UNIT_SC      9u
+#define KK_FEL_UNIT_REGFILE 10u
+#define KK_FEL_UNIT_MONITOR 11u
+#define KK_FEL_NUM_UNITS    12u
+
+/* channel registers, offsets from the channel's base */
+#define KK_FEL_CH_CONTROL        0x0u
+#define KK_FEL_CH_STATUS         0x1u
+#define KK_FEL_CH_BURST_ACTIVE   0x2u
+#define KK_FEL_CH_COUNT_ACTIVE   0x3u
+#define KK_FEL_CH_COUNT_SHADOW   0x4u
+#define KK_FEL_CH_BURST_SHADOW   0x5u
+#define KK_FEL_CH_OVERFLOWS      0x6u
+#define KK_FEL_CH_BAD_PACKETS    0x7u
+#define KK_FEL_CH_DROPPED        0x8u
+#define KK_FEL_CH_READ_POINTER   0x9u
+#define KK_FEL_CH_COMMIT_POINTER 0xAu
+
+#define KK_FEL_CH_CONTROL_RESET 0x0001u
+#define KK_FEL_CH_BURST_RESET   128u
+#define KK_FEL_CH_COUNT_RESET   1u
+#define KK_FEL_CH_BURST_MAX     128u
+
+/* CH_CONTROL */
+#define KK_FEL_CH_CONTROL_ENABLE_SHIFT  0u
+#define KK_FEL_CH_CONTROL_ENABLE        0x0001u
+#define KK_FEL_CH_CONTROL_RESET_SHIFT   1u
+#define KK_FEL_CH_CONTROL_CHANNEL_RESET 0x0002u
+
+/* CH_STATUS */
+#define KK_FEL_CH_STATUS_PENDING_SHIFT       0u
+#define KK_FEL_CH_STATUS_PENDING             0x0001u
+#define KK_FEL_CH_STATUS_OVERFLOW_SHIFT      1u
+#define KK_FEL_CH_STATUS_OVERFLOW            0x0002u
+#define KK_FEL_CH_STATUS_IN_TRANSFER_SHIFT   2u
+#define KK_FEL_CH_STATUS_IN_TRANSFER         0x0004u
+#define KK_FEL_CH_STATUS_RESET_PENDING_SHIFT 3u
+#define KK_FEL_CH_STATUS_RESET_PENDING       0x0008u
+
+/* BURST and COUNT fields */
+#define KK_FEL_CH_BURST_MASK 0x00FFu
+#define KK_FEL_CH_COUNT_MASK 0x00FFu
+
+/* slow-control request words */
+#define KK_FEL_SC_IDLE          0x0000u
+#define KK_FEL_SC_START_TAG     0xAu
+#define KK_FEL_SC_TAG_SHIFT     12u
+#define KK_FEL_SC_CMD_SHIFT     8u
+#define KK_FEL_SC_CMD_MASK      0x0F00u
+#define KK_FEL_SC_SEQ_MASK      0x00FFu
+#define KK_FEL_SC_CMD_WRITE     0x1u
+#define KK_FEL_SC_CMD_READ      0x2u
+#define KK_FEL_SC_REQUEST_WORDS 4u
+
+/* priority messages */
+#define KK_FEL_MSG_REPLY          0x01u
+#define KK_FEL_MSG_STATUS         0x02u
+#define KK_FEL_MSG_REPLY_BYTES    8u
+#define KK_FEL_MSG_STATUS_BYTES   5u
+#define KK_FEL_REPLY_OK           0x00u
+#define KK_FEL_REPLY_BAD_ADDRESS  0x01u
+#define KK_FEL_STATUS_FLAG_LOCKED 0x01u
+#define KK_FEL_STATUS_FLAG_ALARM  0x02u
+
+/* uplink frame and record stream */
+#define KK_FEL_UP_HEADER              0xF628u
+#define KK_FEL_UP_PAYLOAD_BYTES       26u
+#define KK_FEL_UP_FRAME_BYTES         36u
+#define KK_FEL_UP_RS_N                17u
+#define KK_FEL_UP_RS_K                13u
+#define KK_FEL_UP_SCRAMBLER_TAP_LONG  58u
+#define KK_FEL_UP_SCRAMBLER_TAP_SHORT 39u
+#define KK_FEL_GF_POLY                0x11Du
+#define KK_FEL_REC_IDLE               0u
+#define KK_FEL_REC_DATA               1u
+#define KK_FEL_REC_MARKER             2u
+#define KK_FEL_REC_PRIO               3u
+#define KK_FEL_REC_KIND_SHIFT         6u
+#define KK_FEL_REC_START_FLAG         0x20u
+#define KK_FEL_REC_CHANNEL_MASK       0x1Fu
+#define KK_FEL_MARK_DED               0x01u
+#define KK_FEL_MARK_CHANNEL_RESET     0x02u
+#define KK_FEL_MARK_CORE_RESET        0x03u
+
+/* downlink frame */
+#define KK_FEL_DL_HEADER              0xE4u
+#define KK_FEL_DL_FRAME_BITS          72u
+#define KK_FEL_DL_RS_N                8u
+#define KK_FEL_DL_RS_K                6u
+#define KK_FEL_DL_SCRAMBLER_TAP_LONG  23u
+#define KK_FEL_DL_SCRAMBLER_TAP_SHORT 18u
+
+/* fast command bits */
+#define KK_FEL_FC_L1A        0x01u
+#define KK_FEL_FC_BC0        0x02u
+#define KK_FEL_FC_ECR        0x04u
+#define KK_FEL_FC_OCR        0x08u
+#define KK_FEL_FC_CALIB      0x10u
+#define KK_FEL_FC_USER_SHIFT 5u
+#define KK_FEL_FC_USER_MASK  0xE0u
+
+/* CRCs, MSB first, no reflection, no final inversion */
+#define KK_FEL_CRC8_POLY  0x07u
+#define KK_FEL_CRC8_INIT  0xFFu
+#define KK_FEL_CRC16_POLY 0x1021u
+#define KK_FEL_CRC16_INIT 0xFFFFu
+
+/* front-end packets */
+#define KK_FEL_FE_IDLE 0x00u
+
+static inline uint16_t kk_fel_ch_addr(unsigned channel, unsigned offset)
+{
+    return (uint16_t)(KK_FEL_CHANNEL_BASE + KK_FEL_CHANNEL_STRIDE * channel + offset);
+}
+
+static inline uint16_t kk_fel_counter_addr(unsigned index)
+{
+    return (uint16_t)(KK_FEL_COUNTER_BASE + index);
+}
+
+static inline uint16_t kk_fel_seu_addr(unsigned unit)
+{
+    return (uint16_t)(KK_FEL_SEU_BASE + unit);
+}
+
+static inline uint8_t kk_fel_crc8(uint8_t crc, uint8_t data)
+{
+    unsigned value = (unsigned)(crc ^ data);
+
+    for (int bit = 0; bit < 8; bit++) {
+        value = (value & 0x80u) ? (value << 1) ^ KK_FEL_CRC8_POLY : (value << 1);
+    }
+    return (uint8_t)value;
+}
+
+/* the four words of a request: start, address, data and check */
+static inline void kk_fel_sc_request(uint16_t words[KK_FEL_SC_REQUEST_WORDS], unsigned cmd,
+                                     uint8_t seq, uint16_t addr, uint16_t data)
+{
+    uint8_t crc = KK_FEL_CRC8_INIT;
+
+    words[0] = (uint16_t)((KK_FEL_SC_START_TAG << KK_FEL_SC_TAG_SHIFT) |
+                          ((cmd & 0xFu) << KK_FEL_SC_CMD_SHIFT) | seq);
+    words[1] = addr;
+    words[2] = data;
+
+    for (int i = 0; i < 3; i++) {
+        crc = kk_fel_crc8(crc, (uint8_t)(words[i] >> 8));
+        crc = kk_fel_crc8(crc, (uint8_t)words[i]);
+    }
+    words[3] = crc;
+}
+
+#endif
