@@ -530,7 +530,8 @@ A status message is queued at frame enable n when the status timer reaches the
 active ``STATUS_INTERVAL`` less one. The timer counts frame enables from zero
 after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
 or above the interval less one. The frame number is n modulo 65536. The status
-sequence number counts status messages from zero after ``rst_ni``. The flags are
+sequence number counts status messages from zero after ``rst_ni``, including
+those dropped on a full queue. The flags are
 the output values in the cycle of enable n.
 
 The queue holds four messages. A message that finds it full is dropped and
@@ -732,7 +733,10 @@ and read back from it; the logic uses the active copy, which loads from the
 shadow at the first frame enable after the write, except the per-channel burst
 size and transfer count, which load at the channel's transfer boundary. The
 per-channel active copies are readable. Write-one bits act once and read as
-zero.
+zero. A write to a read-only register has no effect and is answered with status
+``0x00``. The burst and count fields are bits 7:0 and the clamps apply to that
+field, so ``0x00FF`` written to ``BURST_SHADOW`` stores 128 and ``0x0100``
+stores 1.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1029,6 +1033,13 @@ Concurrent requests
      - the order of record selection above
    * - reply and status message queued in one cycle
      - the reply first
+   * - pop and a new message meeting a full queue in one cycle
+     - the message is dropped and counted in ``SC_LOST``, because the pop frees
+       its entry only from the next cycle
+   * - reply and status message both dropped in one cycle
+     - both are counted in ``SC_LOST``, the second one cycle later
+   * - disagreement or watchdog event and alarm clear in one cycle
+     - the alarm stays set
    * - channel reset and uplink core reset pending together
      - the core reset acts first and the channel reset is then complete
 
