@@ -1,0 +1,1 @@
+-f rtl/kk_fel.f
