@@ -1,0 +1,288 @@
+from collections import Counter
+
+import galois
+import numpy as np
+import reedsolo
+
+from fel_codes import GF_EXP, GF_MUL, GF_POLY, crc8, up_descrambler
+from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CORE_RESET, MAX_BURST,
+                    PAYLOAD_BYTES, UP_HEADER)
+
+RS_N = 17
+RS_K = 13
+DATA_BITS = 8 * PAYLOAD_BYTES
+SPOILED_BYTES = 8
+MAX_CHANNELS = 32
+MAX_MESSAGE = 16
+
+_codecs = {}
+
+
+def codecs():
+    # the galois objects take seconds to build, so they are made on first use
+    if not _codecs:
+        field = galois.GF(2 ** 8, irreducible_poly=GF_POLY, primitive_element=2, verify=False)
+        _codecs["field"] = field
+        _codecs["galois"] = galois.ReedSolomon(255, 255 - (RS_N - RS_K), field=field, alpha=field(2), c=0)
+        _codecs["reedsolo"] = reedsolo.RSCodec(nsym=RS_N - RS_K, nsize=255, fcr=0, prim=GF_POLY,
+                                               generator=2, c_exp=8)
+    return _codecs
+
+
+def read_hex(path, width_bytes):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line:
+                rows.append(bytes.fromhex(line.rjust(2 * width_bytes, "0")))
+    return np.frombuffer(b"".join(rows), dtype=np.uint8).reshape(-1, width_bytes)
+
+
+def correct_codewords(codes):
+    codes = np.asarray(codes, dtype=np.uint8)
+    syndromes = np.zeros(len(codes), dtype=np.uint8)
+    for power in range(RS_N - RS_K):
+        value = np.zeros(len(codes), dtype=np.uint8)
+        for index in range(RS_N):
+            value ^= GF_MUL[codes[:, index], GF_EXP[(power * (RS_N - 1 - index)) % 255]]
+        syndromes |= value
+    corrected = codes.copy()
+    status = np.zeros(len(codes), dtype=np.int8)
+    disagreements = 0
+    suspects = np.nonzero(syndromes)[0]
+    if len(suspects):
+        field = codecs()["field"]
+        decoder = codecs()["galois"]
+        fallback = codecs()["reedsolo"]
+        messages, errors = decoder.decode(field(codes[suspects]), output="codeword", errors=True)
+        for row, index in enumerate(suspects):
+            try:
+                fixed_rs = np.frombuffer(bytes(fallback.decode(bytes(codes[index]))[1]), dtype=np.uint8)
+            except reedsolo.ReedSolomonError:
+                fixed_rs = None
+            fixed_galois = None if errors[row] < 0 else np.asarray(messages[row], dtype=np.uint8)
+            if fixed_galois is not None and np.count_nonzero(fixed_galois != codes[index]) > 2:
+                fixed_galois = None
+            if fixed_rs is not None and (len(fixed_rs) != RS_N
+                                         or np.count_nonzero(fixed_rs != codes[index]) > 2):
+                fixed_rs = None
+            agree = (fixed_galois is None and fixed_rs is None) or (
+                fixed_galois is not None and fixed_rs is not None and np.array_equal(fixed_galois, fixed_rs))
+            if not agree:
+                disagreements += 1
+            if fixed_galois is None or not agree:
+                status[index] = -1
+            else:
+                corrected[index] = fixed_galois
+                status[index] = 1
+    return corrected, status, disagreements
+
+
+class PacketParser:
+    def __init__(self):
+        self.synced = False
+        self.expect = 0
+        self.current = None
+        self.packets = []
+        self.discarded = 0
+        self.offset_errors = 0
+
+    def lose(self):
+        if self.current is not None:
+            self.discarded += 1
+        self.synced = False
+        self.current = None
+
+    def feed(self, payload, flag, offset):
+        done = []
+        errors = 0
+        if flag:
+            if self.synced and self.expect != offset:
+                errors += 1
+                self.lose()
+            if not self.synced:
+                self.synced = True
+                self.expect = offset
+                self.current = None
+        if not self.synced:
+            return done, errors
+        position = 0
+        while position < len(payload):
+            if self.expect:
+                take = min(self.expect, len(payload) - position)
+                if self.current is not None:
+                    self.current += payload[position:position + take]
+                position += take
+                self.expect -= take
+                if self.expect == 0 and self.current is not None:
+                    done.append(bytes(self.current))
+                    self.current = None
+            else:
+                length = payload[position]
+                position += 1
+                if length == 0:
+                    errors += 1
+                    self.lose()
+                    break
+                self.current = bytearray()
+                self.expect = length
+        return done, errors
+
+
+def _header(stream, bad, position):
+    if position + 3 > len(stream):
+        return None
+    tag = stream[position]
+    kind = tag >> 6
+    flag = (tag >> 5) & 1
+    channel = tag & 0x1F
+    length = stream[position + 1]
+    size = 4 if flag else 3
+    if position + size > len(stream) or any(bad[position:position + size]):
+        return None
+    if crc8(stream[position:position + size - 1]) != stream[position + size - 1]:
+        return None
+    offset = stream[position + 2] if flag else None
+    if flag and kind != KIND_DATA:
+        return None
+    if kind == KIND_IDLE and (channel or length):
+        return None
+    if kind == KIND_DATA and not 1 <= length <= MAX_BURST:
+        return None
+    if kind == KIND_DATA and flag and offset >= length:
+        return None
+    if kind == KIND_MARKER and length != 3:
+        return None
+    if kind == KIND_PRIORITY and (channel or not 1 <= length <= MAX_MESSAGE):
+        return None
+    return kind, flag, channel, length, offset, size
+
+
+def decode_frames(frames):
+    frames = np.asarray(frames, dtype=np.uint8).reshape(-1, 36)
+    count = len(frames)
+    header_errors = int(np.count_nonzero((frames[:, 0] != UP_HEADER[0]) | (frames[:, 1] != UP_HEADER[1])))
+    code_a = frames[:, 2::2]
+    code_b = frames[:, 3::2]
+    fixed_a, status_a, disagree_a = correct_codewords(code_a)
+    fixed_b, status_b, disagree_b = correct_codewords(code_b)
+    scrambled = np.zeros((count, PAYLOAD_BYTES), dtype=np.uint8)
+    scrambled[:, 0::2] = fixed_a[:, :RS_K]
+    scrambled[:, 1::2] = fixed_b[:, :RS_K]
+    frame_bad = (status_a < 0) | (status_b < 0)
+
+    descrambler = up_descrambler()
+    plain = bytearray()
+    bad = []
+    for index in range(count):
+        value = descrambler.run(int.from_bytes(bytes(scrambled[index]), "big"), DATA_BITS)
+        if index == 0:
+            continue
+        plain += value.to_bytes(PAYLOAD_BYTES, "big")
+        if frame_bad[index]:
+            bad += [True] * PAYLOAD_BYTES
+        elif frame_bad[index - 1]:
+            bad += [True] * SPOILED_BYTES + [False] * (PAYLOAD_BYTES - SPOILED_BYTES)
+        else:
+            bad += [False] * PAYLOAD_BYTES
+
+    report = {
+        "frames": count,
+        "header_errors": header_errors,
+        "corrected": int(np.count_nonzero(status_a > 0) + np.count_nonzero(status_b > 0)),
+        "uncorrectable": int(np.count_nonzero(status_a < 0) + np.count_nonzero(status_b < 0)),
+        "decoder_disagreements": disagree_a + disagree_b,
+    }
+    report.update(parse_records(bytes(plain), bad))
+    return report
+
+
+def parse_records(stream, bad):
+    parsers = [PacketParser() for _ in range(MAX_CHANNELS)]
+    kinds = Counter()
+    markers = []
+    messages = []
+    stream_errors = 0
+    resyncs = 0
+    synced = True
+    position = 0
+    total = len(stream)
+    pending = None
+    while position < total:
+        if not synced:
+            found = None
+            for candidate in range(position, total - 2):
+                head = _header(stream, bad, candidate)
+                if head is None:
+                    continue
+                following = candidate + head[5] + head[3]
+                if following >= total:
+                    break
+                if _header(stream, bad, following) is not None:
+                    found = candidate
+                    break
+            if found is None:
+                break
+            position = found
+            synced = True
+            resyncs += 1
+        head = _header(stream, bad, position)
+        if head is None:
+            if position + 4 > total:
+                break
+            if not any(bad[position:position + 4]):
+                stream_errors += 1
+            synced = False
+            if pending is not None:
+                parsers[pending[0]].packets += pending[1]
+                parsers[pending[0]].offset_errors += pending[2]
+                pending = None
+            for parser in parsers:
+                parser.lose()
+            position += 1
+            continue
+        kind, flag, channel, length, offset, size = head
+        start = position + size
+        end = start + length
+        if end > total:
+            break
+        kinds[kind] += 1
+        payload = stream[start:end]
+        spoiled = any(bad[start:end])
+        position = end
+        if pending is not None:
+            channel_held, packets, errors = pending
+            pending = None
+            if kind == KIND_MARKER and not spoiled and payload[0] == MARK_CORE_RESET:
+                parsers[channel_held].lose()
+            else:
+                parsers[channel_held].packets += packets
+                parsers[channel_held].offset_errors += errors
+        if kind == KIND_DATA:
+            if spoiled:
+                parsers[channel].lose()
+            else:
+                pending = (channel,) + parsers[channel].feed(payload, flag, offset)
+        elif kind == KIND_MARKER:
+            parsers[channel].lose()
+            if not spoiled:
+                markers.append((channel, payload[0], (payload[1] << 8) | payload[2]))
+        elif kind == KIND_PRIORITY and not spoiled:
+            messages.append(bytes(payload))
+    if pending is not None:
+        parsers[pending[0]].packets += pending[1]
+        parsers[pending[0]].offset_errors += pending[2]
+    offset_errors = sum(parser.offset_errors for parser in parsers)
+    return {
+        "records": {name: kinds[code] for code, name in
+                    ((KIND_IDLE, "idle"), (KIND_DATA, "data"), (KIND_MARKER, "marker"),
+                     (KIND_PRIORITY, "priority"))},
+        "stream_errors": stream_errors + offset_errors,
+        "resyncs": resyncs,
+        "markers": markers,
+        "messages": messages,
+        "packets": {channel: parser.packets for channel, parser in enumerate(parsers) if parser.packets},
+        "discarded": {channel: parser.discarded for channel, parser in enumerate(parsers)
+                      if parser.discarded},
+    }

@@ -1,0 +1,315 @@
+from collections import deque
+from dataclasses import dataclass
+
+from fel_codes import crc8
+from fel_dl import FIELDS_LATENCY, Transmitter
+
+SC_LATENCY = 16
+
+START_TAG = 0xA
+CMD_WRITE = 0x1
+CMD_READ = 0x2
+IDLE_WORD = 0x0000
+
+MSG_REPLY = 0x01
+MSG_STATUS = 0x02
+REPLY_OK = 0x00
+REPLY_BAD_ADDRESS = 0x01
+QUEUE_DEPTH = 4
+
+STATUS_INTERVAL_RESET = 1024
+STATUS_INTERVAL_MIN = 64
+
+ID_VALUE = 0x4B46
+VERSION_VALUE = 0x0100
+
+ADDR_ID = 0x0000
+ADDR_VERSION = 0x0001
+ADDR_BUILD = 0x0002
+ADDR_CONTROL = 0x0004
+ADDR_UP_MODE = 0x0005
+ADDR_STATUS_INTERVAL = 0x0006
+ADDR_DL_CONTROL = 0x0007
+ADDR_SCHED_STATUS = 0x0008
+ADDR_DL_STATUS = 0x0009
+ADDR_SEU_STATUS = 0x000A
+ADDR_COUNTER_BASE = 0x0010
+ADDR_SEU_BASE = 0x0020
+ADDR_CHANNEL_BASE = 0x0100
+CHANNEL_STRIDE = 16
+
+COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLICATE",
+            "SC_LOST", "SRAM_SBE", "SRAM_DED", "DL_PRBS", "WATCHDOG",
+            "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
+SEU_UNITS = 12
+
+CH_CONTROL = 0
+CH_STATUS = 1
+CH_BURST_ACTIVE = 2
+CH_COUNT_ACTIVE = 3
+CH_COUNT_SHADOW = 4
+CH_BURST_SHADOW = 5
+CH_OVERFLOWS = 6
+CH_BAD_PACKETS = 7
+CH_DROPPED = 8
+CH_READ_POINTER = 9
+CH_COMMIT_POINTER = 10
+CH_REGISTERS = 11
+
+
+class UnmodelledRegister(Exception):
+    pass
+
+
+class AmbiguousRead(Exception):
+    def __init__(self, message, cycle):
+        super().__init__(message)
+        self.cycle = cycle
+
+
+# request words
+
+def start_word(command, sequence):
+    return (START_TAG << 12) | ((command & 0xF) << 8) | (sequence & 0xFF)
+
+
+def check_word(start, address, data):
+    payload = [start >> 8, start & 0xFF, address >> 8, address & 0xFF, data >> 8, data & 0xFF]
+    return crc8(payload)
+
+
+def request_words(command, sequence, address, data):
+    start = start_word(command, sequence)
+    return [start, address & 0xFFFF, data & 0xFFFF, check_word(start, address & 0xFFFF, data & 0xFFFF)]
+
+
+def request_frames(words, scrambler_state=0, user=0, fc=0, idle_words=1):
+    transmitter = Transmitter(scrambler_state)
+    frames = [transmitter.frame(user, IDLE_WORD, fc) for _ in range(idle_words)]
+    frames += [transmitter.frame(user, word, fc) for word in words]
+    return frames, transmitter.scrambler.state
+
+
+# priority messages
+
+def reply_message(sequence, command, address, data, status):
+    return bytes([MSG_REPLY, sequence & 0xFF, command & 0xFF, address >> 8, address & 0xFF,
+                  data >> 8, data & 0xFF, status])
+
+
+def status_message(sequence, frame, locked, alarm=False):
+    return bytes([MSG_STATUS, sequence & 0xFF, (frame >> 8) & 0xFF, frame & 0xFF,
+                  int(locked) | (int(alarm) << 1)])
+
+
+@dataclass
+class Access:
+    cycle: int
+    sequence: int
+    command: int
+    address: int
+    data: int
+    duplicate: bool
+
+
+class Agent:
+    WAIT = 0
+    READY = 1
+    ADDRESS = 2
+    DATA = 3
+    CHECK = 4
+
+    def __init__(self):
+        self.state = self.WAIT
+        self.last = None
+        self.accesses = []
+        self.events = {"SC_CRC": [], "SC_ABORT": [], "SC_DUPLICATE": []}
+        self.words = []
+
+    def frame(self, good, word, t_last):
+        event_cycle = t_last + FIELDS_LATENCY
+        if not good:
+            if self.state in (self.ADDRESS, self.DATA, self.CHECK):
+                self.events["SC_ABORT"].append(event_cycle)
+            self.state = self.WAIT
+            return
+        if self.state == self.WAIT:
+            if word == IDLE_WORD:
+                self.state = self.READY
+        elif self.state == self.READY:
+            if word == IDLE_WORD:
+                return
+            if word >> 12 == START_TAG and (word >> 8) & 0xF in (CMD_WRITE, CMD_READ):
+                self.words = [word]
+                self.state = self.ADDRESS
+            else:
+                self.events["SC_ABORT"].append(event_cycle)
+                self.state = self.WAIT
+        elif self.state in (self.ADDRESS, self.DATA):
+            self.words.append(word)
+            self.state += 1
+        else:
+            start, address, data = self.words
+            self.state = self.WAIT
+            if word >> 8 or word != check_word(start, address, data):
+                self.events["SC_CRC"].append(event_cycle)
+                return
+            key = (start & 0xFF, (start >> 8) & 0xF, address, data)
+            duplicate = key == self.last
+            if duplicate:
+                self.events["SC_DUPLICATE"].append(event_cycle)
+            self.last = key
+            self.accesses.append(Access(t_last + SC_LATENCY, *key, duplicate))
+
+
+class PriorityQueue:
+    def __init__(self):
+        self.entries = deque()
+        self.lost_cycles = []
+
+    def push(self, cycle, message):
+        if len(self.entries) >= QUEUE_DEPTH:
+            self.lost_cycles.append(cycle)
+            return False
+        self.entries.append((cycle, message))
+        return True
+
+    def pop_available(self, cycle):
+        if self.entries and self.entries[0][0] < cycle:
+            return self.entries.popleft()[1]
+        return None
+
+
+def _count(events, clear, cycle):
+    return min(0xFFFF, sum(1 for event in events if clear < event <= cycle))
+
+
+class RegisterFile:
+    # reads of registers whose value the model cannot predict raise
+
+    def __init__(self, channels, region_bytes, uplink, timeline, agent, receiver_periods):
+        self.channels = channels
+        self.region_bytes = region_bytes
+        self.uplink = uplink
+        self.timeline = timeline
+        self.agent = agent
+        self.periods = receiver_periods
+        self.up_mode = 0
+        self.status_interval = STATUS_INTERVAL_RESET
+        self.dl_control = 0
+        self.clears = {name: -1 for name in COUNTERS}
+        self.last_reply = None
+
+    def _counter_events(self, name):
+        if name == "DL_CORRECTED":
+            return self.timeline.corrected_cycles
+        if name == "DL_UNCORRECTABLE":
+            return self.timeline.uncorrectable_cycles
+        if name in self.agent.events:
+            return self.agent.events[name]
+        if name == "SC_LOST":
+            return self.uplink.queue.lost_cycles
+        if name in ("SRAM_SBE", "SRAM_DED"):
+            raise UnmodelledRegister(f"{name} depends on scrub timing")
+        return []
+
+    def _dl_status(self, cycle):
+        states = set()
+        for probe in range(cycle - 4, cycle + 5):
+            locked, offset = self.timeline.locked_internal(probe, self.periods)
+            states.add((locked, offset))
+            states.add((self.timeline.locked(probe), offset if locked else None))
+        if len(states) != 1:
+            raise AmbiguousRead("DL_STATUS read near a lock change", cycle)
+        locked, offset = states.pop()
+        if not locked:
+            raise AmbiguousRead("DL_STATUS offset while unlocked", cycle)
+        return 1 | (offset << 1)
+
+    def read(self, address, cycle):
+        if address == ADDR_ID:
+            return ID_VALUE
+        if address == ADDR_VERSION:
+            return VERSION_VALUE
+        if address == ADDR_BUILD:
+            return self.channels | ((self.region_bytes.bit_length() - 1) << 8)
+        if address == ADDR_CONTROL:
+            return 0
+        if address == ADDR_UP_MODE:
+            return self.up_mode
+        if address == ADDR_STATUS_INTERVAL:
+            return self.status_interval
+        if address == ADDR_DL_CONTROL:
+            return self.dl_control
+        if address == ADDR_SCHED_STATUS:
+            raise UnmodelledRegister("SCHED_STATUS")
+        if address == ADDR_DL_STATUS:
+            return self._dl_status(cycle)
+        if address == ADDR_SEU_STATUS:
+            return 0
+        if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
+            name = COUNTERS[address - ADDR_COUNTER_BASE]
+            return _count(self._counter_events(name), self.clears[name], cycle)
+        if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
+            return 0
+        channel, offset = self._channel(address)
+        if channel is not None:
+            return self.uplink.channel_register(channel, offset, cycle)
+        return None
+
+    def write(self, address, data, cycle):
+        if address == ADDR_CONTROL:
+            if data & 1:
+                self.uplink.request_core_reset(cycle)
+            if data & 2:
+                self.uplink.request_priority_reset(cycle)
+            return True
+        if address == ADDR_UP_MODE:
+            if data & 3 in (1, 2):
+                raise UnmodelledRegister("PRBS and loopback payload modes")
+            self.up_mode = data & 3
+            return True
+        if address == ADDR_STATUS_INTERVAL:
+            self.status_interval = max(STATUS_INTERVAL_MIN, data)
+            self.uplink.write_status_interval(self.status_interval, cycle)
+            return True
+        if address == ADDR_DL_CONTROL:
+            if data & 1:
+                raise UnmodelledRegister("downlink PRBS check")
+            self.dl_control = 0
+            return True
+        if address in (ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_SCHED_STATUS, ADDR_DL_STATUS,
+                       ADDR_SEU_STATUS):
+            return True
+        if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
+            self.clears[COUNTERS[address - ADDR_COUNTER_BASE]] = cycle
+            return True
+        if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
+            return True
+        channel, offset = self._channel(address)
+        if channel is not None:
+            self.uplink.write_channel_register(channel, offset, data, cycle)
+            return True
+        return False
+
+    def _channel(self, address):
+        if address < ADDR_CHANNEL_BASE:
+            return None, None
+        channel, offset = divmod(address - ADDR_CHANNEL_BASE, CHANNEL_STRIDE)
+        if channel >= self.channels or offset >= CH_REGISTERS:
+            return None, None
+        return channel, offset
+
+    def access(self, access):
+        if access.duplicate:
+            return self.last_reply
+        if access.command == CMD_WRITE:
+            present = self.write(access.address, access.data, access.cycle)
+            data = access.data
+        else:
+            value = self.read(access.address, access.cycle)
+            present = value is not None
+            data = value if present else 0
+        status = REPLY_OK if present else REPLY_BAD_ADDRESS
+        self.last_reply = reply_message(access.sequence, access.command, access.address, data, status)
+        return self.last_reply

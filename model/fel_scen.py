@@ -1,0 +1,769 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from fel_codes import DL_CORRECTED
+from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
+                    DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
+                    serial_channel)
+from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BASE, ADDR_ID,
+                    ADDR_STATUS_INTERVAL, ADDR_VERSION, CH_BURST_ACTIVE, CH_BURST_SHADOW,
+                    CH_COMMIT_POINTER, CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW,
+                    CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
+                    AmbiguousRead, RegisterFile, request_words, start_word)
+from fel_stim import Segment, channel_stimulus, check_peak
+from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
+                    PAYLOAD_BYTES, Uplink, encode_uplink)
+
+REPLAN = "replan"
+
+
+@dataclass
+class Build:
+    channels: int = 24
+    region: int = 1024
+    lock: int = 8
+    unlock: int = 8
+    window: int = 64
+    orbit: int = 3564
+
+
+@dataclass
+class Request:
+    frame: int
+    words: list
+    label: str
+    sequence: int = None
+
+
+def channel_address(channel, offset):
+    return ADDR_CHANNEL_BASE + CHANNEL_STRIDE * channel + offset
+
+
+class Run:
+    def __init__(self, build, scenario, frames, seed, ber, slip):
+        self.build = build
+        self.scenario = scenario
+        self.frames = frames
+        self.cycles = FRAME_CYCLES * frames
+        self.seed = seed
+        self.ber = ber
+        self.slip = slip
+        self.sequence = int(np.random.default_rng([seed, 11]).integers(0, 256))
+        self.requests = []
+        self.slips = []
+        self.bursts = []
+        self.flips = []
+        self.restarts = {}
+        self.delays = {}
+        rng = np.random.default_rng([seed, 1])
+        self.drop = int(rng.integers(0, FRAME_BITS))
+        self.scrambler_state = int(rng.integers(0, 1 << 23))
+        self.phases = [int(value) for value in rng.integers(0, FRAME_CYCLES, build.channels)]
+
+    # request helpers
+
+    def _next_sequence(self):
+        value = self.sequence
+        self.sequence = (self.sequence + 1) & 0xFF
+        return value
+
+    def _add(self, frame, words, label, sequence=None):
+        index = len(self.requests)
+        shift = sum(count for position, count in self.delays.items() if position <= index)
+        self.requests.append(Request(frame + shift, list(words), label, sequence))
+        return self.requests[-1]
+
+    def write(self, frame, address, data, label=None):
+        sequence = self._next_sequence()
+        words = request_words(CMD_WRITE, sequence, address, data)
+        return self._add(frame, words, label or f"write {address:#06x}", sequence)
+
+    def read(self, frame, address, label=None):
+        sequence = self._next_sequence()
+        words = request_words(CMD_READ, sequence, address, 0)
+        return self._add(frame, words, label or f"read {address:#06x}", sequence)
+
+    def raw(self, frame, words, label):
+        return self._add(frame, words, label)
+
+    def access_cycle(self, frame):
+        last_bit = self.bit_of_frame(frame + 3) + FRAME_BITS - 1
+        return last_bit // 8 + SC_LATENCY
+
+    def bit_of_frame(self, frame):
+        # received bit index, valid before any slip
+        return FRAME_BITS * frame - self.drop
+
+    # downlink
+
+    def simulate_downlink(self):
+        build = self.build
+        lost = sum(max(amount, 0) for _, amount in self.slips)
+        count = self.frames + 4 + lost // FRAME_BITS + 2
+        rng = np.random.default_rng([self.seed, 2])
+        user = rng.integers(0, 1 << 24, count)
+        fc = self.scenario.fast_commands(self, rng, count)
+        sc = np.zeros(count, dtype=np.int64)
+        used = set()
+        for request in self.requests:
+            span = range(request.frame - 1, request.frame + len(request.words))
+            if used.intersection(span):
+                raise ValueError(f"request '{request.label}' overlaps another")
+            used.update(span)
+            for index, word in enumerate(request.words):
+                if request.frame + index < count:
+                    sc[request.frame + index] = word
+        tx = Transmitter(self.scrambler_state).frames(user, sc, fc)
+        impairments = Impairments(self.drop, self.slips, self.bursts, self.ber)
+        noise = np.random.default_rng([self.seed, 3])
+        self.bits = serial_channel(tx, impairments, 8 * self.cycles, noise)
+        config = DownlinkConfig(build.lock, build.unlock, build.window, build.orbit)
+        self.receiver = Receiver(config)
+        self.delivered = self.receiver.run(self.bits)
+        self.timeline = DownlinkTimeline(self.delivered, self.cycles, build.orbit)
+        self.agent = Agent()
+        for frame in self.delivered:
+            self.agent.frame(frame.good, frame.sc, frame.t_last)
+        self.accesses = [access for access in self.agent.accesses if access.cycle < self.cycles]
+
+    # uplink
+
+    def stimulus(self):
+        out = []
+        for channel in range(self.build.channels):
+            segments = self.scenario.segments(self, channel)
+            if channel in self.restarts:
+                restart = self.restarts[channel]
+                segments = [segment for segment in segments if segment.start < restart.start] + [restart]
+            phase = self.phases[channel]
+            cycles, data = channel_stimulus(self.seed, channel, self.cycles, phase, segments)
+            if not check_peak(cycles, phase):
+                raise ValueError(f"channel {channel} exceeds the peak input rate")
+            out.append((cycles.tolist(), data.tolist()))
+        return out
+
+    def simulate_uplink(self):
+        self.front_end = self.stimulus()
+        self.uplink = Uplink(self.build.channels, self.build.region, self.front_end, self.accesses,
+                         self.timeline, list(self.flips))
+        self.registers = RegisterFile(self.build.channels, self.build.region, self.uplink,
+                                      self.timeline, self.agent, self.receiver.periods)
+        self.uplink.registers = self.registers
+        self.uplink.run(self.frames)
+
+    def execute(self, attempts=40):
+        for _ in range(attempts):
+            self.scenario.plan(self)
+            self.simulate_downlink()
+            try:
+                self.simulate_uplink()
+                while self.scenario.second_pass(self):
+                    self.simulate_uplink()
+            except AmbiguousRead as error:
+                self._delay(error.cycle)
+                continue
+            late = self.scenario.retry(self)
+            if late is None:
+                return self
+            if late != REPLAN:
+                self._delay_request(late)
+        raise RuntimeError("scenario could not place its requests")
+
+    def _delay(self, cycle):
+        for access in self.accesses:
+            if access.cycle == cycle:
+                for index, request in enumerate(self.requests):
+                    if request.sequence == access.sequence:
+                        self._delay_request(index)
+                        return
+        raise RuntimeError(f"ambiguous read in cycle {cycle} matches no request")
+
+    def _delay_request(self, index):
+        self.delays[index] = self.delays.get(index, 0) + 1
+
+    # results
+
+    def uplink_frames(self):
+        count = max(0, (self.cycles - 10) // FRAME_CYCLES + 1)
+        return encode_uplink(self.uplink.payloads, count)
+
+    def data_share(self, first_frame=0):
+        rows = np.array(self.uplink.frame_bytes[first_frame:], dtype=np.int64)
+        if len(rows) == 0:
+            return 0.0
+        return float(rows[:, CHANNEL_BYTES].sum()) / (PAYLOAD_BYTES * len(rows))
+
+    def idle_share(self, first_frame=0):
+        rows = np.array(self.uplink.frame_bytes[first_frame:], dtype=np.int64)
+        if len(rows) == 0:
+            return 0.0
+        return float(rows[:, KIND_IDLE].sum()) / (PAYLOAD_BYTES * len(rows))
+
+    def relocks(self):
+        periods = self.receiver.periods
+        events = sorted([position for position, _ in self.slips]
+                        + [position + length for position, length in self.bursts])
+        out = []
+        for index, period in enumerate(periods):
+            lock_bit = period.first + 8
+            if index == 0:
+                reference = 0
+            else:
+                before = [position for position in events if position < lock_bit]
+                reference = before[-1] if before else 0
+            out.append({
+                "offset": period.offset,
+                "lock_cycle": period.check_cycle,
+                "frames": round((lock_bit - reference) / FRAME_BITS, 2),
+                "locked_frames": period.frames,
+                "unlocked": period.unlocked,
+            })
+        return out
+
+    def summary(self):
+        uplink = self.uplink
+        timeline = self.timeline
+        latencies = [event[0] - frame.t_last for event, frame in self._fc_pairs()]
+        locks = self.relocks()
+        records = {"idle": 0, "data": 0, "marker": 0, "priority": 0}
+        names = {KIND_IDLE: "idle", KIND_DATA: "data", KIND_MARKER: "marker", KIND_PRIORITY: "priority"}
+        for _, kind, _, _ in uplink.records:
+            records[names[kind]] += 1
+        replies = []
+        messages = dict(uplink.replies)
+        for access in self.accesses:
+            replies.append({"cycle": access.cycle, "sequence": access.sequence,
+                            "command": access.command, "address": access.address,
+                            "data": access.data, "duplicate": access.duplicate,
+                            "reply": messages[access.cycle].hex() if access.cycle in messages else None})
+        summary = {
+            "scenario": self.scenario.name,
+            "seed": self.seed,
+            "cycles": self.cycles,
+            "channels": self.build.channels,
+            "region_bytes": self.build.region,
+            "ber": self.ber,
+            "lock_frames": locks[0]["frames"] if locks else None,
+            "relock_frames": [lock["frames"] for lock in locks[1:]],
+            "relocks": max(0, len(locks) - 1),
+            "unlocks": sum(1 for lock in locks if lock["unlocked"]),
+            "lock_periods": locks,
+            "fc_events": len(timeline.fc_events),
+            "fc_latency": {"min": min(latencies), "max": max(latencies)} if latencies else None,
+            "dl_corrected": sum(1 for frame in self.delivered if frame.status == DL_CORRECTED),
+            "dl_bad": sum(1 for frame in self.delivered if not frame.good),
+            "sc_accesses": replies,
+            "sc_crc_errors": len(self.agent.events["SC_CRC"]),
+            "sc_aborts": len(self.agent.events["SC_ABORT"]),
+            "sc_duplicates": len(self.agent.events["SC_DUPLICATE"]),
+            "sc_lost": len(uplink.queue.lost_cycles),
+            "records": records,
+            "data_share": round(self.data_share(), 5),
+            "grants": len(uplink.grants),
+            "fill_bursts": uplink.fill_bursts,
+            "preemptions": uplink.preemptions,
+            "spanning_preemptions": uplink.spanning_preemptions,
+            "committed_packets": [channel.committed_packets for channel in uplink.channel_states],
+            "bad_packets": [len(channel.bad_events) for channel in uplink.channel_states],
+            "dropped_packets": [len(channel.drop_events) for channel in uplink.channel_states],
+            "overflows": [len(channel.overflow_events) for channel in uplink.channel_states],
+            "channel_resets": [{"enable": n, "channel": c, "dropped": d}
+                               for n, c, d in uplink.channel_resets],
+            "core_resets": uplink.core_resets,
+            "priority_resets": uplink.priority_resets,
+            "ded_cuts": [{"enable": n, "channel": c, "cut": cut, "dropped": d}
+                         for n, c, cut, d in uplink.ded_cuts],
+            "bcnt_samples": [[cycle, timeline.bcnt(cycle)] for cycle in self._bcnt_cycles()],
+        }
+        summary.update(self.scenario.summary(self))
+        return summary
+
+    def _bcnt_cycles(self):
+        marks = set(range(0, self.cycles, max(1, self.cycles // 16)))
+        for cycle in self.timeline.bc0_cycles[:4]:
+            marks.update(cycle + step for step in (0, 8, 9) if cycle + step < self.cycles)
+        return sorted(marks)
+
+    def _fc_pairs(self):
+        by_cycle = {frame.t_last + FC_LATENCY: frame for frame in self.delivered}
+        return [(event, by_cycle[event[0]]) for event in self.timeline.fc_events]
+
+
+# scenarios
+
+class Scenario:
+    name = "random"
+    frames = 2000
+    ber = 0.0
+    slip = 0
+    fc_rate = 0.05
+
+    def plan(self, run):
+        run.requests = []
+        run.slips = []
+        run.bursts = []
+        run.flips = []
+        run.restarts = {}
+        run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
+        self.setup(run)
+        if run.slip:
+            self.place_slip(run)
+
+    def setup(self, run):
+        pass
+
+    def place_slip(self, run):
+        rng = np.random.default_rng([run.seed, 5])
+        position = int(rng.integers(int(0.4 * run.cycles), int(0.6 * run.cycles))) * 8
+        run.slips.append((position, run.slip))
+
+    def profile(self, run, channel):
+        return "light"
+
+    def segments(self, run, channel):
+        return [Segment(0, self.profile(run, channel))]
+
+    def fast_commands(self, run, rng, count):
+        fc = np.zeros(count, dtype=np.int64)
+        fc[rng.random(count) < self.fc_rate] |= FC_L1A
+        fc[np.arange(count) % run.build.orbit == 40 % run.build.orbit] |= FC_BC0
+        rare = rng.random(count)
+        fc[rare < self.fc_rate / 20] |= FC_ECR
+        fc[(rare > 0.5) & (rare < 0.5 + self.fc_rate / 40)] |= FC_OCR
+        fc[(rare > 0.7) & (rare < 0.7 + self.fc_rate / 20)] |= FC_CALIB
+        pick = (rare > 0.9) & (rare < 0.9 + self.fc_rate / 20)
+        fc[pick] |= 0xE0 & rng.integers(0, 256, count)[pick]
+        return fc
+
+    def second_pass(self, run):
+        return False
+
+    def retry(self, run):
+        return None
+
+    def summary(self, run):
+        return {}
+
+
+class RandomMix(Scenario):
+    name = "random"
+
+    def profile(self, run, channel):
+        return ("backlogged", "quiet", "random", "random", "dirty", "light")[channel % 6]
+
+    def setup(self, run):
+        rng = np.random.default_rng([run.seed, 6])
+        frame = 40
+        while frame < run.frames - 40:
+            channel = int(rng.integers(0, run.build.channels))
+            choice = int(rng.integers(0, 6))
+            if choice == 0:
+                run.read(frame, int(rng.choice([ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_STATUS_INTERVAL])))
+            elif choice == 1:
+                run.write(frame, channel_address(channel, CH_BURST_SHADOW), int(rng.integers(8, 129)))
+            elif choice == 2:
+                run.write(frame, channel_address(channel, CH_COUNT_SHADOW), int(rng.integers(1, 5)))
+            elif choice == 3:
+                run.read(frame, channel_address(channel, CH_BURST_SHADOW))
+            elif choice == 4:
+                run.read(frame, 0x0003, "read of an empty address")
+            else:
+                run.write(frame, 0x00F0, 0x1234, "write to an empty address")
+            frame += int(rng.integers(60, 240))
+
+
+class EndToEndOneChannel(Scenario):
+    name = "e2e_one_channel"
+    frames = 1500
+    fc_rate = 0.1
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        run.read(200, ADDR_ID)
+
+
+class AllChannels(Scenario):
+    name = "all_channels"
+    frames = 4000
+
+    def profile(self, run, channel):
+        return ("random", "dirty", "backlogged", "random")[channel % 4]
+
+    def setup(self, run):
+        run.read(100, ADDR_BUILD)
+        run.read(2000, ADDR_VERSION)
+
+
+class ScRoundtrip(Scenario):
+    name = "sc_roundtrip"
+    frames = 1200
+
+    def profile(self, run, channel):
+        return "light" if channel < 2 else "quiet"
+
+    def setup(self, run):
+        frame = 40
+        step = 8
+
+        def at():
+            nonlocal frame
+            frame += step
+            return frame
+
+        run.write(at(), channel_address(0, CH_COUNT_SHADOW), 0x0003)
+        run.read(at(), channel_address(0, CH_COUNT_SHADOW))
+        run.read(at(), ADDR_ID)
+        run.read(at(), 0x0003, "read of an empty address")
+        run.write(at(), 0x0FFF, 0x5555, "write to an empty address")
+        run.write(at(), ADDR_STATUS_INTERVAL, 0x0020, "status interval below the floor")
+        again = run.read(at(), ADDR_STATUS_INTERVAL)
+        run.raw(at(), again.words, "duplicate of the previous read")
+        words = request_words(CMD_WRITE, run._next_sequence(), channel_address(1, CH_COUNT_SHADOW), 9)
+        words[3] ^= 0x01
+        run.raw(at(), words, "request with a bad check word")
+        run.raw(at(), [start_word(0x3, run._next_sequence())], "start word with an unknown command")
+        run.read(at(), ADDR_COUNTER_BASE + 2, "read SC_CRC")
+        run.read(at(), ADDR_COUNTER_BASE + 3, "read SC_ABORT")
+        run.read(at(), ADDR_COUNTER_BASE + 4, "read SC_DUPLICATE")
+        run.write(at(), ADDR_COUNTER_BASE + 4, 0, "clear SC_DUPLICATE")
+        run.read(at(), ADDR_COUNTER_BASE + 4, "read SC_DUPLICATE after the clear")
+        frame += 30
+        run.read(at(), channel_address(0, CH_COUNT_ACTIVE))
+        run.read(at(), channel_address(1, CH_CONTROL))
+
+
+class PreemptSpan(Scenario):
+    name = "preempt_span"
+    frames = 3000
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        rng = np.random.default_rng([run.seed, 6])
+        frame = 60
+        while frame < run.frames - 30:
+            run.read(frame, ADDR_ID)
+            frame += int(rng.integers(7, 16))
+
+    def summary(self, run):
+        return {"measured": {"preemptions": run.uplink.preemptions,
+                             "spanning_preemptions": run.uplink.spanning_preemptions}}
+
+
+class ShadowWrite(Scenario):
+    name = "shadow_write"
+    frames = 1500
+
+    def profile(self, run, channel):
+        return "backlogged" if channel == 0 else ("light" if channel < 4 else "quiet")
+
+    def setup(self, run):
+        run.write(30, channel_address(0, CH_COUNT_SHADOW), 4)
+        self.burst_write = run.write(150, channel_address(0, CH_BURST_SHADOW), 40)
+        self.count_write = run.write(156, channel_address(0, CH_COUNT_SHADOW), 2)
+        run.read(162, channel_address(0, CH_BURST_ACTIVE))
+        run.read(400, channel_address(0, CH_BURST_ACTIVE))
+        run.read(406, channel_address(0, CH_COUNT_ACTIVE))
+
+    def retry(self, run):
+        state = self._in_transfer(run)
+        if state is None or state:
+            return None
+        return run.requests.index(self.burst_write)
+
+    def _in_transfer(self, run):
+        for access in run.accesses:
+            if access.sequence == self.burst_write.sequence:
+                for cycle, active in run.uplink.access_log:
+                    if cycle == access.cycle:
+                        return active == 0
+        return None
+
+    def summary(self, run):
+        return {"measured": {"write_during_transfer": self._in_transfer(run)}}
+
+
+class SlipInSc(Scenario):
+    name = "slip_in_sc"
+    frames = 1500
+    slip = 29
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        run.read(60, ADDR_ID)
+        self.victim = run.write(200, channel_address(1, CH_COUNT_SHADOW), 2,
+                                "request cut by a slip")
+        run.read(320, channel_address(1, CH_COUNT_SHADOW))
+        run.read(330, ADDR_COUNTER_BASE + 3, "read SC_ABORT")
+
+    def place_slip(self, run):
+        position = run.bit_of_frame(self.victim.frame + 2) + FRAME_BITS // 2
+        run.slips.append((position, run.slip))
+
+
+class Ded(Scenario):
+    name = "ded"
+    frames = 3000
+
+    def targets(self, run):
+        return ((run.build.channels - 3, 600, 0), (1, 1500, 2))
+
+    def profile(self, run, channel):
+        return "light" if channel == run.build.channels - 3 else "backlogged"
+
+    def second_pass(self, run):
+        placed = len(run.flips) // 2
+        if placed == len(self.targets(run)):
+            return False
+        channel, after, word_in_burst = self.targets(run)[placed]
+        rng = np.random.default_rng([run.seed, 8, placed])
+        words = run.build.region // 8
+        for n, index, start, length, _, stores in run.uplink.grants:
+            if index != channel or n < after or length < 24:
+                continue
+            word = start // 8 + word_in_burst
+            cycle = FRAME_CYCLES * n - 4
+            if stores[word_in_burst] > cycle - 200:
+                continue
+            flat = channel * words + word % words
+            for bit in rng.choice(72, 2, replace=False):
+                run.flips.append((cycle, flat, int(bit)))
+            return True
+        raise RuntimeError(f"no burst of channel {channel} to corrupt")
+
+    def summary(self, run):
+        return {"measured": {"ded_cuts": len(run.uplink.ded_cuts)}}
+
+
+class CoreReset(Scenario):
+    name = "core_reset"
+    frames = 2000
+
+    def profile(self, run, channel):
+        return ("random", "backlogged", "light", "dirty")[channel % 4]
+
+    def setup(self, run):
+        run.read(100, ADDR_ID)
+        self.reset = run.write(600, ADDR_CONTROL, 0x0001, "uplink core reset")
+        run.read(606, ADDR_ID)
+        run.read(900, channel_address(2, CH_BURST_SHADOW))
+
+    def _write_cycle(self, run):
+        for access in run.accesses:
+            if access.sequence == self.reset.sequence:
+                return access.cycle
+        return None
+
+    def segments(self, run, channel):
+        written = self._write_cycle(run)
+        profile = self.profile(run, channel)
+        if written is None:
+            return [Segment(0, profile)]
+        enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+        return [Segment(0, profile, thin_from=written - FRAME_CYCLES),
+                Segment(enable + 1, profile)]
+
+
+class ChannelReset(Scenario):
+    name = "channel_reset"
+    frames = 2000
+    target = 3
+    reset_frame = None
+
+    def profile(self, run, channel):
+        return "backlogged" if channel == self.target else ("random", "light")[channel % 2]
+
+    def setup(self, run):
+        self.reset = None
+        if self.reset_frame is None:
+            return
+        self.reset = run.write(self.reset_frame, channel_address(self.target, CH_CONTROL), 0x0003,
+                               "channel reset")
+        run.read(self.reset_frame + 100, channel_address(self.target, CH_READ_POINTER))
+        run.read(self.reset_frame + 106, channel_address(self.target, CH_COMMIT_POINTER))
+
+    def _written(self, run):
+        return next(access.cycle for access in run.accesses if access.sequence == self.reset.sequence)
+
+    def segments(self, run, channel):
+        profile = self.profile(run, channel)
+        if channel != self.target or self.reset is None:
+            return [Segment(0, profile)]
+        return [Segment(0, profile, thin_from=self._written(run) - FRAME_CYCLES)]
+
+    def second_pass(self, run):
+        if self.reset is None or run.restarts or not run.uplink.channel_resets:
+            return False
+        n, channel, _ = run.uplink.channel_resets[0]
+        run.restarts[channel] = Segment(FRAME_CYCLES * n + 1, self.profile(run, channel))
+        return True
+
+    def retry(self, run):
+        if self.reset is not None:
+            return None
+        # place the write a few cycles after a grant so that the burst is still staging
+        grant = next(n for n, index, *_ in run.uplink.grants if index == self.target and n >= 600)
+        frame = 500
+        while run.access_cycle(frame) < FRAME_CYCLES * grant + 3:
+            frame += 1
+        self.reset_frame = frame
+        return REPLAN
+
+    def summary(self, run):
+        written = self._written(run)
+        return {"measured": {"written": written,
+                             "cleared_at_enable": run.uplink.channel_resets[0][0]}}
+
+
+class PriorityReset(Scenario):
+    name = "prio_reset"
+    frames = 2000
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        frame = 30
+        for channel in range(8):
+            run.write(frame, channel_address(channel, CH_COUNT_SHADOW), 3)
+            frame += 6
+        run.write(400, ADDR_CONTROL, 0x0002, "priority reset")
+        run.read(405, ADDR_ID)
+        run.write(700, ADDR_CONTROL, 0x0002, "second priority reset")
+
+    def summary(self, run):
+        first = []
+        for n in run.uplink.priority_resets:
+            after = [grant for grant in run.uplink.grants if grant[0] >= n]
+            first.append({"enable": n, "next_grant": after[0][:2] if after else None})
+        return {"measured": {"priority_resets": first}}
+
+
+class AlignerSlip(Scenario):
+    name = "aligner_slip"
+    frames = 3000
+    slip = 37
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+
+class FcRelock(Scenario):
+    name = "fc_relock"
+    frames = 7000
+    fc_rate = 0.3
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        rng = np.random.default_rng([run.seed, 9])
+        frame = 100
+        count = 0
+        while count < 104 and frame < run.frames - 100:
+            position = run.bit_of_frame(frame) + int(rng.integers(0, FRAME_BITS))
+            if count % 2 == 0:
+                amount = int(rng.integers(1, FRAME_BITS))
+                run.slips.append((position, amount if rng.random() < 0.5 else -amount))
+            else:
+                run.bursts.append((position, 12 * FRAME_BITS))
+            count += 1
+            frame += 64
+
+    def place_slip(self, run):
+        pass
+
+
+class Efficiency(Scenario):
+    name = "efficiency"
+    frames = 6000
+    warmup = 500
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def summary(self, run):
+        return {"measured": {"data_share": round(run.data_share(self.warmup), 5),
+                             "from_frame": self.warmup, "target": 0.97}}
+
+
+class Ber(Scenario):
+    name = "ber"
+    frames = 200000
+    ber = 1e-3
+
+    def profile(self, run, channel):
+        return "quiet"
+
+    def summary(self, run):
+        return {"measured": {"unlocks": sum(1 for period in run.receiver.periods if period.unlocked)}}
+
+
+class Burst32(Scenario):
+    name = "burst32"
+    frames = 3000
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        frame = 30
+        for channel in range(run.build.channels):
+            run.write(frame, channel_address(channel, CH_BURST_SHADOW), 32)
+            frame += 6
+            run.write(frame, channel_address(channel, CH_COUNT_SHADOW), 8)
+            frame += 6
+        self.configured = frame + 20
+
+    def summary(self, run):
+        return {"measured": {"data_share": round(run.data_share(self.configured), 5),
+                             "idle_share": round(run.idle_share(self.configured), 5),
+                             "from_frame": self.configured,
+                             "fill_bursts": run.uplink.fill_bursts}}
+
+
+class FalseResync(Scenario):
+    name = "false_resync"
+    frames = 2000
+
+    def profile(self, run, channel):
+        return "pattern" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        self.reset = run.write(300, channel_address(0, CH_CONTROL), 0x0003,
+                               "channel reset mid-packet")
+
+    def summary(self, run):
+        if not run.uplink.channel_resets:
+            return {}
+        n = run.uplink.channel_resets[0][0]
+        commits = run.uplink.channel_states[0].commit_cycles
+        after = [cycle for cycle in commits if cycle > FRAME_CYCLES * n]
+        bad = [cycle for cycle in run.uplink.channel_states[0].bad_events if cycle > FRAME_CYCLES * n]
+        return {"measured": {"cleared_at_enable": n,
+                             "first_commit_after": after[0] if after else None,
+                             "bad_packets_after": len(bad)}}
+
+
+class SeuCampaign(AllChannels):
+    name = "seu_campaign"
+    frames = 9000
+    fc_rate = 0.1
+
+    def setup(self, run):
+        frame = 100
+        while frame < run.frames - 40:
+            run.read(frame, (ADDR_ID, ADDR_VERSION, ADDR_BUILD)[frame % 3])
+            frame += 150
+
+
+SCENARIOS = {scenario.name: scenario for scenario in (
+    RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
+    Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
+    FalseResync, SeuCampaign)}

@@ -1,0 +1,753 @@
+from collections import deque
+
+import numpy as np
+
+from fel_codes import CRC16_INIT, CRC16_TABLE, UP_RS, crc8, up_scrambler
+from fel_sc import (CH_BAD_PACKETS, CH_BURST_ACTIVE, CH_BURST_SHADOW, CH_COMMIT_POINTER,
+                    CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW, CH_DROPPED, CH_OVERFLOWS,
+                    CH_READ_POINTER, CH_STATUS, STATUS_INTERVAL_RESET, AmbiguousRead,
+                    PriorityQueue, status_message)
+
+FRAME_CYCLES = 9
+PAYLOAD_BYTES = 26
+UP_HEADER = (0xF6, 0x28)
+COMMIT_CYCLES = 4
+STAGE_FRAMES = 5
+STAGE_SLOTS = 3
+MAX_BURST = 128
+SKIP_SEED = 0xA5
+FLAG_PERIOD = 8
+
+KIND_IDLE = 0
+KIND_DATA = 1
+KIND_MARKER = 2
+KIND_PRIORITY = 3
+CHANNEL_BYTES = 4
+
+MARK_DED = 0x01
+MARK_CHANNEL_RESET = 0x02
+MARK_CORE_RESET = 0x03
+
+HUNT = 0
+SYNC = 1
+RECEIVE = 2
+DROP = 3
+
+READ_GUARD = 6
+IDLE_RECORD = bytes([0x00, 0x00, 0xD7])
+
+
+class ModelError(Exception):
+    pass
+
+
+def skip_step(value):
+    feedback = ((value >> 7) ^ (value >> 5) ^ (value >> 4) ^ (value >> 3)) & 1
+    return ((value << 1) & 0xFF) | feedback
+
+
+def record_header(kind, channel, length, offset=None):
+    header = [(kind << 6) | ((offset is not None) << 5) | channel, length]
+    if offset is not None:
+        header.append(offset)
+    header.append(crc8(header))
+    return bytes(header)
+
+
+def marker_record(channel, reason, dropped):
+    dropped &= 0xFFFF
+    return record_header(KIND_MARKER, channel, 3) + bytes([reason, dropped >> 8, dropped & 0xFF])
+
+
+def priority_record(message):
+    return record_header(KIND_PRIORITY, 0, len(message)) + message
+
+
+def follow_packets(payload, packet_left):
+    position = packet_left
+    while position < len(payload):
+        position += payload[position] + 1
+    return position - len(payload)
+
+
+class Record:
+    __slots__ = ("data", "kind", "header", "position", "slot", "last", "channel")
+
+    def __init__(self, data, kind, header, channel=0, slot=None, last=False):
+        self.data = data
+        self.kind = kind
+        self.header = header
+        self.position = 0
+        self.slot = slot
+        self.last = last
+        self.channel = channel
+
+
+class Slot:
+    __slots__ = ("channel", "grant", "start", "length", "commit", "payload", "ready", "records",
+                 "free_at")
+
+    def __init__(self, channel, grant, start, length, commit, payload):
+        self.channel = channel
+        self.grant = grant
+        self.start = start
+        self.length = length
+        self.commit = commit
+        self.payload = payload
+        self.ready = False
+        self.records = []
+        self.free_at = None
+
+
+class Channel:
+    def __init__(self, index, region_bytes, cycles, data):
+        self.index = index
+        self.region = bytearray(region_bytes)
+        self.word_store = [-1] * (region_bytes // 8)
+        self.cycles = cycles
+        self.data = data
+        self.cursor = 0
+        self.enabled = True
+        self.burst_shadow = MAX_BURST
+        self.count_shadow = 1
+        self.burst_active = MAX_BURST
+        self.count_active = 1
+        self.overflow = False
+        self.overflow_events = []
+        self.bad_events = []
+        self.drop_events = []
+        self.clears = {CH_OVERFLOWS: -1, CH_BAD_PACKETS: -1, CH_DROPPED: -1}
+        self.changes = {}
+        self.discard_after = None
+        self.reset_cycle = None
+        self.committed_packets = 0
+        self.commit_cycles = []
+        self.packets = []
+        self.reset_ingest()
+        self.reset_context()
+
+    def reset_ingest(self):
+        self.state = HUNT
+        self.skip = 0
+        self.hunted = True
+        self.skip_register = SKIP_SEED
+        self.write = 0
+        self.commit = 0
+        self.left = 0
+        self.crc = CRC16_INIT
+        self.crc_received = 0
+        self.crc_count = 0
+        self.commits = deque()
+        self.discard_after = None
+
+    def reset_context(self):
+        self.visible = 0
+        self.read = 0
+        self.read_before = 0
+        self.pending = False
+        self.request = False
+        self.staging = None
+        self.reset_pending = False
+        self.reset_cycle = None
+        self.packet_left = 0
+        self.since_flag = FLAG_PERIOD - 1
+        self.bursts_left = 0
+
+
+class Uplink:
+    def __init__(self, channels, region_bytes, stimulus, accesses, timeline, flips=()):
+        self.channels = channels
+        self.region_bytes = region_bytes
+        self.region_words = region_bytes // 8
+        self.channel_states = [Channel(c, region_bytes, *stimulus[c]) for c in range(channels)]
+        self.accesses = sorted(accesses, key=lambda access: access.cycle)
+        self.timeline = timeline
+        self.flips = sorted(flips)
+        self.corrupted = {}
+        self.queue = PriorityQueue()
+        self.registers = None
+        self.slots = [None] * STAGE_SLOTS
+        self.ready = deque()
+        self.current = None
+        self.active = None
+        self.round_robin = 0
+        self.priority_cycle = None
+        self.priority_pending = False
+        self.core_cycle = None
+        self.core_markers = deque()
+        self.channel_markers = {}
+        self.last_enable = 0
+        self.status_timer = 0
+        self.status_sequence = 0
+        self.status_interval = STATUS_INTERVAL_RESET
+        self.status_write = None
+        self.payloads = []
+        self.frame_bytes = []
+        self.grants = []
+        self.records = []
+        self.preemptions = 0
+        self.spanning_preemptions = 0
+        self.fill_bursts = 0
+        self.channel_resets = []
+        self.core_resets = []
+        self.priority_resets = []
+        self.ded_cuts = []
+        self.access_log = []
+        self.replies = []
+
+    # register side
+
+    def _touch(self, channel, name, cycle):
+        channel.changes[name] = cycle
+
+    def _guard(self, channel, names, cycle):
+        for name in names:
+            last = channel.changes.get(name)
+            if last is not None and 0 <= cycle - last < READ_GUARD:
+                raise AmbiguousRead(f"channel {channel.index} {name} changed in cycle {last}", cycle)
+
+    def _counter(self, channel, offset, cycle):
+        events = {CH_OVERFLOWS: channel.overflow_events, CH_BAD_PACKETS: channel.bad_events,
+                  CH_DROPPED: channel.drop_events}[offset]
+        if any(cycle - READ_GUARD < event <= cycle for event in events):
+            raise AmbiguousRead(f"channel {channel.index} counter event near the read", cycle)
+        clear = channel.clears[offset]
+        return min(0xFFFF, sum(1 for event in events if clear < event <= cycle))
+
+    def channel_register(self, index, offset, cycle):
+        channel = self.channel_states[index]
+        if offset == CH_CONTROL:
+            return int(channel.enabled)
+        if offset == CH_STATUS:
+            self._guard(channel, ("status", "reset"), cycle)
+            return (int(channel.pending) | (int(channel.overflow) << 1)
+                    | (int(self.active == index) << 2) | (int(channel.reset_pending) << 3))
+        if offset == CH_BURST_ACTIVE:
+            self._guard(channel, ("active",), cycle)
+            return channel.burst_active
+        if offset == CH_COUNT_ACTIVE:
+            self._guard(channel, ("active",), cycle)
+            return channel.count_active
+        if offset == CH_COUNT_SHADOW:
+            return channel.count_shadow
+        if offset == CH_BURST_SHADOW:
+            return channel.burst_shadow
+        if offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED):
+            return self._counter(channel, offset, cycle)
+        if offset == CH_READ_POINTER:
+            self._guard(channel, ("read",), cycle)
+            return channel.read & 0xFFFF
+        if offset == CH_COMMIT_POINTER:
+            self._guard(channel, ("commit", "visible"), cycle)
+            if channel.commit != channel.visible:
+                raise AmbiguousRead(f"channel {index} commit not yet visible", cycle)
+            return channel.commit & 0xFFFF
+        raise ModelError(f"channel register offset {offset}")
+
+    def write_channel_register(self, index, offset, data, cycle):
+        channel = self.channel_states[index]
+        if offset == CH_CONTROL:
+            channel.enabled = bool(data & 1)
+            self._touch(channel, "status", cycle)
+            if data & 2:
+                self.request_channel_reset(index, cycle)
+        elif offset == CH_STATUS:
+            if data & 2 and not (channel.overflow_events and channel.overflow_events[-1] == cycle):
+                channel.overflow = False
+                self._touch(channel, "status", cycle)
+        elif offset == CH_COUNT_SHADOW:
+            channel.count_shadow = (data & 0xFF) or 1
+        elif offset == CH_BURST_SHADOW:
+            channel.burst_shadow = min(MAX_BURST, data) or 1
+        elif offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED):
+            channel.clears[offset] = cycle
+
+    def request_channel_reset(self, index, cycle):
+        channel = self.channel_states[index]
+        if channel.reset_cycle is None:
+            channel.reset_cycle = cycle
+            self._touch(channel, "reset", cycle)
+        if channel.discard_after is None:
+            channel.discard_after = cycle
+
+    def request_core_reset(self, cycle):
+        if self.core_cycle is None:
+            self.core_cycle = cycle
+        for channel in self.channel_states:
+            if channel.discard_after is None:
+                channel.discard_after = cycle
+
+    def request_priority_reset(self, cycle):
+        if self.priority_cycle is None:
+            self.priority_cycle = cycle
+
+    def write_status_interval(self, value, cycle):
+        self.status_write = (cycle, value)
+
+    # ingest
+
+    def _ingest(self, channel, until):
+        cycles = channel.cycles
+        cursor = channel.cursor
+        end = len(cycles)
+        if cursor >= end or cycles[cursor] > until:
+            return
+        data = channel.data
+        region = channel.region
+        region_bytes = self.region_bytes
+        last_enable = self.last_enable
+        corrupted = self.corrupted
+        while cursor < end and cycles[cursor] <= until:
+            cycle = cycles[cursor]
+            byte = data[cursor]
+            cursor += 1
+            if channel.discard_after is not None and cycle > channel.discard_after:
+                continue
+            state = channel.state
+            if state == RECEIVE:
+                if channel.left:
+                    index = channel.write % region_bytes
+                    region[index] = byte
+                    channel.word_store[index >> 3] = cycle
+                    if corrupted:
+                        self._overwrite(channel, index >> 3, cycle)
+                    channel.write += 1
+                    channel.crc = ((channel.crc << 8) & 0xFFFF) ^ CRC16_TABLE[(channel.crc >> 8) ^ byte]
+                    channel.left -= 1
+                else:
+                    channel.crc_received = (channel.crc_received << 8) | byte
+                    channel.crc_count += 1
+                    if channel.crc_count == 2:
+                        self._packet_end(channel, cycle)
+            elif state == SYNC:
+                if byte:
+                    read = channel.read if cycle - 2 >= last_enable else channel.read_before
+                    if byte + 1 <= region_bytes - (channel.write - read):
+                        index = channel.write % region_bytes
+                        region[index] = byte
+                        channel.word_store[index >> 3] = cycle
+                        if corrupted:
+                            self._overwrite(channel, index >> 3, cycle)
+                        channel.write += 1
+                        channel.crc = CRC16_TABLE[(CRC16_INIT >> 8) ^ byte] ^ ((CRC16_INIT << 8) & 0xFFFF)
+                        channel.left = byte
+                        channel.crc_received = 0
+                        channel.crc_count = 0
+                        channel.state = RECEIVE
+                    else:
+                        channel.left = byte + 2
+                        channel.state = DROP
+                        channel.drop_events.append(cycle)
+            elif state == HUNT:
+                if byte == 0:
+                    if channel.skip:
+                        channel.skip -= 1
+                    else:
+                        channel.state = SYNC
+            else:
+                channel.left -= 1
+                if channel.left == 0:
+                    channel.state = SYNC
+        channel.cursor = cursor
+
+    def _packet_end(self, channel, cycle):
+        if channel.crc_received == channel.crc:
+            packet = bytes(channel.region[(channel.commit + index) % self.region_bytes]
+                           for index in range(channel.write - channel.commit))
+            channel.packets.append(packet)
+            channel.commit = channel.write
+            channel.commits.append((cycle, channel.commit))
+            channel.hunted = False
+            channel.state = SYNC
+            channel.committed_packets += 1
+            channel.commit_cycles.append(cycle)
+            self._touch(channel, "commit", cycle)
+        else:
+            channel.write = channel.commit
+            channel.bad_events.append(cycle)
+            if channel.hunted:
+                channel.skip_register = skip_step(channel.skip_register)
+                channel.skip = channel.skip_register & 7
+            else:
+                channel.skip = 0
+            channel.hunted = True
+            channel.state = HUNT
+
+    def _overwrite(self, channel, word, cycle):
+        flat = channel.index * self.region_words + word
+        if flat in self.corrupted and self.corrupted[flat][0] < cycle:
+            del self.corrupted[flat]
+
+    def _flip(self, cycle, word, bit):
+        entry = self.corrupted.setdefault(word, [cycle, set()])
+        if entry[0] != cycle:
+            raise ModelError("bits of one bank word flipped in different cycles depend on scrub timing")
+        entry[1].add(bit)
+        index, offset = divmod(word, self.region_words)
+        if index < self.channels:
+            stored = self.channel_states[index].word_store[offset]
+            if stored > cycle - 100:
+                raise ModelError(f"flip of word {word} in cycle {cycle} too close to its write")
+
+    # frame enable
+
+    def _enable(self, n):
+        cycle = FRAME_CYCLES * n
+        states = self.channel_states
+        for channel in states:
+            channel.read_before = channel.read
+        self.last_enable = cycle
+        for index, slot in enumerate(self.slots):
+            if slot is not None and slot.free_at is not None and slot.free_at <= n:
+                self.slots[index] = None
+
+        if self.core_cycle is not None and self.core_cycle < cycle:
+            self._core_reset(n)
+
+        for channel in states:
+            channel.request = False
+            commits = channel.commits
+            if commits and commits[0][0] <= cycle - COMMIT_CYCLES:
+                while commits and commits[0][0] <= cycle - COMMIT_CYCLES:
+                    channel.visible = commits.popleft()[1]
+                channel.request = True
+                self._touch(channel, "visible", cycle)
+
+        for slot in self.slots:
+            if slot is not None and not slot.ready and slot.grant + STAGE_FRAMES == n:
+                self._complete(slot, n)
+
+        for channel in states:
+            if channel.reset_cycle is not None and channel.reset_cycle < cycle:
+                if not channel.reset_pending:
+                    channel.reset_pending = True
+                    self._touch(channel, "reset", cycle)
+                if not any(slot is not None and slot.channel == channel.index for slot in self.slots):
+                    self._clear_channel(channel, n)
+
+        if self.priority_cycle is not None and self.priority_cycle < cycle:
+            self.priority_pending = True
+            if not any(slot is not None and not slot.ready for slot in self.slots):
+                if self.active is not None:
+                    self._touch(states[self.active], "status", cycle)
+                self.active = None
+                self.round_robin = 0
+                self.priority_pending = False
+                self.priority_cycle = None
+                self.priority_resets.append(n)
+
+        for channel in states:
+            if self.active != channel.index:
+                self._load(channel, cycle)
+
+        granted = self._grant(n)
+
+        for channel in states:
+            if channel.request or channel.pending:
+                hit = granted == channel.index
+                if channel.request and channel.pending and not hit:
+                    channel.overflow = True
+                    channel.overflow_events.append(cycle)
+                channel.pending = channel.request or (channel.pending and not hit)
+                self._touch(channel, "status", cycle)
+
+        self.payloads.append(self._build(n))
+
+    def _load(self, channel, cycle):
+        if channel.burst_active != channel.burst_shadow or channel.count_active != channel.count_shadow:
+            channel.burst_active = channel.burst_shadow
+            channel.count_active = channel.count_shadow
+            self._touch(channel, "active", cycle)
+
+    def _eligible(self, index):
+        channel = self.channel_states[index]
+        return (channel.enabled and channel.visible != channel.read and channel.staging is None
+                and not channel.reset_pending and not self.priority_pending)
+
+    def _grant(self, n):
+        cycle = FRAME_CYCLES * n
+        states = self.channel_states
+        active = self.active
+        if active is not None and states[active].staging is None and not self._eligible(active):
+            self._end_transfer(cycle)
+            active = None
+        free = None
+        for index, slot in enumerate(self.slots):
+            if slot is None:
+                free = index
+                break
+        if free is None:
+            return None
+        if active is not None and self._eligible(active):
+            channel = states[active]
+            channel.bursts_left -= 1
+            if channel.bursts_left == 0:
+                self._end_transfer(cycle)
+            self._issue(free, active, n, False)
+            return active
+        chosen = None
+        for step in range(self.channels):
+            index = (self.round_robin + step) % self.channels
+            if index != active and self._eligible(index):
+                chosen = index
+                break
+        if chosen is None:
+            return None
+        self.round_robin = (chosen + 1) % self.channels
+        channel = states[chosen]
+        fill = active is not None
+        if not fill:
+            self._load(channel, cycle)
+            channel.bursts_left = channel.count_active - 1
+            if channel.bursts_left:
+                self.active = chosen
+                self._touch(channel, "status", cycle)
+        else:
+            self.fill_bursts += 1
+        self._issue(free, chosen, n, fill)
+        return chosen
+
+    def _end_transfer(self, cycle):
+        index = self.active
+        self.active = None
+        self.round_robin = (index + 1) % self.channels
+        self._touch(self.channel_states[index], "status", cycle)
+
+    def _issue(self, free, index, n, fill):
+        channel = self.channel_states[index]
+        length = min(channel.burst_active, channel.visible - channel.read)
+        start = channel.read
+        region = channel.region
+        offset = start % self.region_bytes
+        if offset + length <= self.region_bytes:
+            payload = bytes(region[offset:offset + length])
+        else:
+            payload = bytes(region[offset:]) + bytes(region[:offset + length - self.region_bytes])
+        slot = Slot(index, n, start, length, channel.visible, payload)
+        self.slots[free] = slot
+        channel.staging = slot
+        stores = [channel.word_store[word % self.region_words]
+                  for word in range(start // 8, (start + length - 1) // 8 + 1)]
+        self.grants.append((n, index, start, length, fill, stores))
+
+    def _cut(self, slot):
+        if not self.corrupted:
+            return None
+        grant_cycle = FRAME_CYCLES * slot.grant
+        done_cycle = FRAME_CYCLES * (slot.grant + STAGE_FRAMES)
+        first = slot.start // 8
+        last = (slot.start + slot.length - 1) // 8
+        for word in range(first, last + 1):
+            flat = slot.channel * self.region_words + word % self.region_words
+            entry = self.corrupted.get(flat)
+            if entry is None:
+                continue
+            if grant_cycle <= entry[0] <= done_cycle:
+                raise ModelError(f"word {flat} flipped while its burst was staging")
+            if entry[0] < grant_cycle and len(entry[1]) >= 2:
+                return max(0, word * 8 - slot.start)
+        return None
+
+    def _complete(self, slot, n):
+        channel = self.channel_states[slot.channel]
+        cut = self._cut(slot)
+        payload = slot.payload if cut is None else slot.payload[:cut]
+        records = []
+        if payload:
+            flag = channel.packet_left < len(payload) and channel.since_flag == FLAG_PERIOD - 1
+            header = record_header(KIND_DATA, slot.channel, len(payload),
+                                   channel.packet_left if flag else None)
+            channel.packet_left = follow_packets(payload, channel.packet_left)
+            channel.since_flag = 0 if flag else min(channel.since_flag + 1, FLAG_PERIOD - 1)
+            records.append((header + payload, KIND_DATA, len(header)))
+        if cut is None:
+            channel.read += slot.length
+        else:
+            dropped = slot.commit - (slot.start + cut)
+            records.append((marker_record(slot.channel, MARK_DED, dropped), KIND_MARKER, 3))
+            channel.read = slot.commit
+            channel.packet_left = 0
+            channel.since_flag = FLAG_PERIOD - 1
+            self.ded_cuts.append((n, slot.channel, cut, dropped))
+        self._touch(channel, "read", FRAME_CYCLES * n)
+        slot.records = records
+        slot.ready = True
+        channel.staging = None
+        self.ready.append(slot)
+
+    def _clear_channel(self, channel, n):
+        dropped = (channel.visible - channel.read) & 0xFFFF
+        self.channel_markers[channel.index] = dropped
+        self.channel_resets.append((n, channel.index, dropped))
+        channel.reset_ingest()
+        channel.reset_context()
+        for name in ("read", "commit", "visible", "status", "reset"):
+            self._touch(channel, name, FRAME_CYCLES * n)
+
+    def _core_reset(self, n):
+        cycle = FRAME_CYCLES * n
+        current = self.current
+        if current is not None:
+            current.slot = None
+            if current.kind in (KIND_DATA, KIND_MARKER):
+                keep = max(current.position, current.header)
+                current.data = current.data[:keep] + bytes(len(current.data) - keep)
+        self.slots = [None] * STAGE_SLOTS
+        self.ready.clear()
+        self.channel_markers.clear()
+        for channel in self.channel_states:
+            channel.reset_ingest()
+            channel.reset_context()
+            for name in ("read", "commit", "visible", "status", "reset"):
+                self._touch(channel, name, cycle)
+        self.active = None
+        self.round_robin = 0
+        self.priority_pending = False
+        self.priority_cycle = None
+        self.core_cycle = None
+        self.core_markers = deque(range(self.channels))
+        self.core_resets.append(n)
+
+    # record stream
+
+    def _select(self, n, spans_from_data):
+        if self.core_markers:
+            index = self.core_markers.popleft()
+            return Record(marker_record(index, MARK_CORE_RESET, 0), KIND_MARKER, 3, index)
+        message = self.queue.pop_available(FRAME_CYCLES * n)
+        if message is not None:
+            if self.ready:
+                self.preemptions += 1
+                if spans_from_data:
+                    self.spanning_preemptions += 1
+            return Record(priority_record(message), KIND_PRIORITY, 3)
+        if self.channel_markers:
+            index = min(self.channel_markers)
+            dropped = self.channel_markers.pop(index)
+            return Record(marker_record(index, MARK_CHANNEL_RESET, dropped), KIND_MARKER, 3, index)
+        if self.ready:
+            slot = self.ready[0]
+            data, kind, header = slot.records.pop(0)
+            last = not slot.records
+            if last:
+                self.ready.popleft()
+            return Record(data, kind, header, slot.channel, slot, last)
+        return None
+
+    def _build(self, n):
+        out = bytearray()
+        counts = [0, 0, 0, 0, 0]
+        spans_from_data = False
+        current = self.current
+        while len(out) < PAYLOAD_BYTES:
+            if current is None:
+                current = self._select(n, spans_from_data)
+                spans_from_data = False
+                if current is None:
+                    fill = PAYLOAD_BYTES - len(out)
+                    whole, part = divmod(fill, 3)
+                    out += IDLE_RECORD * whole
+                    counts[KIND_IDLE] += 3 * whole
+                    self.records += [(n, KIND_IDLE, 0, 3)] * (whole + (part > 0))
+                    if part:
+                        current = Record(IDLE_RECORD, KIND_IDLE, 3)
+                    continue
+                self.records.append((n, current.kind, current.channel, len(current.data)))
+            start = current.position
+            opening = not out
+            take = min(PAYLOAD_BYTES - len(out), len(current.data) - start)
+            out += current.data[start:start + take]
+            current.position += take
+            if current.kind == KIND_DATA:
+                channel_bytes = current.position - max(start, current.header)
+                if channel_bytes > 0:
+                    counts[CHANNEL_BYTES] += channel_bytes
+            counts[current.kind] += take
+            if current.position == len(current.data):
+                spans_from_data = opening and start > 0 and current.kind == KIND_DATA
+                if current.slot is not None and current.last:
+                    current.slot.free_at = n + 1
+                current = None
+        self.current = current
+        self.frame_bytes.append(counts)
+        return bytes(out)
+
+    def _status(self, n):
+        cycle = FRAME_CYCLES * n
+        if self.status_timer >= self.status_interval - 1:
+            message = status_message(self.status_sequence, n, self.timeline.locked(cycle))
+            self.queue.push(cycle, message)
+            self.status_sequence += 1
+            self.status_timer = 0
+        else:
+            self.status_timer += 1
+
+        # the active interval loaded at this enable counts from the next one, as a pointer
+        # advanced at an enable is seen in the cycle after it
+        if self.status_write is not None and self.status_write[0] < cycle:
+            self.status_interval = self.status_write[1]
+            self.status_write = None
+
+    # main loop
+
+    def _ingest_all(self, until):
+        for channel in self.channel_states:
+            self._ingest(channel, until)
+
+    def _events_until(self, until):
+        while True:
+            access_cycle = flip_cycle = None
+            if self._access_index < len(self.accesses):
+                access_cycle = self.accesses[self._access_index].cycle
+            if self._flip_index < len(self.flips):
+                flip_cycle = self.flips[self._flip_index][0]
+            candidates = [cycle for cycle in (access_cycle, flip_cycle)
+                          if cycle is not None and cycle <= until]
+            if not candidates:
+                return
+            cycle = min(candidates)
+            self._ingest_all(cycle)
+            if flip_cycle == cycle:
+                _, word, bit = self.flips[self._flip_index]
+                self._flip_index += 1
+                self._flip(cycle, word, bit)
+            else:
+                access = self.accesses[self._access_index]
+                self._access_index += 1
+                reply = self.registers.access(access)
+                self.access_log.append((cycle, self.active))
+                self.replies.append((cycle, reply))
+                self.queue.push(cycle, reply)
+
+    def run(self, enables):
+        self._access_index = 0
+        self._flip_index = 0
+        for n in range(enables):
+            cycle = FRAME_CYCLES * n
+            self._events_until(cycle - 1)
+            self._ingest_all(cycle)
+            self._enable(n)
+            self._events_until(cycle)
+            self._status(n)
+            self._events_until(cycle + FRAME_CYCLES - 1)
+            self._ingest_all(cycle + FRAME_CYCLES - 1)
+        return self.payloads
+
+
+def encode_uplink(payloads, frames):
+    scrambler = up_scrambler()
+    scrambled = np.zeros((frames, PAYLOAD_BYTES), dtype=np.uint8)
+    zero = bytes(PAYLOAD_BYTES)
+    for frame in range(frames):
+        payload = zero if frame == 0 else payloads[frame - 1]
+        value = scrambler.run(int.from_bytes(payload, "big"), 8 * PAYLOAD_BYTES)
+        scrambled[frame] = np.frombuffer(value.to_bytes(PAYLOAD_BYTES, "big"), dtype=np.uint8)
+    words_a = scrambled[:, 0::2]
+    words_b = scrambled[:, 1::2]
+    code_a = np.concatenate([words_a, UP_RS.parity(words_a)], axis=1)
+    code_b = np.concatenate([words_b, UP_RS.parity(words_b)], axis=1)
+    out = np.zeros((frames, 36), dtype=np.uint8)
+    out[:, 0], out[:, 1] = UP_HEADER
+    out[:, 2::2] = code_a
+    out[:, 3::2] = code_b
+    return out

@@ -1,0 +1,700 @@
+from collections import deque
+
+import galois
+import numpy as np
+import pytest
+import reedsolo
+
+import fel
+from fel_codes import (DL_RS, UP_RS, crc8, crc16, dl_decode, dl_descrambler, dl_scrambler,
+                       rs_syndromes, up_descrambler, up_scrambler)
+from fel_decode import decode_frames
+from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
+                    serial_channel)
+from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
+                    UnmodelledRegister, request_frames, request_words, status_message)
+from fel_scen import SCENARIOS, Build, Run
+from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
+                    encode_uplink, record_header, skip_step)
+
+
+def crc8_bitwise(data):
+    crc = 0xFF
+    for byte in data:
+        for bit in range(7, -1, -1):
+            top = (crc >> 7) ^ ((byte >> bit) & 1)
+            crc = ((crc << 1) & 0xFF) ^ (0x07 if top else 0)
+    return crc
+
+
+def scramble_bitwise(bits, short, long, history):
+    past = list(history)
+    out = []
+    for bit in bits:
+        value = bit ^ past[-short] ^ past[-long]
+        past.append(value)
+        out.append(value)
+    return out
+
+
+def to_bits(value, width):
+    return [(value >> (width - 1 - index)) & 1 for index in range(width)]
+
+
+def from_bits(bits):
+    value = 0
+    for bit in bits:
+        value = (value << 1) | bit
+    return value
+
+
+class LockedTimeline:
+    def locked(self, cycle):
+        return True
+
+
+def quiet_uplink(channels=4, region=1024, stimulus=None):
+    stimulus = stimulus or {}
+    streams = [stimulus.get(channel, ([], [])) for channel in range(channels)]
+    return Uplink(channels, region, streams, [], LockedTimeline())
+
+
+# check values
+
+def test_crc16_check_value():
+    assert crc16(b"123456789") == 0x29B1
+
+
+def test_crc8_check_value():
+    assert crc8(b"123456789") == 0xFB
+    assert crc8_bitwise(b"123456789") == 0xFB
+
+
+def test_idle_record_bytes():
+    assert IDLE_RECORD == bytes([0x00, 0x00, 0xD7])
+    assert record_header(KIND_IDLE, 0, 0) == IDLE_RECORD
+
+
+# reed-solomon
+
+def test_uplink_parity_matches_reedsolo_and_galois():
+    rng = np.random.default_rng(1)
+    data = rng.integers(0, 256, (50, 13), dtype=np.uint8)
+    parity = UP_RS.parity(data)
+    codec = reedsolo.RSCodec(nsym=4, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
+    field = galois.GF(2 ** 8, irreducible_poly=0x11D, primitive_element=2, verify=False)
+    code = galois.ReedSolomon(255, 251, field=field, alpha=field(2), c=0)
+    for row in range(len(data)):
+        assert list(codec.encode(bytes(data[row])))[13:] == list(parity[row])
+    assert np.array_equal(np.asarray(code.encode(field(data)))[:, 13:], parity)
+
+
+def test_downlink_parity_matches_reedsolo_and_galois():
+    rng = np.random.default_rng(2)
+    data = rng.integers(0, 256, (50, 6), dtype=np.uint8)
+    parity = DL_RS.parity(data)
+    codec = reedsolo.RSCodec(nsym=2, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
+    field = galois.GF(2 ** 8, irreducible_poly=0x11D, primitive_element=2, verify=False)
+    code = galois.ReedSolomon(255, 253, field=field, alpha=field(2), c=0)
+    for row in range(len(data)):
+        assert list(codec.encode(bytes(data[row])))[6:] == list(parity[row])
+    assert np.array_equal(np.asarray(code.encode(field(data)))[:, 6:], parity)
+
+
+def test_codewords_have_zero_syndromes():
+    rng = np.random.default_rng(3)
+    for _ in range(20):
+        up = UP_RS.encode(rng.integers(0, 256, 13).tolist())
+        down = DL_RS.encode(rng.integers(0, 256, 6).tolist())
+        assert rs_syndromes(up, 4) == [0, 0, 0, 0]
+        assert rs_syndromes(down, 2) == [0, 0]
+    payloads = [bytes(rng.integers(0, 256, 26, dtype=np.uint8)) for _ in range(10)]
+    frames = encode_uplink(payloads, 11)
+    for frame in frames:
+        assert rs_syndromes(list(frame[2::2]), 4) == [0, 0, 0, 0]
+        assert rs_syndromes(list(frame[3::2]), 4) == [0, 0, 0, 0]
+
+
+def test_downlink_decoder_against_brute_force():
+    rng = np.random.default_rng(4)
+    base = DL_RS.encode(rng.integers(0, 256, 6).tolist())
+    words = [list(base)]
+    for _ in range(30):
+        word = list(base)
+        for position in rng.choice(8, int(rng.integers(1, 3)), replace=False):
+            word[position] ^= int(rng.integers(1, 256))
+        words.append(word)
+    corrected, status = dl_decode(words)
+    for word, fixed, state in zip(words, corrected, status):
+        fixes = []
+        for position in range(8):
+            for value in range(1, 256):
+                trial = list(word)
+                trial[position] ^= value
+                if rs_syndromes(trial, 2) == [0, 0]:
+                    fixes.append((position, value))
+        if rs_syndromes(word, 2) == [0, 0]:
+            assert state == 0
+        elif fixes:
+            assert state == 1 and len(fixes) == 1
+            assert list(fixed) == [value ^ (fixes[0][1] if index == fixes[0][0] else 0)
+                                   for index, value in enumerate(word)]
+        else:
+            assert state == 2
+
+
+# scramblers
+
+def test_uplink_scrambler_matches_bit_serial_reference():
+    rng = np.random.default_rng(5)
+    scrambler = up_scrambler()
+    history = [1] * 58
+    for _ in range(4):
+        value = int.from_bytes(bytes(rng.integers(0, 256, 26, dtype=np.uint8)), "big")
+        expected = scramble_bitwise(to_bits(value, 208), 39, 58, history)
+        history = (history + expected)[-58:]
+        assert scrambler.run(value, 208) == from_bits(expected)
+
+
+def test_downlink_scrambler_matches_bit_serial_reference():
+    rng = np.random.default_rng(6)
+    state = int(rng.integers(0, 1 << 23))
+    scrambler = dl_scrambler(state)
+    history = to_bits(state, 23)
+    for _ in range(4):
+        value = int(rng.integers(0, 1 << 48))
+        expected = scramble_bitwise(to_bits(value, 48), 18, 23, history)
+        history = (history + expected)[-23:]
+        assert scrambler.run(value, 48) == from_bits(expected)
+
+
+def test_scrambler_round_trip_and_self_synchronization():
+    rng = np.random.default_rng(7)
+    values = [int(rng.integers(0, 1 << 62)) << 146 | int(rng.integers(0, 1 << 62)) for _ in range(5)]
+    scrambler = up_scrambler()
+    matched = up_descrambler()
+    stranger = up_descrambler()
+    stranger.state = 0x123456789ABCDE
+    for index, value in enumerate(values):
+        sent = scrambler.run(value, 208)
+        assert matched.run(sent, 208) == value
+        received = stranger.run(sent, 208)
+        mask = (1 << 150) - 1 if index == 0 else (1 << 208) - 1
+        assert received & mask == value & mask
+
+    scrambler = dl_scrambler(0x5A5A5)
+    stranger = dl_descrambler(0x0F0F0)
+    for index in range(3):
+        value = int(rng.integers(0, 1 << 48))
+        received = stranger.run(scrambler.run(value, 48), 48)
+        mask = (1 << 25) - 1 if index == 0 else (1 << 48) - 1
+        assert received & mask == value & mask
+
+
+# downlink header
+
+def test_header_differs_from_shifted_windows():
+    header = to_bits(HEADER, 8)
+    for shift in range(1, 7):
+        overlap = sum(header[index] != header[index + shift] for index in range(8 - shift))
+        assert overlap >= 2
+        for data in range(1 << shift):
+            window = header[shift:] + to_bits(data, shift)
+            assert sum(a != b for a, b in zip(window, header)) >= 2
+            window = to_bits(data, shift) + header[:8 - shift]
+            assert sum(a != b for a, b in zip(window, header)) >= 2
+
+
+def test_zero_codeword_frame_has_no_second_header():
+    frame = to_bits(HEADER, 8) + [0] * 64
+    stream = frame * 3
+    for start in range(72, 144):
+        if start == 72:
+            continue
+        window = stream[start:start + 8]
+        assert sum(a != b for a, b in zip(window, to_bits(HEADER, 8))) >= 3
+
+
+# aligner
+
+def reference_aligner(bits, config):
+    total = len(bits)
+    counts = [0] * 72
+    locked = None
+    history = deque()
+    verdicts = {}
+    delivered = []
+    frames = {}
+    for cycle in range(total // 8):
+        was_locked = locked is not None
+        lockable = []
+        for start in range(max(0, 8 * cycle - 7), 8 * cycle + 1):
+            if start + 8 > total:
+                continue
+            offset = start % 72
+            if from_bits(bits[start:start + 8]) == HEADER:
+                counts[offset] = min(counts[offset] + 1, config.lock_count)
+                if counts[offset] == config.lock_count:
+                    lockable.append((offset, start))
+            else:
+                counts[offset] = 0
+        if not was_locked and lockable:
+            locked = min(lockable)
+            history.clear()
+        if locked is not None:
+            offset, first = locked
+            for start in range(8 * cycle - 71, 8 * cycle - 63):
+                if start >= first and start % 72 == offset and start + 72 <= total:
+                    header_errors = sum(a != b for a, b in zip(bits[start:start + 8], to_bits(HEADER, 8)))
+                    code = [from_bits(bits[start + 8 * index:start + 8 * index + 8]) for index in range(1, 9)]
+                    status = dl_decode([code])[1][0]
+                    delivered.append(start)
+                    frames[start] = (header_errors, status)
+                    verdicts[cycle + 4] = header_errors > 1 or status == 2
+        if cycle in verdicts and locked is not None:
+            history.append(verdicts.pop(cycle))
+            if len(history) > config.unlock_window:
+                history.popleft()
+            if sum(history) >= config.unlock_threshold:
+                counts[locked[0]] = 0
+                locked = None
+                history.clear()
+    return delivered
+
+
+@pytest.mark.parametrize("config", [DownlinkConfig(), DownlinkConfig(4, 4, 16, 3564)])
+def test_receiver_matches_bit_serial_aligner(config):
+    rng = np.random.default_rng(8)
+    frames = 500
+    user = rng.integers(0, 1 << 24, frames + 10)
+    zeros = np.zeros(frames + 10, dtype=np.int64)
+    tx = Transmitter(77).frames(user, zeros, zeros)
+    impairments = Impairments(drop=29, slips=[(8000, 13), (16000, -40), (25000, 72 * 3 + 5)],
+                              bursts=[(11000, 900)], ber=3e-3)
+    bits = serial_channel(tx, impairments, 72 * frames, np.random.default_rng(9))
+    receiver = Receiver(config)
+    delivered = receiver.run(bits)
+    assert len(receiver.periods) >= 4
+    assert [frame.start for frame in delivered] == reference_aligner(list(bits), config)
+
+
+def test_lock_and_relock_targets():
+    for drop in range(0, 72, 7):
+        user = np.zeros(300, dtype=np.int64)
+        tx = Transmitter(drop * 1000).frames(user, user, user)
+        bits = serial_channel(tx, Impairments(drop=drop, slips=[(72 * 150 + drop, 1 + drop % 71)]),
+                              72 * 290, np.random.default_rng(drop))
+        receiver = Receiver(DownlinkConfig())
+        receiver.run(bits)
+        first, second = receiver.periods[0], receiver.periods[1]
+        assert (first.first + 8) / 72 <= 10
+        assert (second.first + 8 - (72 * 150 + drop)) / 72 <= 20
+
+
+def test_fast_command_latency_is_ten_cycles():
+    rng = np.random.default_rng(10)
+    count = 200
+    fc = rng.integers(0, 256, count)
+    user = rng.integers(0, 1 << 24, count)
+    tx = Transmitter(5).frames(user, np.zeros(count, dtype=np.int64), fc)
+    for drop in (0, 3, 35, 71):
+        bits = serial_channel(tx, Impairments(drop=drop), 72 * 180, rng)
+        frames = Receiver(DownlinkConfig()).run(bits)
+        timeline = DownlinkTimeline(frames, 9 * 180, 3564)
+        for cycle, valid, command, bits_out in timeline.fc_events:
+            frame = next(frame for frame in frames if frame.t_last + 10 == cycle)
+            index = (frame.start + drop) // 72
+            assert command == fc[index]
+            if valid:
+                assert bits_out == user[index]
+        assert timeline.lock_changes[0][0] == frames[0].t_last + 10
+
+
+# front-end ingest
+
+def packet_bytes(payload, good=True):
+    body = bytes([len(payload)]) + bytes(payload)
+    crc = crc16(body) ^ (0 if good else 0x0101)
+    return body + bytes([crc >> 8, crc & 0xFF])
+
+
+def test_skip_register_sequence():
+    sequence = [0xA5]
+    for _ in range(6):
+        sequence.append(skip_step(sequence[-1]))
+    assert sequence == [0xA5, 0x4A, 0x95, 0x2A, 0x54, 0xA9, 0x53]
+
+
+def test_ingest_hunt_skips_after_repeated_failure():
+    data = b"\x00" + packet_bytes([1, 2, 3], good=False) + b"\x00\x00"
+    cycles = list(range(len(data)))
+    uplink = quiet_uplink(stimulus={0: (cycles, list(data))})
+    channel = uplink.channel_states[0]
+    uplink._ingest(channel, len(data) - 3)
+    assert channel.state == HUNT and channel.skip == 0x4A & 7
+    uplink._ingest(channel, len(data))
+    assert channel.state == HUNT and channel.skip == 0
+    assert len(channel.bad_events) == 1
+
+
+def test_commit_visibility_four_cycles():
+    for end, enable in ((14, 2), (15, 3)):
+        data = b"\x00" + packet_bytes([7] * (end - 3))
+        cycles = list(range(end - len(data) + 1, end + 1))
+        assert len(cycles) == len(data)
+        uplink = quiet_uplink(stimulus={0: (cycles, list(data))})
+        uplink.run(8)
+        assert uplink.channel_states[0].commit_cycles == [end]
+        assert uplink.grants[0][:2] == (enable, 0)
+
+
+def test_fit_test_sees_read_pointer_two_cycles_old():
+    first = b"\x00" + packet_bytes(list(range(1, 64)))
+    for cycle, accepted in ((118, False), (119, True)):
+        cycles = list(range(len(first))) + [cycle, cycle + 1, cycle + 2, cycle + 3]
+        data = list(first) + list(packet_bytes([9]))
+        uplink = quiet_uplink(region=64, stimulus={0: (cycles, data)})
+        uplink.run(16)
+        assert uplink.grants[0][:4] == (8, 0, 0, 64)
+        assert len(uplink.channel_states[0].drop_events) == (0 if accepted else 1)
+        assert uplink.channel_states[0].committed_packets == (2 if accepted else 1)
+
+
+# uplink records by hand
+
+def test_two_packets_by_hand():
+    cycles = [0, 1, 2, 3, 10, 11, 12, 13, 19, 20, 21, 22]
+    first = packet_bytes([0x11, 0x22, 0x33])
+    second = packet_bytes([0x44, 0x55])
+    data = [0x00] + list(first) + list(second)
+    uplink = quiet_uplink(stimulus={0: (cycles, data)})
+    payloads = uplink.run(14)
+
+    assert [grant[:4] for grant in uplink.grants] == [(2, 0, 0, 4), (7, 0, 4, 3)]
+    header_a = bytes([0x60, 0x04, 0x00, crc8_bitwise([0x60, 0x04, 0x00])])
+    header_b = bytes([0x40, 0x03, crc8_bitwise([0x40, 0x03])])
+    record_a = header_a + bytes([0x03, 0x11, 0x22, 0x33])
+    assert payloads[7] == bytes([0xD7]) + record_a + IDLE_RECORD * 5 + b"\x00\x00"
+    assert payloads[12] == b"\x00\xd7" + header_b + bytes([0x02, 0x44, 0x55]) + IDLE_RECORD * 6
+    assert payloads[0] == IDLE_RECORD * 8 + b"\x00\x00"
+
+    frames = encode_uplink(payloads, 14)
+    assert frames[0][0] == 0xF6 and frames[0][1] == 0x28
+    descrambler = up_descrambler()
+    plain = [descrambler.run(int.from_bytes(bytes(frame[2:28]), "big"), 208) for frame in frames]
+    assert plain[0] == 0
+    assert plain[8].to_bytes(26, "big") == payloads[7]
+
+
+# grant rule
+
+def eligible_uplink(channels=4, data=None):
+    uplink = quiet_uplink(channels)
+    for channel, amount in (data or {}).items():
+        uplink.channel_states[channel].visible = amount
+    return uplink
+
+
+def staging(uplink, channel, grant):
+    slot = Slot(channel, grant, 0, 8, 8, bytes(8))
+    uplink.slots[uplink.slots.index(None)] = slot
+    uplink.channel_states[channel].staging = slot
+    return slot
+
+
+def test_fill_burst_while_active_channel_stages():
+    uplink = eligible_uplink(data={0: 300, 1: 200})
+    uplink.active = 0
+    uplink.channel_states[0].bursts_left = 2
+    staging(uplink, 0, 8)
+    uplink.round_robin = 1
+    assert uplink._grant(10) == 1
+    assert uplink.fill_bursts == 1
+    assert uplink.active == 0 and uplink.channel_states[0].bursts_left == 2
+    assert uplink.round_robin == 2
+
+
+def test_transfer_ends_on_its_last_burst():
+    uplink = eligible_uplink(data={0: 300, 2: 10})
+    uplink.active = 0
+    uplink.channel_states[0].bursts_left = 1
+    assert uplink._grant(10) == 0
+    assert uplink.active is None and uplink.round_robin == 1
+
+
+def test_transfer_ends_when_active_channel_runs_dry():
+    uplink = eligible_uplink(data={2: 100})
+    uplink.active = 0
+    uplink.channel_states[0].bursts_left = 3
+    uplink.channel_states[2].count_shadow = 3
+    assert uplink._grant(10) == 2
+    assert uplink.active == 2 and uplink.channel_states[2].bursts_left == 2
+    assert uplink.round_robin == 3
+
+
+def test_no_grant_without_free_slot():
+    uplink = eligible_uplink(data={1: 100, 2: 100, 3: 100})
+    for channel in (1, 2, 3):
+        staging(uplink, channel, 5)
+    uplink.channel_states[0].visible = 10
+    assert uplink._grant(6) is None
+
+
+def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
+    uplink = eligible_uplink(data={0: 500, 2: 500, 3: 500})
+    uplink.round_robin = 2
+    staging(uplink, 3, 0)
+    uplink.request_priority_reset(9)
+    for n in range(2, 5):
+        uplink._enable(n)
+        assert uplink.priority_pending
+    assert all(grant[0] < 2 for grant in uplink.grants)
+    uplink._enable(5)
+    assert not uplink.priority_pending and uplink.priority_resets == [5]
+    assert uplink.grants[-1][:2] == (5, 0)
+
+
+# slow control
+
+def test_request_words_and_check():
+    words = request_words(CMD_WRITE, 12, 0x0104, 0x0003)
+    assert words[:3] == [0xA10C, 0x0104, 0x0003]
+    assert words[3] == crc8_bitwise([0xA1, 0x0C, 0x01, 0x04, 0x00, 0x03])
+    assert request_words(CMD_READ, 0xFF, 0xABCD, 0)[0] == 0xA2FF
+
+
+def test_sc_command_frames_carry_the_request(capsys):
+    assert fel.main(["sc", "write", "0x0104", "0x0003", "--seq", "12"]) == 0
+    lines = [line for line in capsys.readouterr().out.split() if not line.startswith("//") and line]
+    frames = [bytes.fromhex(line) for line in lines if len(line) == 18]
+    assert len(frames) == 5 and all(frame[0] == HEADER for frame in frames)
+    descrambler = dl_descrambler(0)
+    words = [(descrambler.run(int.from_bytes(frame[1:7], "big"), 48) >> 8) & 0xFFFF for frame in frames]
+    assert words == [0x0000] + request_words(CMD_WRITE, 12, 0x0104, 0x0003)
+
+
+def test_agent_duplicates_and_errors():
+    agent = Agent()
+    request = request_words(CMD_WRITE, 3, 0x0105, 0x0020)
+    other = request_words(CMD_WRITE, 3, 0x0105, 0x0021)
+    bad = list(request)
+    bad[3] ^= 0x40
+    stream = [0, *request, 0, *request, 0, *other, 0, *bad, 0, 0xA3 << 8, 0, request[0], request[1]]
+    for index, word in enumerate(stream):
+        agent.frame(True, word, 9 * index)
+    agent.frame(False, 0, 9 * len(stream))
+    assert [access.duplicate for access in agent.accesses] == [False, True, False]
+    assert agent.accesses[0].cycle == 9 * 4 + 16
+    assert len(agent.events["SC_CRC"]) == 1
+    assert len(agent.events["SC_ABORT"]) == 2
+    assert len(agent.events["SC_DUPLICATE"]) == 1
+
+
+def test_request_through_the_downlink():
+    frames, _ = request_frames(request_words(CMD_READ, 7, 0x0000, 0), idle_words=30)
+    frames += [Transmitter().frame(0, 0, 0)] * 5
+    bits = np.unpackbits(np.frombuffer(b"".join(frames), dtype=np.uint8))[5:]
+    bits = bits[:len(bits) - len(bits) % 8]
+    delivered = Receiver(DownlinkConfig()).run(bits)
+    agent = Agent()
+    for frame in delivered:
+        agent.frame(frame.good, frame.sc, frame.t_last)
+    check_frame = next(frame for frame in delivered if frame.start + 5 == 72 * 33)
+    accesses = [(access.sequence, access.command, access.address) for access in agent.accesses]
+    assert accesses == [(7, CMD_READ, 0)]
+    assert agent.accesses[0].cycle == check_frame.t_last + 16
+
+
+def test_status_message_bytes_and_interval():
+    assert status_message(3, 0x1234, True) == bytes([0x02, 0x03, 0x12, 0x34, 0x01])
+    uplink = quiet_uplink()
+    payloads = uplink.run(1030)
+    record = record_header(KIND_PRIORITY, 0, 5) + status_message(0, 1023, True)
+    assert record[:3] == bytes([0xC0, 0x05, crc8_bitwise([0xC0, 0x05])])
+    assert payloads[1024][1:9] == record
+    assert all(record not in payload for payload in payloads[:1024])
+
+
+def test_status_interval_counts_from_the_enable_after_its_load():
+    uplink = quiet_uplink()
+    uplink.write_status_interval(64, 9 * 100 - 3)
+    payloads = uplink.run(110)
+    record = record_header(KIND_PRIORITY, 0, 5) + status_message(0, 101, True)
+    assert record in payloads[102] and all(record not in payload for payload in payloads[:102])
+
+
+def test_unmodelled_register_read_raises():
+    uplink = quiet_uplink()
+    registers = RegisterFile(4, 1024, uplink, None, Agent(), [])
+    with pytest.raises(UnmodelledRegister):
+        registers.read(ADDR_SCHED_STATUS, 100)
+    assert registers.read(0x0003, 100) is None
+    assert registers.read(0x0000, 100) == 0x4B46
+    assert registers.read(0x0002, 100) == 4 | (10 << 8)
+
+
+# decoding
+
+def small_run(name="e2e_one_channel", frames=400):
+    scenario = SCENARIOS[name]()
+    return Run(Build(), scenario, frames, 3, 0.0, 0).execute()
+
+
+def test_decode_recovers_the_committed_packets():
+    run = small_run()
+    report = decode_frames(run.uplink_frames())
+    assert report["uncorrectable"] == 0 and report["stream_errors"] == 0
+    committed = [packet[1:] for packet in run.uplink.channel_states[0].packets]
+    recovered = report["packets"][0]
+    assert len(recovered) >= len(committed) - 3
+    assert recovered == committed[:len(recovered)]
+
+
+def test_decode_corrects_and_resynchronizes():
+    run = small_run("all_channels", 300)
+    frames = run.uplink_frames().copy()
+    frames[100, 2] ^= 0x5A
+    frames[100, 3] ^= 0x01
+    frames[150:157, 2:12:2] ^= 0xFF
+    report = decode_frames(frames)
+    assert report["corrected"] == 2
+    assert report["uncorrectable"] == 7
+    assert report["resyncs"] == 1 and report["stream_errors"] == 0
+    for channel, packets in report["packets"].items():
+        committed = [packet[1:] for packet in run.uplink.channel_states[channel].packets]
+        position = 0
+        for packet in packets:
+            position = committed.index(packet, position) + 1
+
+
+# cuts, markers and selection
+
+def test_double_bit_error_cuts_the_record():
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[0]
+    channel.visible = 60
+    payload = bytes([39] + list(range(1, 40)))
+    uplink.corrupted = {2: [100, {3, 9}]}
+    slot = Slot(0, 20, 4, 40, 60, payload)
+    uplink._complete(slot, 25)
+    data, marker = slot.records
+    header = bytes([0x60, 12, 0, crc8_bitwise([0x60, 12, 0])])
+    assert data[0] == header + payload[:12]
+    assert marker[0] == bytes([0x80, 3, crc8_bitwise([0x80, 3]), 0x01, 0, 44])
+    assert channel.read == 60 and channel.packet_left == 0 and channel.since_flag == 7
+
+    uplink.corrupted = {0: [100, {1, 70}]}
+    slot = Slot(0, 40, 4, 40, 60, payload)
+    uplink._complete(slot, 45)
+    assert [record[1] for record in slot.records] == [2]
+    assert slot.records[0][0][3:] == bytes([0x01, 0, 56])
+
+
+def test_start_flag_every_eighth_record_with_a_packet_start():
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[0]
+    flags = []
+    for index in range(10):
+        slot = Slot(0, index, 4 * index, 4, 1000, bytes([3, 1, 2, 3]))
+        uplink._complete(slot, index + 5)
+        flags.append(slot.records[0][0][0] >> 5 & 1)
+    assert flags == [1, 0, 0, 0, 0, 0, 0, 0, 1, 0]
+    assert channel.packet_left == 0
+
+
+def test_record_selection_order():
+    uplink = quiet_uplink()
+    uplink.queue.push(80, b"\x02\x00\x00\x09\x01")
+    uplink.channel_markers = {2: 17, 1: 5}
+    slot = Slot(3, 0, 0, 2, 2, b"\x01\x07")
+    slot.records = [(b"\x43\x02\x00\x01\x07", 1, 3)]
+    uplink.ready.append(slot)
+    uplink.core_markers = deque([0, 1])
+    order = []
+    while True:
+        record = uplink._select(10, False)
+        if record is None:
+            break
+        order.append((record.kind, record.channel, record.data[3:]))
+    assert order == [(2, 0, b"\x03\x00\x00"), (2, 1, b"\x03\x00\x00"), (3, 0, b"\x02\x00\x00\x09\x01"),
+                     (2, 1, b"\x02\x00\x05"), (2, 2, b"\x02\x00\x11"), (1, 3, b"\x01\x07")]
+    assert uplink.preemptions == 1
+
+
+def test_priority_message_waits_for_the_next_enable():
+    uplink = quiet_uplink()
+    uplink.queue.push(90, b"\x01\x00\x01\x00\x00\x00\x00\x00")
+    assert uplink._select(10, False) is None
+    assert uplink._select(11, False).kind == KIND_PRIORITY
+
+
+def test_core_reset_zeroes_the_record_in_flight():
+    uplink = quiet_uplink(channels=2)
+    data = bytes([0x41, 0x10, crc8_bitwise([0x41, 0x10])]) + bytes(range(1, 17))
+    uplink.current = Record(data, KIND_DATA, 3, 1)
+    uplink.current.position = 7
+    uplink.request_core_reset(40)
+    uplink._enable(5)
+    payload = uplink.payloads[-1]
+    marker = [bytes([0x80 | channel, 3, crc8_bitwise([0x80 | channel, 3]), 3, 0, 0]) for channel in (0, 1)]
+    assert payload == bytes(12) + marker[0] + marker[1] + b"\x00\x00"
+
+
+def test_channel_reset_reports_the_bytes_held():
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[2]
+    channel.visible, channel.read, channel.commit, channel.write = 700, 400, 700, 705
+    staging(uplink, 2, 3)
+    uplink.request_channel_reset(2, 30)
+    uplink._enable(4)
+    assert uplink.channel_resets == [] and channel.reset_pending
+    assert uplink.grants == []
+    for n in range(5, 9):
+        uplink._enable(n)
+        assert uplink.channel_resets == []
+    uplink._enable(9)
+    assert uplink.channel_resets == [(9, 2, 300 - 8)]
+    assert channel.read == 0 and channel.visible == 0 and channel.state == HUNT
+
+
+def test_overflow_on_second_request_while_pending():
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[1]
+    staging(uplink, 1, 2)
+    channel.commits = deque([(20, 10), (30, 20)])
+    uplink._enable(3)
+    assert channel.pending and not channel.overflow
+    uplink._enable(4)
+    assert channel.overflow and channel.overflow_events == [36]
+
+
+# command line
+
+def test_vectors_files_follow_the_contract(tmp_path):
+    out = tmp_path / "vec"
+    assert fel.main(["vectors", "--scenario", "e2e_one_channel", "--frames", "200", "--seed", "4",
+                     "--out", str(out)]) == 0
+    meta = [int(line, 16) for line in (out / "meta.hex").read_text().split()]
+    assert meta[:3] == [1800, 24, 1024] and meta[7:] == [8, 8, 64, 3564, 4]
+    names = ("dl", "fe", "up", "fc", "lock", "act")
+    lines = {name: (out / f"{name}.hex").read_text().split() for name in names}
+    assert len(lines["dl"]) == meta[0] and all(len(line) == 2 for line in lines["dl"])
+    assert len(lines["fe"]) == meta[0] and all(len(line) == 72 for line in lines["fe"])
+    assert len(lines["up"]) == meta[3] == 199 and all(line.startswith("f628") for line in lines["up"])
+    assert len(lines["fc"]) == meta[4] and len(lines["lock"]) == meta[5] and len(lines["act"]) == meta[6]
+    assert int(lines["fe"][0][:8], 16) & 1 and lines["fe"][0][-2:] == "00"
+    assert lines["lock"][0][-2:] == "01"
+    cycles = [int(line[:8], 16) for line in lines["fc"]]
+    assert cycles == sorted(cycles) and cycles[-1] < meta[0]
+
+
+def test_decode_exit_status(tmp_path):
+    run = small_run(frames=120)
+    frames = run.uplink_frames().copy()
+    path = tmp_path / "up.hex"
+    fel.write_rows(path, frames)
+    assert fel.main(["decode", str(path)]) == 0
+    frames[50, 2:10:2] ^= 0x33
+    fel.write_rows(path, frames)
+    assert fel.main(["decode", str(path)]) == 1
+    assert fel.main(["decode", str(path), "--allow-errors"]) == 0
