@@ -12,6 +12,7 @@ rtl/kk_reset_tmr.sv
 rtl/kk_frame_timer.sv
 rtl/kk_ch_ingest.sv
 rtl/kk_buf_mgr.sv
+rtl/kk_rd_scan.sv
 rtl/kk_rd_sched.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv

@@ -1,0 +1,1561 @@
+// channel numbers, sizes and word indexes travel as int and use only their low bits
+// verilator lint_off UNUSEDSIGNAL
+module tb_readout;
+
+  import kk_pkg::*;
+
+  localparam kk_cfg_t CFG = KK_CFG_DEFAULT;
+  localparam int N = CFG.channels;
+  localparam int R = CFG.region_bytes;
+  localparam int REGION_WORDS = R / KK_WORD_BYTES;
+  localparam int FRAME = KK_FRAME_CYCLES;
+  localparam int SLOTS = KK_STAGE_SLOTS;
+  localparam int STAGE_CYCLES = KK_STAGE_FRAMES * KK_FRAME_CYCLES;
+  localparam int PAYLOAD_BYTES = KK_UP_PAYLOAD_BYTES;
+  localparam int HALF_PERIOD = 5;
+  localparam longint WATCHDOG_CYCLES = 6_000_000;
+  localparam int MAX_REPORTS = 30;
+  localparam int DRAIN_FRAMES = N * R / 24 + 500;
+  localparam int RANDOM_RUNS = 6;
+  localparam int RANDOM_FRAMES = 1500;
+
+  // framer pull policies
+  localparam int PULL_GREEDY = 0;
+  localparam int PULL_RANDOM = 1;
+  localparam int PULL_PACED = 2;
+
+  // model of one staging slot and the records it carries
+  typedef struct {
+    int        channel;
+    bit [15:0] start;
+    bit [15:0] commit;
+    int        length;
+    int        pkt_left;
+    int        since_flag;
+    longint    ready_cycle;
+    bit        complete;
+    bit        cut;
+    int        kept;
+    bit        flag;
+    bit [15:0] dropped;
+    bit [15:0] next_read;
+    int        next_pkt_left;
+    int        next_since_flag;
+    bit        data_done;
+  } model_slot_t;
+
+  typedef struct {
+    int        channel;
+    bit [15:0] start;
+    bit [15:0] commit;
+    longint    cycle;
+  } model_grant_t;
+
+  // dut ports
+  logic                      clk;
+  kk_rst_t                   rst_n;
+  logic                      rst_vote_n;
+  logic                      frame_en;
+  kk_ingest_status_t [N-1:0] ingest_status;
+  kk_ingest_ctrl_t   [N-1:0] ingest_ctrl;
+  kk_ch_reg2hw_t     [N-1:0] ch_reg;
+  kk_ch_hw2reg_t     [N-1:0] ch_hw2reg;
+  logic                      core_reset;
+  logic                      prio_reset;
+  kk_rd_req_t                rd_req;
+  kk_rd_rsp_t                rd_rsp;
+  kk_rec_head_t              rec_head;
+  kk_rec_pull_t              rec_pull;
+  kk_chm_t                   chm;
+  logic                      chm_pop;
+  logic                      core_clear;
+  kk_ch_t                    active_channel;
+  logic                      active_valid;
+  logic                      prio_pending;
+  logic                      mismatch_sched;
+  logic                      mismatch_stage;
+
+  kk_readout #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .rst_vote_ni         (rst_vote_n),
+      .frame_en_i          (frame_en),
+      .ingest_i            (ingest_status),
+      .ingest_o            (ingest_ctrl),
+      .ch_reg_i            (ch_reg),
+      .ch_hw2reg_o         (ch_hw2reg),
+      .core_reset_i        (core_reset),
+      .prio_reset_i        (prio_reset),
+      .rd_req_o            (rd_req),
+      .rd_rsp_i            (rd_rsp),
+      .rec_head_o          (rec_head),
+      .rec_pull_i          (rec_pull),
+      .chm_o               (chm),
+      .chm_pop_i           (chm_pop),
+      .core_clear_o        (core_clear),
+      .active_channel_o    (active_channel),
+      .active_valid_o      (active_valid),
+      .prio_reset_pending_o(prio_pending),
+      .mismatch_sched_o    (mismatch_sched),
+      .mismatch_stage_o    (mismatch_stage)
+  );
+
+  // bookkeeping
+  longint              cycle;
+  longint              total_cycles;
+  int                  errors;
+  int                  reports;
+  int                  passed;
+  int                  failed;
+  int unsigned         rng;
+
+  // register file side
+  bit                  enable              [    N];
+  bit           [ 7:0] shadow_burst        [    N];
+  bit           [ 7:0] shadow_count        [    N];
+  bit                  pulse_reset         [    N];
+  bit                  pulse_overflow_clear[    N];
+  bit                  pulse_core;
+  bit                  pulse_prio;
+
+  // fake ingest and buffer
+  bit           [15:0] commit              [    N];
+  bit           [15:0] shown               [    N];
+  bit           [ 7:0] stream              [    N] [       65536];
+  bit           [ 7:0] region              [    N] [           R];
+  bit                  region_bad          [    N] [REGION_WORDS];
+  bit                  poisoned            [    N] [        8192];
+  bit                  poison_next         [    N];
+  kk_rd_rsp_t          response_pipe       [    3];
+
+  // traffic
+  bit                  traffic_on;
+  bit                  traffic_mask        [    N];
+  int                  traffic_load;
+  int                  length_min;
+  int                  length_max;
+  int                  poison_rate;
+
+  // model
+  bit           [15:0] m_read              [    N];
+  bit           [15:0] m_commit            [    N];
+  int                  m_pkt_left          [    N];
+  int                  m_since_flag        [    N];
+  bit                  m_pending           [    N];
+  bit                  m_overflow          [    N];
+  bit                  m_reset_request     [    N];
+  bit                  m_reset_pending     [    N];
+  bit                  m_marker_valid      [    N];
+  bit           [15:0] m_marker_dropped    [    N];
+  int                  m_burst             [    N];
+  int                  m_count             [    N];
+  int                  m_events            [    N];
+  int                  m_rr;
+  int                  m_active;
+  int                  m_bursts_left;
+  bit                  m_in_transfer;
+  bit                  m_prio_request;
+  bit                  m_prio_pending;
+  bit                  m_core_request;
+  model_slot_t         m_slots             [    $];
+  model_grant_t        m_grants            [    $];
+
+  // statistics that directed cases read
+  int                  grants_to           [    N];
+  int                  dut_grants_to       [    N];
+  longint              last_grant_cycle    [    N];
+  int                  markers_ded;
+  int                  markers_reset       [    N];
+  int                  core_clears;
+  int                  event_pulses        [    N];
+  int                  full_pauses;
+  int                  moved_drops;
+  int                  marker_merges;
+  bit                  measure_slots;
+  int                  idle_slot_enables;
+  longint              clear_cycle         [    N];
+  int                  min_stage_slack;
+  longint              staged_cycle        [SLOTS];
+
+  // framer
+  int                  pull_mode;
+  int                  pause_rate;
+  longint              pause_until;
+  bit                  in_record;
+  int                  taken;
+  int                  budget;
+  bit                  measure_idle;
+  int                  idle_records;
+  bit                  pull_done;
+  bit                  pull_marker;
+
+  // clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (total_cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // random numbers from a fixed seed
+  function automatic int unsigned next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(next_random() % 100) < percent;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (reports < MAX_REPORTS) begin
+      reports++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  function automatic int next_channel(int channel);
+    return (channel + 1) % N;
+  endfunction
+
+  // fake ingest: append one packet of payload length
+  task automatic add_packet(int channel, int length);
+    bit [15:0] position;
+    position = commit[channel];
+    for (int i = 0; i <= length; i++) begin
+      bit [7:0] value;
+      int       word;
+      value = (i == 0) ? 8'(length) : 8'(next_random());
+      word  = int'(position) >> 3;
+      if (position[2:0] == 3'd0) begin
+        poisoned[channel][word] = poison_next[channel] ||
+            (poison_rate > 0 && int'(next_random() % 1000) < poison_rate);
+        poison_next[channel] = 1'b0;
+      end
+      stream[channel][position] = value;
+      region[channel][int'(position)%R] = value;
+      region_bad[channel][(int'(position)%R)/KK_WORD_BYTES] = poisoned[channel][word];
+      position++;
+    end
+    commit[channel] = position;
+  endtask
+
+  function automatic bit fits(int channel, int length);
+    bit [15:0] used;
+    used = commit[channel] + 16'(length + 1) - (m_read[channel] & 16'hFFF8);
+    return int'(used) <= R;
+  endfunction
+
+  task automatic offer_packet(int channel, int length);
+    if (fits(channel, length)) add_packet(channel, length);
+  endtask
+
+  // pad the stream to a word boundary
+  task automatic align_stream(int channel);
+    int gap;
+    gap = (8 - int'(commit[channel][2:0])) % 8;
+    if (gap == 1) add_packet(channel, 8);
+    else if (gap > 1) add_packet(channel, gap - 1);
+  endtask
+
+  function automatic bit discarding(int channel);
+    return m_core_request || m_reset_request[channel] || m_reset_pending[channel];
+  endfunction
+
+  task automatic clear_ingest(int channel);
+    commit[channel] = '0;
+    shown[channel] = '0;
+    poison_next[channel] = 1'b0;
+  endtask
+
+  function automatic bit holding(int channel);
+    foreach (m_slots[i]) begin
+      if (m_slots[i].channel == channel) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit staging(int channel);
+    foreach (m_slots[i]) begin
+      if (m_slots[i].channel == channel && !m_slots[i].complete) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit staging_any();
+    foreach (m_slots[i]) begin
+      if (!m_slots[i].complete) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // model reset, as after rst_ni
+  task automatic model_reset();
+    for (int c = 0; c < N; c++) begin
+      m_read[c] = '0;
+      m_commit[c] = '0;
+      m_pkt_left[c] = 0;
+      m_since_flag[c] = 7;
+      m_pending[c] = 1'b0;
+      m_overflow[c] = 1'b0;
+      m_reset_request[c] = 1'b0;
+      m_reset_pending[c] = 1'b0;
+      m_marker_valid[c] = 1'b0;
+      m_marker_dropped[c] = '0;
+      m_burst[c] = 128;
+      m_count[c] = 1;
+      m_events[c] = 0;
+      event_pulses[c] = 0;
+      clear_ingest(c);
+    end
+    m_rr = 0;
+    m_active = 0;
+    m_bursts_left = 0;
+    m_in_transfer = 1'b0;
+    m_prio_request = 1'b0;
+    m_prio_pending = 1'b0;
+    m_core_request = 1'b0;
+    m_slots.delete();
+    m_grants.delete();
+    in_record = 1'b0;
+    taken = 0;
+    budget = 0;
+    for (int k = 0; k < 3; k++) begin
+      response_pipe[k] = '0;
+    end
+  endtask
+
+  // a granted burst: its records and the context after it, from the stream
+  function automatic model_slot_t make_slot(int channel, bit [15:0] visible);
+    model_slot_t        slot;
+    bit          [15:0] difference;
+    int                 words;
+    int                 remaining;
+    slot.channel = channel;
+    slot.start = m_read[channel];
+    slot.commit = visible;
+    difference = visible - m_read[channel];
+    slot.length = (int'(difference) < m_burst[channel]) ? int'(difference) : m_burst[channel];
+    slot.pkt_left = m_pkt_left[channel];
+    slot.since_flag = m_since_flag[channel];
+    slot.ready_cycle = cycle + longint'(STAGE_CYCLES);
+    slot.complete = 1'b0;
+    slot.data_done = 1'b0;
+    slot.cut = 1'b0;
+    slot.kept = slot.length;
+    words = (int'(slot.start[2:0]) + slot.length + 7) / 8;
+    for (int w = 0; w < words; w++) begin
+      int word;
+      word = (int'(slot.start) / 8 + w) % 8192;
+      if (!slot.cut && poisoned[channel][word]) begin
+        slot.cut  = 1'b1;
+        slot.kept = (w == 0) ? 0 : 8 * w - int'(slot.start[2:0]);
+      end
+    end
+    slot.flag = slot.since_flag == 7 && slot.pkt_left < slot.kept;
+    slot.dropped = slot.commit - (slot.start + 16'(slot.kept));
+    if (slot.cut) begin
+      slot.next_read = slot.commit;
+      slot.next_pkt_left = 0;
+      slot.next_since_flag = 7;
+    end else begin
+      remaining = slot.pkt_left;
+      for (int i = 0; i < slot.length; i++) begin
+        bit [15:0] position;
+        position = slot.start + 16'(i);
+        if (remaining == 0) remaining = int'(stream[channel][position]);
+        else remaining--;
+      end
+      slot.next_read = slot.start + 16'(slot.length);
+      slot.next_pkt_left = remaining;
+      slot.next_since_flag = slot.flag ? 0 : (slot.since_flag == 7 ? 7 : slot.since_flag + 1);
+    end
+    return slot;
+  endfunction
+
+  function automatic int first_from(bit eligible[N], int start);
+    for (int i = 0; i < N; i++) begin
+      if (eligible[(start+i)%N]) return (start + i) % N;
+    end
+    return -1;
+  endfunction
+
+  // model of one frame enable
+  task automatic model_enable();
+    bit [15:0] visible   [N];
+    bit        request   [N];
+    bit        reset_now [N];
+    bit        eligible  [N];
+    bit        prio_now;
+    bit        prio_done;
+    int        granted;
+
+    // completions
+    foreach (m_slots[i]) begin
+      if (!m_slots[i].complete && m_slots[i].ready_cycle == cycle) begin
+        m_slots[i].complete = 1'b1;
+        m_read[m_slots[i].channel] = m_slots[i].next_read;
+        m_pkt_left[m_slots[i].channel] = m_slots[i].next_pkt_left;
+        m_since_flag[m_slots[i].channel] = m_slots[i].next_since_flag;
+      end
+    end
+
+    for (int c = 0; c < N; c++) begin
+      if (pulse_overflow_clear[c]) m_overflow[c] = 1'b0;
+      visible[c] = commit[c];
+      request[c] = commit[c] != shown[c];
+      shown[c] = commit[c];
+      m_commit[c] = visible[c];
+      if (!(m_in_transfer && m_active == c)) begin
+        m_burst[c] = int'(shadow_burst[c]);
+        m_count[c] = int'(shadow_count[c]);
+      end
+      m_events[c] = 0;
+    end
+
+    // priority reset
+    prio_now  = m_prio_pending || m_prio_request;
+    prio_done = prio_now && !staging_any();
+    if (prio_done) begin
+      m_in_transfer = 1'b0;
+      m_rr = 0;
+    end
+    m_prio_pending = prio_now && !prio_done;
+    m_prio_request = 1'b0;
+
+    // uplink core reset
+    if (m_core_request) begin
+      core_clears++;
+      for (int c = 0; c < N; c++) begin
+        m_read[c] = '0;
+        m_commit[c] = '0;
+        m_pkt_left[c] = 0;
+        m_since_flag[c] = 7;
+        m_pending[c] = 1'b0;
+        m_reset_request[c] = 1'b0;
+        m_reset_pending[c] = 1'b0;
+        m_marker_valid[c] = 1'b0;
+        clear_ingest(c);
+      end
+      m_slots.delete();
+      m_rr = 0;
+      m_active = 0;
+      m_bursts_left = 0;
+      m_in_transfer = 1'b0;
+      m_prio_pending = 1'b0;
+      m_core_request = 1'b0;
+      in_record = 1'b0;
+      taken = 0;
+      return;
+    end
+
+    // channel resets
+    for (int c = 0; c < N; c++) begin
+      reset_now[c] = m_reset_request[c] || m_reset_pending[c];
+      m_reset_request[c] = 1'b0;
+      m_reset_pending[c] = 1'b0;
+      if (reset_now[c] && !holding(c)) begin
+        if (m_marker_valid[c]) marker_merges++;
+        m_marker_dropped[c] = (m_marker_valid[c] ? m_marker_dropped[c] : 16'd0) +
+            (visible[c] - m_read[c]);
+        m_marker_valid[c] = 1'b1;
+        markers_reset[c]++;
+        clear_cycle[c] = cycle;
+        m_read[c] = '0;
+        m_commit[c] = '0;
+        m_pkt_left[c] = 0;
+        m_since_flag[c] = 7;
+        m_pending[c] = 1'b0;
+        request[c] = 1'b0;
+        clear_ingest(c);
+      end else if (reset_now[c]) begin
+        m_reset_pending[c] = 1'b1;
+      end
+    end
+
+    // eligibility
+    for (int c = 0; c < N; c++) begin
+      eligible[c] = enable[c] && visible[c] != m_read[c] && !staging(c) && !reset_now[c] &&
+          !m_prio_pending;
+    end
+
+    // grant rule
+    granted = -1;
+    if (m_in_transfer && !staging(m_active) && !eligible[m_active]) begin
+      if (m_slots.size() < SLOTS && first_from(
+              eligible, m_rr
+          ) != first_from(
+              eligible, next_channel(m_active)
+          )) begin
+        moved_drops++;
+      end
+      m_in_transfer = 1'b0;
+      m_rr = next_channel(m_active);
+    end
+    if (m_slots.size() < SLOTS) begin
+      if (m_in_transfer && eligible[m_active]) begin
+        granted = m_active;
+        m_bursts_left--;
+        if (m_bursts_left == 0) begin
+          m_in_transfer = 1'b0;
+          m_rr = next_channel(m_active);
+        end
+      end else begin
+        for (int i = 0; i < N; i++) begin
+          int c;
+          c = (m_rr + i) % N;
+          if (granted < 0 && eligible[c] && !(m_in_transfer && c == m_active)) granted = c;
+        end
+        if (granted >= 0) begin
+          m_rr = next_channel(granted);
+          if (!m_in_transfer) begin
+            m_active = granted;
+            m_bursts_left = m_count[granted] - 1;
+            m_in_transfer = m_bursts_left > 0;
+          end
+        end
+      end
+    end
+
+    if (measure_slots && granted < 0 && m_slots.size() < SLOTS) idle_slot_enables++;
+
+    if (granted >= 0) begin
+      model_grant_t grant;
+      m_slots.push_back(make_slot(granted, visible[granted]));
+      grant.channel = granted;
+      grant.start   = m_read[granted];
+      grant.commit  = visible[granted];
+      grant.cycle   = cycle;
+      m_grants.push_back(grant);
+      grants_to[granted]++;
+      last_grant_cycle[granted] = cycle;
+    end
+
+    // pending and overflow
+    for (int c = 0; c < N; c++) begin
+      if (request[c] && m_pending[c] && granted != c) begin
+        m_overflow[c] = 1'b1;
+        m_events[c]   = 1;
+      end
+      m_pending[c] = request[c] || (m_pending[c] && granted != c);
+    end
+  endtask
+
+  // expected head record
+  function automatic bit head_ready();
+    return m_slots.size() > 0 && m_slots[0].ready_cycle <= cycle;
+  endfunction
+
+  function automatic bit head_is_marker();
+    return m_slots[0].data_done || m_slots[0].kept == 0;
+  endfunction
+
+  function automatic int head_length();
+    return head_is_marker() ? KK_MARK_BYTES : m_slots[0].kept;
+  endfunction
+
+  function automatic bit [7:0] head_byte(int index);
+    bit [23:0] marker;
+    marker = {KK_MARK_DED, m_slots[0].dropped};
+    if (head_is_marker()) return marker[23-8*index-:8];
+    return stream[m_slots[0].channel][m_slots[0].start+16'(index)];
+  endfunction
+
+  function automatic int header_bytes();
+    return head_is_marker() ? 3 : (m_slots[0].flag ? 4 : 3);
+  endfunction
+
+  // fake framer: checks the head and pulls bytes
+  task automatic framer_act();
+    bit expected;
+    bit core_now;
+    int take;
+    int limit;
+    rec_pull  = '0;
+    chm_pop   = 1'b0;
+    pull_done = 1'b0;
+    core_now  = frame_en && m_core_request;
+    expected  = head_ready();
+
+    if (frame_en) begin
+      budget = (budget + PAYLOAD_BYTES > PAYLOAD_BYTES) ? PAYLOAD_BYTES : budget + PAYLOAD_BYTES;
+    end
+
+    if (rec_head.valid !== expected) begin
+      fail($sformatf("record valid %0b, expected %0b", rec_head.valid, expected));
+    end
+    if (in_record && !expected) begin
+      in_record = 1'b0;
+      return;
+    end
+    if (expected && rec_head.valid === 1'b1) begin
+      kk_rec_kind_e kind;
+      int           base;
+      base = in_record ? taken : 0;
+      kind = head_is_marker() ? KK_REC_MARKER : KK_REC_DATA;
+      if (rec_head.kind !== kind || int'(rec_head.channel) != m_slots[0].channel ||
+          int'(rec_head.length) != head_length() ||
+          rec_head.start_flag !== (!head_is_marker() && m_slots[0].flag) ||
+          (rec_head.start_flag && int'(rec_head.start_offset) != m_slots[0].pkt_left)) begin
+        fail($sformatf(
+             "record head kind %0d channel %0d length %0d flag %0b offset %0d, expected %0d %0d %0d %0b %0d",
+             rec_head.kind,
+             rec_head.channel,
+             rec_head.length,
+             rec_head.start_flag,
+             rec_head.start_offset,
+             kind,
+             m_slots[0].channel,
+             head_length(),
+             !head_is_marker() && m_slots[0].flag,
+             m_slots[0].pkt_left
+             ));
+      end
+      for (int i = 0; i < 4 && base + i < head_length(); i++) begin
+        if (rec_head.bytes[31-8*i-:8] !== head_byte(base + i)) begin
+          fail($sformatf(
+               "record channel %0d byte %0d is %02x, expected %02x",
+               m_slots[0].channel,
+               base + i,
+               rec_head.bytes[31-8*i-:8],
+               head_byte(
+                   base + i
+               )
+               ));
+        end
+      end
+    end
+    if (core_now || rec_head.valid !== 1'b1 && !in_record && chm.valid !== 1'b1) begin
+      if (!core_now && pull_mode == PULL_PACED && budget >= 3 && cycle >= pause_until) begin
+        budget -= 3;
+        if (measure_idle) idle_records++;
+      end
+      return;
+    end
+
+    // record boundary
+    if (!in_record) begin
+      if (cycle < pause_until) return;
+      if (pause_rate > 0 && chance(pause_rate)) begin
+        pause_until = cycle + longint'(pick(FRAME, 10 * FRAME));
+        if (m_slots.size() == SLOTS) full_pauses++;
+        return;
+      end
+      if (pull_mode == PULL_RANDOM && !chance(75)) return;
+      if (chm.valid === 1'b1 && (!expected || chance(50))) begin
+        if (pull_mode == PULL_PACED) begin
+          if (budget < 3) return;
+          budget -= 3 + KK_MARK_BYTES;
+        end
+        chm_pop = 1'b1;
+        return;
+      end
+      if (!expected) return;
+      if (pull_mode == PULL_PACED) begin
+        if (budget < header_bytes()) return;
+        budget -= header_bytes();
+      end
+      in_record = 1'b1;
+      taken = 0;
+    end
+
+    // payload bytes
+    limit = head_length() - taken;
+    if (limit > 4) limit = 4;
+    case (pull_mode)
+      PULL_GREEDY: take = limit;
+      PULL_RANDOM: take = chance(20) ? pick(0, limit) : limit;
+      default: begin
+        take = (budget < limit) ? budget : limit;
+        if (take < 0) take = 0;
+        budget -= take;
+      end
+    endcase
+    rec_pull.take = 3'(take);
+    if (taken + take == head_length()) begin
+      rec_pull.done = 1'b1;
+      pull_done = 1'b1;
+      pull_marker = head_is_marker();
+    end
+    taken += take;
+  endtask
+
+  // outputs that are not records
+  task automatic check_outputs();
+    bit expected_clear;
+    int lowest;
+
+    if (frame_en) begin
+      if (m_grants.size() != 0) begin
+        fail($sformatf(
+             "grant to channel %0d at cycle %0d never seen", m_grants[0].channel, m_grants[0].cycle
+             ));
+        m_grants.delete();
+      end
+      for (int c = 0; c < N; c++) begin
+        if (ch_hw2reg[c].pending !== m_pending[c] || ch_hw2reg[c].overflow !== m_overflow[c] ||
+            ch_hw2reg[c].in_transfer !== (m_in_transfer && m_active == c) ||
+            ch_hw2reg[c].reset_pending !== (m_reset_request[c] || m_reset_pending[c]) ||
+            int'(ch_hw2reg[c].burst_active) != m_burst[c] ||
+            int'(ch_hw2reg[c].count_active) != m_count[c] ||
+            ch_hw2reg[c].read_ptr !== m_read[c] || ch_hw2reg[c].commit_ptr !== m_commit[c] ||
+            ch_hw2reg[c].bad_packet_event !== 1'b0 || ch_hw2reg[c].drop_event !== 1'b0) begin
+          fail($sformatf(
+               "channel %0d status %0b%0b%0b%0b burst %0d count %0d P %0d K %0d, expected %0b%0b%0b%0b %0d %0d %0d %0d",
+               c,
+               ch_hw2reg[c].pending,
+               ch_hw2reg[c].overflow,
+               ch_hw2reg[c].in_transfer,
+               ch_hw2reg[c].reset_pending,
+               ch_hw2reg[c].burst_active,
+               ch_hw2reg[c].count_active,
+               ch_hw2reg[c].read_ptr,
+               ch_hw2reg[c].commit_ptr,
+               m_pending[c],
+               m_overflow[c],
+               m_in_transfer && m_active == c,
+               m_reset_request[c] || m_reset_pending[c],
+               m_burst[c],
+               m_count[c],
+               m_read[c],
+               m_commit[c]
+               ));
+        end
+        if (event_pulses[c] != m_events[c]) begin
+          fail($sformatf(
+               "channel %0d overflow events %0d, expected %0d", c, event_pulses[c], m_events[c]));
+        end
+        event_pulses[c] = 0;
+      end
+      if (active_valid !== m_in_transfer || (m_in_transfer && int'(active_channel) != m_active)) begin
+        fail($sformatf(
+             "active %0b/%0d, expected %0b/%0d",
+             active_valid,
+             active_channel,
+             m_in_transfer,
+             m_active
+             ));
+      end
+    end
+
+    for (int c = 0; c < N; c++) begin
+      if (ch_hw2reg[c].overflow_event === 1'b1) event_pulses[c]++;
+      expected_clear = frame_en && (m_core_request ||
+          ((m_reset_request[c] || m_reset_pending[c]) && !holding(c)));
+      if (ingest_ctrl[c].read_ptr !== m_read[c] || ingest_ctrl[c].discard !== discarding(
+              c
+          ) || ingest_ctrl[c].clear !== expected_clear) begin
+        fail($sformatf(
+             "ingest %0d control P %0d discard %0b clear %0b, expected %0d %0b %0b",
+             c,
+             ingest_ctrl[c].read_ptr,
+             ingest_ctrl[c].discard,
+             ingest_ctrl[c].clear,
+             m_read[c],
+             discarding(
+                 c
+             ),
+             expected_clear
+             ));
+      end
+    end
+
+    if (core_clear !== (frame_en && m_core_request)) begin
+      fail($sformatf("core clear %0b, expected %0b", core_clear, frame_en && m_core_request));
+    end
+    if (prio_pending !== m_prio_pending) begin
+      fail($sformatf("priority reset pending %0b, expected %0b", prio_pending, m_prio_pending));
+    end
+    if (mismatch_sched !== 1'b0 || mismatch_stage !== 1'b0) begin
+      fail("voter mismatch without an upset");
+    end
+
+    // staging slack, seen on the slot flags
+    for (int s = 0; s < SLOTS; s++) begin
+      if (dut.u_stage.slot_q[s].occupied && dut.u_stage.slot_d[s].staged &&
+          !dut.u_stage.slot_q[s].staged) begin
+        staged_cycle[s] = cycle;
+      end
+      if (dut.u_stage.due[s] && int'(cycle - staged_cycle[s]) < min_stage_slack) begin
+        min_stage_slack = int'(cycle - staged_cycle[s]);
+      end
+    end
+
+    // channel-reset markers, lowest channel first
+    lowest = -1;
+    for (int c = N - 1; c >= 0; c--) begin
+      if (m_marker_valid[c]) lowest = c;
+    end
+    if (chm.valid !== (lowest >= 0) ||
+        (lowest >= 0 && (int'(chm.channel) != lowest || chm.dropped !== m_marker_dropped[lowest]))) begin
+      fail($sformatf(
+           "channel marker %0b/%0d/%0d, expected %0b/%0d/%0d",
+           chm.valid,
+           chm.channel,
+           chm.dropped,
+           lowest >= 0,
+           lowest,
+           lowest >= 0 ? m_marker_dropped[lowest] : 0
+           ));
+    end
+
+    // grants, in order and inside their frame
+    if (dut.grant_valid === 1'b1) begin
+      dut_grants_to[dut.grant_channel]++;
+      if (m_grants.size() == 0) begin
+        fail($sformatf("unexpected grant to channel %0d", dut.grant_channel));
+      end else begin
+        if (int'(dut.grant_channel) != m_grants[0].channel || dut.grant_start !== m_grants[0].start ||
+            dut.grant_commit !== m_grants[0].commit || cycle - m_grants[0].cycle >= longint'(FRAME)) begin
+          fail($sformatf(
+               "grant %0d P %0d K %0d, expected %0d P %0d K %0d from cycle %0d",
+               dut.grant_channel,
+               dut.grant_start,
+               dut.grant_commit,
+               m_grants[0].channel,
+               m_grants[0].start,
+               m_grants[0].commit,
+               m_grants[0].cycle
+               ));
+        end
+        void'(m_grants.pop_front());
+      end
+    end
+  endtask
+
+  // fake buffer: three-cycle reads, double-bit errors from the poisoned words
+  task automatic buffer_act();
+    kk_rd_rsp_t response;
+    response = '0;
+    if (rd_req.valid === 1'b1) begin
+      int channel;
+      int word;
+      channel = int'(rd_req.addr) / REGION_WORDS;
+      word = int'(rd_req.addr) % REGION_WORDS;
+      if (channel >= N || channel != int'(rd_req.channel)) begin
+        fail($sformatf("read of word %0d for channel %0d", rd_req.addr, rd_req.channel));
+        channel = 0;
+      end
+      response.valid = 1'b1;
+      response.ded   = region_bad[channel][word];
+      response.sbe   = chance(5);
+      for (int b = 0; b < KK_WORD_BYTES; b++) begin
+        response.data[63-8*b-:8] = region[channel][word*KK_WORD_BYTES+b];
+      end
+    end
+    response_pipe[2] = response_pipe[1];
+    response_pipe[1] = response_pipe[0];
+    response_pipe[0] = response;
+  endtask
+
+  // traffic generator
+  task automatic traffic_act();
+    if (!traffic_on) return;
+    for (int c = 0; c < N; c++) begin
+      if (traffic_mask[c] && !discarding(c) && int'(next_random() % 900) < traffic_load) begin
+        int length;
+        length = pick(length_min, length_max);
+        if (fits(c, length)) add_packet(c, length);
+      end
+    end
+  endtask
+
+  // one clock cycle, run by the engine below
+  task automatic cycle_body();
+    frame_en = (cycle % longint'(FRAME)) == 0;
+    for (int c = 0; c < N; c++) begin
+      ingest_status[c].commit_ptr = commit[c];
+      ingest_status[c].request = frame_en ? commit[c] != shown[c] : next_random() % 2 == 0;
+      ch_reg[c] = '{
+          enable: enable[c],
+          reset: pulse_reset[c],
+          overflow_clear: pulse_overflow_clear[c],
+          burst_shadow: shadow_burst[c],
+          count_shadow: shadow_count[c]
+      };
+    end
+    core_reset = pulse_core;
+    prio_reset = pulse_prio;
+    rd_rsp = response_pipe[2];
+    rec_pull = '0;
+    chm_pop = 1'b0;
+    #1;
+
+    framer_act();
+    #1;
+    check_outputs();
+    buffer_act();
+
+    // model of the edge that ends this cycle
+    if (chm_pop) begin
+      for (int c = 0; c < N; c++) begin
+        if (c == int'(chm.channel)) m_marker_valid[c] = 1'b0;
+      end
+    end
+    if (frame_en) model_enable();
+    if (pull_done) begin
+      in_record = 1'b0;
+      if (!pull_marker && m_slots[0].cut) m_slots[0].data_done = 1'b1;
+      else begin
+        if (pull_marker) markers_ded++;
+        void'(m_slots.pop_front());
+      end
+    end
+    for (int c = 0; c < N; c++) begin
+      if (pulse_reset[c]) m_reset_request[c] = 1'b1;
+      if (pulse_overflow_clear[c] && !frame_en) m_overflow[c] = 1'b0;
+    end
+    if (pulse_prio) m_prio_request = 1'b1;
+    if (pulse_core) m_core_request = 1'b1;
+    traffic_act();
+  endtask
+
+  // cases ask this one process for cycles, because Verilator inlines a task at every call site
+  longint steps_requested;
+  longint steps_done;
+
+  initial begin
+    steps_requested = 0;
+    steps_done = 0;
+    forever begin
+      wait (steps_done < steps_requested);
+      cycle_body();
+      @(posedge clk);
+      #1;
+      cycle++;
+      for (int c = 0; c < N; c++) begin
+        pulse_reset[c] = 1'b0;
+        pulse_overflow_clear[c] = 1'b0;
+      end
+      pulse_core = 1'b0;
+      pulse_prio = 1'b0;
+      steps_done++;
+    end
+  end
+
+  task automatic step();
+    steps_requested++;
+    wait (steps_done == steps_requested);
+  endtask
+
+  task automatic run_frames(int frames);
+    for (int i = 0; i < frames * FRAME; i++) step();
+  endtask
+
+  task automatic run_to_enable();
+    while (cycle % longint'(FRAME) != 0) step();
+  endtask
+
+  // stop traffic and let every record out
+  task automatic drain();
+    int quiet;
+    traffic_on  = 1'b0;
+    pause_rate  = 0;
+    pause_until = 0;
+    pull_mode   = PULL_GREEDY;
+    for (int c = 0; c < N; c++) set_config(c, 128, 1);
+    quiet = 0;
+    for (int f = 0; f < DRAIN_FRAMES && quiet < 8; f++) begin
+      run_frames(1);
+      if (m_slots.size() == 0 && m_grants.size() == 0 && chm.valid !== 1'b1) quiet++;
+      else quiet = 0;
+    end
+    if (quiet < 8) fail("records still pending after the drain");
+  endtask
+
+  // rst_ni in the middle of whatever runs
+  task automatic apply_reset(int cycles);
+    rst_n = '0;
+    rst_vote_n = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      pulse_reset[c] = 1'b0;
+      pulse_overflow_clear[c] = 1'b0;
+      enable[c] = 1'b1;
+      shadow_burst[c] = KK_BURST_RESET;
+      shadow_count[c] = KK_COUNT_RESET;
+    end
+    pulse_core = 1'b0;
+    pulse_prio = 1'b0;
+    rec_pull = '0;
+    chm_pop = 1'b0;
+    frame_en = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = '1;
+    rst_vote_n = 1'b1;
+    cycle = 0;
+    model_reset();
+  endtask
+
+  task automatic set_config(int channel, int burst, int count);
+    shadow_burst[channel] = 8'(burst);
+    shadow_count[channel] = 8'(count);
+  endtask
+
+  task automatic start_case(int seed);
+    rng = 32'h9E37_79B9 ^ (32'(seed) * 32'd2654435761);
+    if (rng == 0) rng = 1;
+    traffic_on = 1'b0;
+    traffic_load = 0;
+    length_min = 1;
+    length_max = 40;
+    poison_rate = 0;
+    pull_mode = PULL_GREEDY;
+    pause_rate = 0;
+    pause_until = 0;
+    measure_idle = 1'b0;
+    idle_records = 0;
+    full_pauses = 0;
+    moved_drops = 0;
+    marker_merges = 0;
+    measure_slots = 1'b0;
+    idle_slot_enables = 0;
+    markers_ded = 0;
+    core_clears = 0;
+    min_stage_slack = 1000;
+    for (int c = 0; c < N; c++) begin
+      grants_to[c] = 0;
+      dut_grants_to[c] = 0;
+      last_grant_cycle[c] = -1;
+      markers_reset[c] = 0;
+      clear_cycle[c] = -1;
+      poison_next[c] = 1'b0;
+      traffic_mask[c] = 1'b1;
+    end
+    apply_reset(3);
+  endtask
+
+  function automatic bit all_served(int channels);
+    for (int c = 0; c < channels; c++) begin
+      if (grants_to[c] == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // cases
+  task automatic case_round_robin();
+    start_case(11);
+    for (int c = 0; c < N; c++) set_config(c, 16 + 8 * (c % 4), 1 + c % 4);
+    run_frames(2);
+    traffic_on   = 1'b1;
+    traffic_load = 60;
+    length_min   = 1;
+    length_max   = 60;
+    run_frames(250);
+    drain();
+    if (!all_served(N)) fail("round-robin left a channel without a grant");
+  endtask
+
+  task automatic case_shadow_write();
+    bit seen_transfer;
+    start_case(12);
+    set_config(0, 16, 8);
+    for (int c = 0; c < 4; c++) begin
+      repeat (20) offer_packet(c, pick(20, 40));
+    end
+    run_frames(1);
+    traffic_on   = 1'b1;
+    traffic_load = 300;
+    length_min   = 20;
+    length_max   = 40;
+    while (!(m_in_transfer && m_active == 0 && m_bursts_left > 3)) step();
+    run_to_enable();
+    step();
+    set_config(0, 64, 2);
+
+    // the active set holds until this transfer ends
+    seen_transfer = 1'b0;
+    for (int f = 0; f < 80 && m_in_transfer && m_active == 0; f++) begin
+      run_to_enable();
+      if (m_in_transfer && m_active == 0) begin
+        seen_transfer = 1'b1;
+        if (ch_hw2reg[0].burst_active !== 8'd16 || ch_hw2reg[0].count_active !== 8'd8) begin
+          fail("shadow write reached the active set during a transfer");
+        end
+      end
+      step();
+    end
+    if (!seen_transfer || m_in_transfer && m_active == 0) fail("transfer did not end");
+    run_frames(2);
+    if (m_burst[0] != 64 || ch_hw2reg[0].burst_active !== 8'd64) begin
+      fail("shadow burst size never loaded");
+    end
+    drain();
+  endtask
+
+  task automatic case_disable_enable();
+    longint disabled_at;
+    int     after;
+    start_case(13);
+    for (int c = 0; c < 4; c++) set_config(c, 32, 4);
+    traffic_on   = 1'b1;
+    traffic_load = 300;
+    length_min   = 10;
+    length_max   = 50;
+    for (int c = 4; c < N; c++) enable[c] = 1'b0;
+    run_frames(30);
+    while (!(m_in_transfer && m_active == 1)) step();
+    step();
+    enable[1]   = 1'b0;
+    disabled_at = cycle;
+    for (int i = 0; i < 30 * FRAME; i++) begin
+      if (dut.grant_valid === 1'b1 && dut.grant_channel == 5'd1 && cycle > disabled_at + 4) begin
+        fail("grant to a disabled channel");
+      end
+      step();
+    end
+    after = grants_to[1];
+    enable[1] = 1'b1;
+    run_frames(30);
+    if (grants_to[1] == after) fail("channel not served after it was enabled again");
+    drain();
+  endtask
+
+  // transfers that end because the active channel stops being eligible, with the channel after
+  // it skipped by the fill bursts and eligible again when the transfer ends
+  task automatic case_transfer_drop();
+    start_case(22);
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 64, 1);
+      traffic_mask[c] = c < 8;
+      enable[c] = c < 8;
+    end
+    traffic_on   = 1'b1;
+    traffic_load = 15;
+    length_min   = 5;
+    length_max   = 30;
+    for (int k = 0; k < 14; k++) begin
+      int victim;
+      int skipped;
+      victim = k % 7;
+      skipped = victim + 1;
+      traffic_mask[skipped] = 1'b0;
+      set_config(victim, 16, 8);
+      repeat (10) offer_packet(victim, 20);
+      while (!(m_in_transfer && m_active == victim && m_bursts_left < 6 &&
+               m_read[skipped] == commit[skipped] && !holding(
+          skipped
+      ))) begin
+        step();
+      end
+      if (k % 2 == 0) enable[victim] = 1'b0;
+      else pulse_reset[victim] = 1'b1;
+      add_packet(skipped, 10);
+      while (m_in_transfer && m_active == victim) step();
+      enable[victim] = 1'b1;
+      traffic_mask[skipped] = 1'b1;
+      set_config(victim, 64, 1);
+      run_frames(2);
+    end
+    $display("transfer drop: %0d drops decided by the restart point", moved_drops);
+    if (moved_drops == 0) fail("no dropped transfer where the restart point changes the grant");
+    drain();
+  endtask
+
+  task automatic case_preemption();
+    start_case(14);
+    for (int c = 0; c < N; c++) set_config(c, 128, 2);
+    traffic_on = 1'b1;
+    traffic_load = 200;
+    length_min = 100;
+    length_max = 255;
+    pull_mode = PULL_PACED;
+    pause_rate = 15;
+    run_frames(400);
+    if (full_pauses == 0) fail("no pause reached three held slots");
+    drain();
+  endtask
+
+  task automatic case_prio_reset();
+    bit seen;
+    start_case(15);
+    for (int c = 0; c < N; c++) set_config(c, 64, 4);
+    traffic_on   = 1'b1;
+    traffic_load = 200;
+    length_min   = 10;
+    length_max   = 90;
+    run_frames(30);
+    seen = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      while (!staging_any() || cycle % longint'(FRAME) != 4) step();
+      pulse_prio = 1'b1;
+      step();
+      for (int i = 0; i < 12 * FRAME; i++) begin
+        if (prio_pending === 1'b1) seen = 1'b1;
+        step();
+      end
+      if (prio_pending !== 1'b0) fail("priority reset never took effect");
+    end
+    if (!seen) fail("priority reset never waited for a burst");
+    drain();
+  endtask
+
+  task automatic case_overflow();
+    start_case(16);
+    enable[2] = 1'b0;
+    run_frames(1);
+    step();
+    add_packet(2, 10);
+    run_to_enable();
+    step();
+    if (ch_hw2reg[2].pending !== 1'b0) fail("pending flag before the decision");
+    step();
+    step();
+    if (ch_hw2reg[2].pending !== 1'b1 || ch_hw2reg[2].overflow !== 1'b0) fail("pending flag");
+    add_packet(2, 10);
+    run_to_enable();
+    step();
+    step();
+    step();
+    if (ch_hw2reg[2].overflow !== 1'b1) fail("overflow flag not set");
+
+    // a clear in the enable cycle loses to the event there
+    pulse_overflow_clear[2] = 1'b1;
+    step();
+    if (ch_hw2reg[2].overflow !== 1'b0) fail("overflow flag not cleared");
+    add_packet(2, 10);
+    run_to_enable();
+    pulse_overflow_clear[2] = 1'b1;
+    step();
+    step();
+    if (ch_hw2reg[2].overflow !== 1'b1) fail("event lost to a clear in the same enable");
+
+    // a clear in the cycle after the enable wins
+    add_packet(2, 10);
+    run_to_enable();
+    step();
+    pulse_overflow_clear[2] = 1'b1;
+    step();
+    step();
+    if (ch_hw2reg[2].overflow !== 1'b0) fail("clear after the enable did not win");
+
+    enable[2] = 1'b1;
+    run_frames(2);
+    if (ch_hw2reg[2].pending !== 1'b0) fail("grant did not clear the pending flag");
+    drain();
+  endtask
+
+  task automatic case_ded_cut();
+    int previous;
+    start_case(17);
+    set_config(3, 128, 1);
+    enable[3] = 1'b0;
+    add_packet(3, 20);
+    add_packet(3, 3);
+    poison_next[3] = 1'b1;
+    add_packet(3, 40);
+    add_packet(3, 10);
+    add_packet(3, 15);
+    run_frames(1);
+    enable[3] = 1'b1;
+    run_frames(12);
+    if (markers_ded != 1) fail("no double-bit marker");
+    previous = grants_to[3];
+    add_packet(3, 30);
+    add_packet(3, 7);
+    run_frames(12);
+    if (grants_to[3] == previous) fail("stream did not resume after the cut");
+
+    // a cut in the first word leaves only the marker
+    align_stream(3);
+    run_frames(12);
+    poison_next[3] = 1'b1;
+    add_packet(3, 50);
+    run_frames(12);
+    if (markers_ded != 2) fail("no marker for a cut in the first word");
+
+    // random cuts with traffic
+    traffic_on   = 1'b1;
+    traffic_load = 150;
+    poison_rate  = 40;
+    length_min   = 1;
+    length_max   = 120;
+    run_frames(300);
+    drain();
+  endtask
+
+  task automatic case_channel_reset();
+    int            target;
+    longint        written;
+    bit     [15:0] granted_start;
+    start_case(18);
+    target = 5;
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 64, 1);
+      traffic_mask[c] = c == target;
+    end
+    traffic_on   = 1'b1;
+    traffic_load = 40;
+    length_min   = 10;
+    length_max   = 60;
+    repeat (30) offer_packet(target, pick(30, 60));
+    run_frames(10);
+    for (int k = 0; k < 4; k++) begin
+      while (!(staging(target) && cycle - last_grant_cycle[target] == 6)) step();
+      pulse_reset[target] = 1'b1;
+      written = cycle;
+      step();
+      while (clear_cycle[target] < written) step();
+
+      // traffic in the first cycle after the clear
+      add_packet(target, 1);
+      run_to_enable();
+      step();
+      granted_start = 16'hFFFF;
+      for (int i = 0; i < FRAME; i++) begin
+        if (dut.grant_valid === 1'b1 && int'(dut.grant_channel) == target) begin
+          granted_start = dut.grant_start;
+        end
+        step();
+      end
+      if (granted_start !== 16'd0) fail("packet after the channel reset not granted at once");
+      repeat (20) offer_packet(target, pick(30, 60));
+      run_frames(8);
+    end
+    if (markers_reset[target] != 4) fail("channel reset markers missing");
+
+    // two resets before the framer takes the first marker
+    traffic_on = 1'b0;
+    enable[target] = 1'b0;
+    while (holding(target)) step();
+    pause_until = cycle + 40 * FRAME;
+    for (int k = 0; k < 2; k++) begin
+      repeat (3) offer_packet(target, pick(10, 40));
+      run_frames(2);
+      pulse_reset[target] = 1'b1;
+      written = cycle;
+      step();
+      while (clear_cycle[target] < written) step();
+    end
+    if (marker_merges != 1) fail("second reset did not meet a pending marker");
+    enable[target] = 1'b1;
+    drain();
+  endtask
+
+  task automatic case_three_grants();
+    start_case(19);
+    for (int c = 0; c < 3; c++) begin
+      set_config(c, 128, 1);
+      add_packet(c, 6);
+    end
+    run_frames(12);
+    pull_mode = PULL_GREEDY;
+
+    // 128 bytes from byte 7 of a word span 17 words
+    run_to_enable();
+    step();
+    for (int c = 0; c < 3; c++) begin
+      if (m_read[c] != 16'd7) fail("setup did not leave the pointer at 7");
+      add_packet(c, 200);
+    end
+    run_frames(12);
+    if (min_stage_slack < 1) fail("a burst was not staged before its ready enable");
+    $display("three grants: staging slack %0d cycles", min_stage_slack);
+    drain();
+  endtask
+
+  task automatic case_fill_bursts();
+    start_case(20);
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 32, 8);
+      repeat (10) offer_packet(c, pick(20, 80));
+    end
+    traffic_on = 1'b1;
+    traffic_load = 900;
+    length_min = 20;
+    length_max = 80;
+    pull_mode = PULL_PACED;
+    run_frames(20);
+    measure_slots = 1'b1;
+    measure_idle  = 1'b1;
+    run_frames(300);
+    measure_slots = 1'b0;
+    measure_idle  = 1'b0;
+    if (idle_slot_enables != 0) begin
+      fail($sformatf("%0d enables left a slot free with every channel backlogged", idle_slot_enables
+           ));
+    end
+    $display("fill bursts: %0d idle records in 300 frames at burst 32", idle_records);
+    drain();
+  endtask
+
+  task automatic case_core_reset();
+    start_case(21);
+    for (int c = 0; c < N; c++) set_config(c, pick(8, 128), pick(1, 4));
+    traffic_on = 1'b1;
+    traffic_load = 150;
+    length_min = 1;
+    length_max = 100;
+    pull_mode = PULL_RANDOM;
+    for (int k = 0; k < 4; k++) begin
+      run_frames(pick(20, 60));
+      repeat (pick(0, 8)) step();
+      pulse_core = 1'b1;
+      if (k == 2) begin
+        for (int c = 0; c < N; c += 3) pulse_reset[c] = 1'b1;
+      end
+      step();
+      run_to_enable();
+      step();
+    end
+    if (core_clears != 4) fail($sformatf("%0d core clears, expected 4", core_clears));
+    run_frames(30);
+
+    // rst_ni in mid-traffic, then a packet in the first cycle
+    apply_reset(2);
+    step();
+    add_packet(0, 12);
+    run_to_enable();
+    step();
+    step();
+    step();
+    if (dut.grant_valid !== 1'b1 || dut.grant_channel !== 5'd0) begin
+      fail("packet from the first cycle after reset not granted");
+    end
+    drain();
+  endtask
+
+  task automatic case_random(int seed);
+    start_case(seed);
+    for (int c = 0; c < N; c++) set_config(c, pick(1, 128), pick(1, 6));
+    traffic_on = 1'b1;
+    traffic_load = pick(50, 400);
+    length_min = 1;
+    length_max = pick(10, 255);
+    poison_rate = pick(0, 20);
+    pull_mode = pick(PULL_GREEDY, PULL_PACED);
+    pause_rate = pick(0, 5);
+    for (int f = 0; f < RANDOM_FRAMES; f++) begin
+      for (int i = 0; i < FRAME; i++) begin
+        if (chance(1)) begin
+          int c;
+          c = pick(0, N - 1);
+          case (pick(
+              0, 7
+          ))
+            0: set_config(c, pick(1, 128), pick(1, 8));
+            1: enable[c] = !enable[c] || chance(50);
+            2: pulse_reset[c] = 1'b1;
+            3: pulse_overflow_clear[c] = 1'b1;
+            4: pulse_prio = 1'b1;
+            5: if (chance(20)) pulse_core = 1'b1;
+            6: pull_mode = pick(PULL_GREEDY, PULL_PACED);
+            default: traffic_load = pick(20, 500);
+          endcase
+        end
+        step();
+      end
+      if (chance(1) && next_random() % 4 == 0) begin
+        apply_reset(pick(1, 4));
+        step();
+        add_packet(pick(0, N - 1), pick(1, 30));
+      end
+    end
+    for (int c = 0; c < N; c++) enable[c] = 1'b1;
+    drain();
+    begin
+      int grants;
+      int clears;
+      grants = 0;
+      clears = 0;
+      for (int c = 0; c < N; c++) begin
+        grants += grants_to[c];
+        clears += markers_reset[c];
+      end
+      $display("random seed %0d: %0d grants, %0d cuts, %0d channel clears, %0d core clears", seed,
+               grants, markers_ded, clears, core_clears);
+    end
+  endtask
+
+  localparam int DIRECTED_CASES = 12;
+  localparam string CASE_NAMES[DIRECTED_CASES] = '{
+      "round_robin",
+      "shadow_write",
+      "disable_enable",
+      "preemption",
+      "prio_reset",
+      "overflow",
+      "ded_cut",
+      "channel_reset",
+      "three_grants",
+      "fill_bursts",
+      "core_reset",
+      "transfer_drop"
+  };
+
+  task automatic run_case(string name, int index, int seed);
+    int previous;
+    previous = errors;
+    reports  = 0;
+    case (index)
+      0: case_round_robin();
+      1: case_shadow_write();
+      2: case_disable_enable();
+      3: case_preemption();
+      4: case_prio_reset();
+      5: case_overflow();
+      6: case_ded_cut();
+      7: case_channel_reset();
+      8: case_three_grants();
+      9: case_fill_bursts();
+      10: case_core_reset();
+      11: case_transfer_drop();
+      default: case_random(seed);
+    endcase
+    if (errors == previous) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - previous);
+    end
+  endtask
+
+  initial begin
+    string only;
+    int    seed;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    total_cycles = 0;
+    rst_n = '0;
+    rst_vote_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom % 1000);
+    $display("tb_readout: %0d channels, %0d-byte regions, seed %0d", N, R, seed);
+    if (!$value$plusargs("case=%s", only)) only = "all";
+    rng = 1;
+    model_reset();
+
+    for (int k = 0; k < DIRECTED_CASES + RANDOM_RUNS; k++) begin
+      string name;
+      int    case_seed;
+      name = (k < DIRECTED_CASES) ? CASE_NAMES[k] : "random";
+      case_seed = 1000 * seed + k;
+      if (only == "all" || only == name) begin
+        if (k >= DIRECTED_CASES) name = $sformatf("random seed %0d", case_seed);
+        run_case(name, k, case_seed);
+      end
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) begin
+      $fatal(1, "tb_readout: %0d cases failed", failed);
+    end
+    $finish;
+  end
+
+endmodule
