@@ -383,8 +383,9 @@ cut to zero bytes sends no data record). A marker record with reason
 ``0x01`` follows the cut record from the same slot, and carries the number of
 bytes dropped, ``K_g - (start + cut length)``, where ``K_g`` is the commit
 pointer seen at the grant. At completion the channel's read pointer is set to
-``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The back end discards the
-channel's packet in progress on a marker.
+``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start flag of a cut
+record is decided with its cut length. The back end discards the channel's
+packet in progress on a marker.
 
 Uplink record stream
 --------------------
@@ -987,7 +988,10 @@ new grants to it from the next frame enable. Its burst staging completes and
 its ready records are emitted. At the first frame enable T' at which it has
 neither, the channel is cleared: its pointers are set to zero, its region is
 empty, the bytes it held (``K - P``) are reported in a marker with reason
-``0x02``, and it hunts for idle from cycle T' + 1.
+``0x02``, and it hunts for idle from cycle T' + 1. If the previous
+channel-reset marker of the channel has not been sent by T', the new bytes are
+added to it. A channel that holds no slot is cleared at the first frame enable
+after the write.
 
 First access after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1042,6 +1046,8 @@ Concurrent requests
      - the alarm stays set
    * - channel reset and uplink core reset pending together
      - the core reset acts first and the channel reset is then complete
+   * - channel clear or core reset and the channel's flags
+     - the pending flag clears and the overflow flag stays
 
 Internal interfaces
 -------------------
