@@ -528,7 +528,9 @@ address that holds no register (a read then returns zero and a write has no
 effect).
 
 A status message is queued at frame enable n when the status timer reaches the
-active ``STATUS_INTERVAL`` less one. The timer counts frame enables from zero
+active ``STATUS_INTERVAL`` less one. The decision at enable n uses the active
+interval as it was before that enable's load, so a newly written interval counts
+from the following enable. The timer counts frame enables from zero
 after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
 or above the interval less one. The frame number is n modulo 65536. The status
 sequence number counts status messages from zero after ``rst_ni``, including
