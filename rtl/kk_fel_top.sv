@@ -3,19 +3,19 @@ module kk_fel_top
 #(
     parameter kk_cfg_t CFG = KK_CFG_DEFAULT
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic [CFG.channels-1:0]      fe_valid_i,
-    input  logic [CFG.channels-1:0][7:0] fe_data_i,
-    output logic [KK_UP_WORD_W-1:0]      up_data_o,
-    output logic                         up_frame_o,
-    input  logic [7:0]                   dl_data_i,
-    output kk_fc_t                       fc_o,
-    output logic [11:0]                  bcnt_o,
-    output logic [KK_DL_USER_W-1:0]      dl_user_o,
-    output logic                         dl_user_valid_o,
-    output logic                         dl_locked_o,
-    output logic                         seu_alarm_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic   [CFG.channels-1:0]      fe_valid_i,
+    input  logic   [CFG.channels-1:0][7:0] fe_data_i,
+    output logic   [KK_UP_WORD_W-1:0]      up_data_o,
+    output logic                           up_frame_o,
+    input  logic   [             7:0]      dl_data_i,
+    output kk_fc_t                         fc_o,
+    output logic   [            11:0]      bcnt_o,
+    output logic   [KK_DL_USER_W-1:0]      dl_user_o,
+    output logic                           dl_user_valid_o,
+    output logic                           dl_locked_o,
+    output logic                           seu_alarm_o
 );
 
   localparam int unsigned Channels = CFG.channels;
@@ -48,11 +48,11 @@ module kk_fel_top
   );
 
   // register file views
-  kk_reg2hw_t                   reg2hw;
-  kk_ch_reg2hw_t [Channels-1:0] ch_reg2hw;
-  kk_hw2reg_t                   hw2reg;
-  kk_ch_hw2reg_t [Channels-1:0] ch_hw2reg;
-  kk_ch_hw2reg_t [Channels-1:0] sched_ch_hw2reg;
+  kk_reg2hw_t                       reg2hw;
+  kk_ch_reg2hw_t     [Channels-1:0] ch_reg2hw;
+  kk_hw2reg_t                       hw2reg;
+  kk_ch_hw2reg_t     [Channels-1:0] ch_hw2reg;
+  kk_ch_hw2reg_t     [Channels-1:0] sched_ch_hw2reg;
 
   // channel ingest
   kk_ingest_status_t [Channels-1:0] ingest_status;
@@ -123,18 +123,18 @@ module kk_fel_top
   );
 
   // readout scheduler and staging
-  logic          core_reset;
-  logic          watchdog;
-  kk_rec_head_t  rec_head;
-  kk_rec_pull_t  rec_pull;
-  kk_chm_t       channel_marker;
-  logic          channel_marker_pop;
-  logic          core_clear;
-  kk_ch_t        active_channel;
-  logic          active_valid;
-  logic          prio_reset_pending;
-  logic          sched_mismatch;
-  logic          stage_mismatch;
+  logic         core_reset;
+  logic         watchdog;
+  kk_rec_head_t rec_head;
+  kk_rec_pull_t rec_pull;
+  kk_chm_t      channel_marker;
+  logic         channel_marker_pop;
+  logic         core_clear;
+  kk_ch_t       active_channel;
+  logic         active_valid;
+  logic         prio_reset_pending;
+  logic         sched_mismatch;
+  logic         stage_mismatch;
 
   assign core_reset = reg2hw.core_reset || watchdog;
 
@@ -166,17 +166,17 @@ module kk_fel_top
   );
 
   // uplink frame builder and encoder
-  logic                prio_valid;
-  logic [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count;
-  kk_prio_msg_t        prio_msg;
-  logic                prio_pop;
-  logic [47:0]         loop_data;
-  kk_payload_t         payload;
-  logic                payload_valid;
-  kk_saved_t           saved;
-  logic                boundary;
-  logic                framer_mismatch;
-  logic                encoder_mismatch;
+  logic                                       prio_valid;
+  logic         [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count;
+  kk_prio_msg_t                               prio_msg;
+  logic                                       prio_pop;
+  logic         [                       47:0] loop_data;
+  kk_payload_t                                payload;
+  logic                                       payload_valid;
+  kk_saved_t                                  saved;
+  logic                                       boundary;
+  logic                                       framer_mismatch;
+  logic                                       encoder_mismatch;
 
   kk_up_framer #(
       .CFG(CFG)
@@ -216,16 +216,16 @@ module kk_fel_top
   );
 
   // downlink aligner and decoder
-  kk_dl_frame_t                dl_frame;
-  logic                        verdict_valid;
-  logic                        verdict_bad;
-  logic                        dl_locked;
-  logic [KK_DL_OFFSET_W-1:0]   dl_offset;
-  logic [2:0]                  resync;
-  kk_dl_fields_t               fields;
-  logic                        prbs_error;
-  logic                        aligner_mismatch;
-  logic                        decoder_mismatch;
+  kk_dl_frame_t                       dl_frame;
+  logic                               verdict_valid;
+  logic                               verdict_bad;
+  logic                               dl_locked;
+  logic          [KK_DL_OFFSET_W-1:0] dl_offset;
+  logic          [               2:0] resync;
+  kk_dl_fields_t                      fields;
+  logic                               prbs_error;
+  logic                               aligner_mismatch;
+  logic                               decoder_mismatch;
 
   kk_dl_aligner #(
       .CFG(CFG)
@@ -402,7 +402,9 @@ module kk_fel_top
 
   // fast commands only while locked
   a_fc_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fc_o != '0) |-> dl_locked_o || $past(dl_locked_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fc_o != '0 |-> dl_locked_o || $past(
+      dl_locked_o
+  ));
 `endif
 
 endmodule

@@ -30,8 +30,20 @@ module kk_reset_sync (
   assign rst_no = sync_q;
 
 `ifndef SYNTHESIS
+  // a reset held low from time zero gives the flops no falling edge, so they first clear on
+  // the first clock edge, which is therefore not checked
+  bit past_first_edge;
+
+  initial begin
+    past_first_edge = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    past_first_edge <= 1'b1;
+  end
+
   a_assert :
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  assert property (@(posedge clk_i) past_first_edge && !rst_ni |-> !rst_no);
 
   a_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rst_no |-> ##[1:2] rst_no);

@@ -3,9 +3,9 @@ package kk_secded_pkg;
   localparam int unsigned KK_SECDED_DATA_W = 64;
   localparam int unsigned KK_SECDED_CHECK_W = 8;
 
-  // Hsiao (72,64) parity-check columns. Data bit i < 56 takes the i-th byte of weight three
-  // in ascending order, and data bit 56 + r takes 8'h1F rotated left by r. Every row then
-  // holds 26 ones. Check bit j has the unit column 1 << j.
+  // Hsiao (72,64) parity-check columns: data bit i < 56 takes the i-th byte of weight three
+  // in ascending order and data bit 56 + r takes 8'h1F rotated left by r, which gives every
+  // row 26 ones, and check bit j has the unit column 1 << j
   // verilog_format: off
   localparam logic [KK_SECDED_CHECK_W-1:0] KK_SECDED_COLUMN[KK_SECDED_DATA_W] = '{
       8'h07, 8'h0B, 8'h0D, 8'h0E, 8'h13, 8'h15, 8'h16, 8'h19,

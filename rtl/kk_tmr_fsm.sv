@@ -62,8 +62,20 @@ module kk_tmr_fsm #(
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       rst_vote_n && illegal_o |=> q_o == RESET_STATE);
 
+  // a reset held low from time zero gives the copies no falling edge, so they first clear on
+  // the first clock edge, which is therefore not checked
+  bit past_first_edge;
+
+  initial begin
+    past_first_edge = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    past_first_edge <= 1'b1;
+  end
+
   a_reset_legal :
-  assert property (@(posedge clk_i) !rst_vote_n |-> !illegal_o);
+  assert property (@(posedge clk_i) past_first_edge && !rst_vote_n |-> !illegal_o);
 `endif
 
 endmodule

@@ -405,7 +405,8 @@ module kk_up_records
       !record_q.active |-> record_q.header_left == '0 && record_q.payload_left == '0);
 
   a_header_range :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) record_q.header_left <= 3'(HeaderBytes));
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      record_q.header_left <= 3'(HeaderBytes));
 
   a_progress :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) build_i && !fill_o |-> count_o != '0);

@@ -20,8 +20,8 @@ module kk_up_scrambler
   history_t history_d;
   history_t history_q;
 
-  // bit 0 of the history is the latest scrambled bit. Both taps reach past the word, so
-  // every output bit is one three-input xor.
+  // bit 0 of the history is the latest scrambled bit, and both taps reach past the word, so
+  // every output bit is one three-input xor
   always_comb begin
     for (int unsigned j = 0; j < Width; j++) begin
       data_o[Width-1-j] = data_i[Width-1-j] ^ history_q[Tap-1-j] ^ history_q[Depth-1-j];
