@@ -1,0 +1,1210 @@
+module tb_ingest_buf_env
+  import kk_pkg::*;
+  import tb_ingest_buf_pkg::*;
+#(
+    parameter kk_cfg_t     CFG  = KK_CFG_DEFAULT,
+    parameter int unsigned SEED = 1,
+    parameter int unsigned PLAN = 0
+) (
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned passed_o,
+    output int unsigned failed_o
+);
+
+  localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned REGION_BYTES = CFG.region_bytes;
+  localparam int unsigned REGION_WORDS = REGION_BYTES / 8;
+  localparam int unsigned TOTAL_WORDS = CHANNELS * REGION_WORDS;
+  localparam int unsigned ROWS = TOTAL_WORDS / 4;
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned MAX_BURST = 128;
+
+  // plans
+  localparam int unsigned PLAN_DEFAULT = 0;
+  localparam int unsigned PLAN_CONGESTION = 1;
+  localparam int unsigned PLAN_SCRUB = 2;
+
+  // response flag expectations
+  localparam int unsigned FLAG_CLEAR = 0;
+  localparam int unsigned FLAG_SET = 1;
+  localparam int unsigned FLAG_ANY = 2;
+
+  // design under test
+  kk_rst_t                                rst_n;
+  logic                                   rst_vote_n;
+  logic                                   frame_en;
+  logic              [CHANNELS-1:0]       fe_valid;
+  logic              [CHANNELS-1:0][ 7:0] fe_data;
+  kk_ingest_ctrl_t   [CHANNELS-1:0]       ctrl;
+  kk_ingest_status_t [CHANNELS-1:0]       status;
+  logic              [CHANNELS-1:0]       wr_valid;
+  kk_bank_wr_req_t   [CHANNELS-1:0]       wr_req;
+  logic              [CHANNELS-1:0]       wr_ready;
+  kk_open_word_t     [CHANNELS-1:0]       open_word;
+  kk_byp_rsp_t       [CHANNELS-1:0]       byp;
+  logic              [CHANNELS-1:0]       bad_packet;
+  logic              [CHANNELS-1:0]       drop;
+  logic              [CHANNELS-1:0]       ingest_mismatch;
+  kk_rd_req_t                             rd_req;
+  kk_rd_rsp_t                             rd_rsp;
+  logic                                   sbe;
+  logic                                   ded;
+  logic                                   buffer_mismatch;
+
+  // internal views, used to pick stimulus and to count coverage, never for expected values
+  logic              [CHANNELS-1:0][15:0] view_write_ptr;
+  logic              [CHANNELS-1:0][ 2:0] view_queue_count;
+  logic              [CHANNELS-1:0]       view_rollback_trim;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_ch
+    kk_ch_ingest #(
+        .CFG    (CFG),
+        .CHANNEL(c)
+    ) u_ingest (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .rst_vote_ni (rst_vote_n),
+        .frame_en_i  (frame_en),
+        .fe_valid_i  (fe_valid[c]),
+        .fe_data_i   (fe_data[c]),
+        .ctrl_i      (ctrl[c]),
+        .status_o    (status[c]),
+        .wr_valid_o  (wr_valid[c]),
+        .wr_req_o    (wr_req[c]),
+        .wr_ready_i  (wr_ready[c]),
+        .open_o      (open_word[c]),
+        .rd_req_i    (rd_req),
+        .byp_o       (byp[c]),
+        .bad_packet_o(bad_packet[c]),
+        .drop_o      (drop[c]),
+        .mismatch_o  (ingest_mismatch[c])
+    );
+
+    assign view_write_ptr[c] = u_ingest.write_ptr;
+    assign view_queue_count[c] = u_ingest.queue_q.count;
+    assign view_rollback_trim[c] = u_ingest.rollback && (u_ingest.rollback_trim != '0);
+  end
+
+  kk_buf_mgr #(
+      .CFG(CFG)
+  ) u_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .rst_vote_ni(rst_vote_n),
+      .wr_valid_i (wr_valid),
+      .wr_req_i   (wr_req),
+      .wr_ready_o (wr_ready),
+      .open_i     (open_word),
+      .rd_req_i   (rd_req),
+      .byp_i      (byp),
+      .rd_rsp_o   (rd_rsp),
+      .sbe_o      (sbe),
+      .ded_o      (ded),
+      .mismatch_o (buffer_mismatch)
+  );
+
+  logic        view_scrub_cancel;
+  logic        view_scrub_skip;
+  logic        view_scrub_write;
+  logic [13:0] view_scrub_index;
+  logic [ 1:0] view_scrub_state;
+  logic        view_scrub_sbe;
+  logic        view_scrub_ded;
+
+  assign view_scrub_cancel = u_buf.write_hit && ((u_buf.scrub_state_q == 2'd2 && u_buf.scrub_sbe)
+                                                 || u_buf.scrub_state_q == 2'd3);
+  assign view_scrub_skip = u_buf.scrub_state_q == 2'd0 && u_buf.open_hit;
+  assign view_scrub_write = u_buf.scrub_write;
+  assign view_scrub_index = 14'(u_buf.scrub_index);
+  assign view_scrub_state = u_buf.scrub_state_q;
+  assign view_scrub_sbe = u_buf.scrub_found && u_buf.scrub_sbe;
+  assign view_scrub_ded = u_buf.scrub_found && u_buf.scrub_ded;
+
+  // bank words by hierarchical access
+  function automatic logic [71:0] bank_word(int unsigned bank, int unsigned row);
+    case (bank)
+      0: return u_buf.g_bank[0].u_sram.mem[row];
+      1: return u_buf.g_bank[1].u_sram.mem[row];
+      2: return u_buf.g_bank[2].u_sram.mem[row];
+      default: return u_buf.g_bank[3].u_sram.mem[row];
+    endcase
+  endfunction
+
+  function automatic void set_bank_word(int unsigned bank, int unsigned row, logic [71:0] value);
+    case (bank)
+      0: u_buf.g_bank[0].u_sram.mem[row] = value;
+      1: u_buf.g_bank[1].u_sram.mem[row] = value;
+      2: u_buf.g_bank[2].u_sram.mem[row] = value;
+      default: u_buf.g_bank[3].u_sram.mem[row] = value;
+    endcase
+  endfunction
+
+  // byte p of channel c sits in word c * R/8 + (p mod R) / 8, held in bank (word + c) mod 4
+  function automatic int unsigned flat_address(int unsigned channel, logic [15:0] position);
+    return channel * REGION_WORDS + (int'(position) % REGION_BYTES) / 8;
+  endfunction
+
+  function automatic int unsigned bank_of(int unsigned channel, int unsigned addr);
+    return (addr + channel) % 4;
+  endfunction
+
+  // state
+  tb_random             rng;
+  channel_ref           refs             [CHANNELS];
+  channel_source        sources          [CHANNELS];
+  int unsigned          cycle;
+  int unsigned          passed;
+  int unsigned          failed;
+
+  // scheduler side: the read pointer now, as driven, and at the end of the last two cycles
+  logic          [15:0] read_ptr         [CHANNELS];
+  logic          [15:0] read_ptr_driven  [CHANNELS];
+  logic          [15:0] read_ptr_end1    [CHANNELS];
+  logic          [15:0] read_ptr_end2    [CHANNELS];
+  logic          [15:0] visible_at_enable[CHANNELS];
+  int unsigned          discard_until    [CHANNELS];
+  bit                   discard_on       [CHANNELS];
+  int unsigned          clear_at         [CHANNELS];
+  bit                   clear_on         [CHANNELS];
+  int unsigned          inject_at        [CHANNELS];
+  bit                   inject_on        [CHANNELS];
+  bit                   inject_idle      [CHANNELS];
+
+  // reader, standing in for the staging engine
+  typedef struct {
+    int unsigned due;
+    int unsigned channel;
+    int unsigned addr;
+    logic [7:0]  mask;
+    logic [63:0] data;
+    int unsigned expect_sbe;
+    int unsigned expect_ded;
+  } expect_t;
+
+  expect_t            expect_q           [          $];
+  bit                 reader_on;
+  int unsigned        reader_gap;
+  int unsigned        reread_share;
+  bit                 burst_on;
+  int unsigned        burst_channel;
+  logic        [15:0] burst_word;
+  logic        [15:0] burst_end;
+  int unsigned        reader_next;
+  bit                 advance_on         [   CHANNELS];
+  int unsigned        advance_after      [   CHANNELS];
+  logic        [15:0] advance_len        [   CHANNELS];
+  int unsigned        response_sbe_mode;
+  bit                 hammer_on;
+  int unsigned        hammer_channel;
+  logic        [15:0] hammer_word;
+  bit                 directed_on;
+  int unsigned        directed_channel;
+  logic        [15:0] directed_word;
+  int unsigned        directed_sbe;
+  int unsigned        directed_ded;
+  int                 last_write         [TOTAL_WORDS];
+  bit                 flipped            [TOTAL_WORDS];
+  bit                 flip_ahead;
+
+  // coverage
+  int unsigned        cov_bypass;
+  int unsigned        cov_bank;
+  int unsigned        cov_written_before;
+  int unsigned        cov_queued_head;
+  int unsigned        cov_lap_alias;
+  int unsigned        cov_rollback_trim;
+  int unsigned        cov_scrub_cancel;
+  int unsigned        cov_scrub_skip;
+  int unsigned        cov_scrub_write;
+  int unsigned        cov_queue_max;
+  int unsigned        sbe_count;
+  int unsigned        ded_count;
+  int unsigned        sbe_found;
+  int unsigned        ded_found;
+
+  // per-bank round-robin: the channel after the last one granted goes first
+  int unsigned        rr_pointer         [          4];
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_REPORTS) $error("plan %0d cycle %0d: %s", PLAN, cycle, what);
+    end
+  endfunction
+
+  function automatic void reset_channel(int unsigned c);
+    refs[c].reset();
+    read_ptr[c] = '0;
+    read_ptr_end1[c] = '0;
+    read_ptr_end2[c] = '0;
+    visible_at_enable[c] = '0;
+    advance_on[c] = 1'b0;
+  endfunction
+
+  // expected bytes of one word: those between the read pointer and the visible commit pointer
+  function automatic void expect_word(int unsigned c, logic [15:0] word, int unsigned sbe_mode,
+                                      int unsigned ded_mode);
+    expect_t        entry;
+    logic    [15:0] position;
+    logic    [15:0] committed;
+
+    committed = visible_at_enable[c] - read_ptr_driven[c];
+    entry.due = cycle + READ_LATENCY;
+    entry.channel = c;
+    entry.addr = flat_address(c, {word[12:0], 3'b000});
+    entry.mask = '0;
+    entry.data = '0;
+    for (int k = 0; k < 8; k++) begin
+      position = {word[12:0], 3'b000} + 16'(k);
+      if (16'(position - read_ptr_driven[c]) < committed) begin
+        entry.mask[7-k] = 1'b1;
+        entry.data[(7-k)*8+:8] = refs[c].stream[position];
+      end
+    end
+    entry.expect_sbe = sbe_mode;
+    entry.expect_ded = ded_mode;
+    expect_q.push_back(entry);
+
+    rd_req.valid = 1'b1;
+    rd_req.channel = kk_ch_t'(c);
+    rd_req.addr = kk_waddr_t'(entry.addr);
+
+    // how the word is held in this cycle
+    if (wr_valid[c] && int'(wr_req[c].addr) == int'(entry.addr)) cov_queued_head++;
+    if (last_write[entry.addr] == int'(cycle) - 1) cov_written_before++;
+    if (open_word[c].open_valid && int'(open_word[c].open_addr) == int'(entry.addr)
+        && view_write_ptr[c][15:3] != word[12:0]) begin
+      cov_lap_alias++;
+    end
+  endfunction
+
+  function automatic bit reader_eligible(int unsigned c);
+    return !advance_on[c] && read_ptr_driven[c] == read_ptr[c] && !discard_on[c] && !clear_on[c]
+        && visible_at_enable[c] != read_ptr_driven[c];
+  endfunction
+
+  // bursts of up to 128 bytes from the read pointer, which advances at a later frame enable
+  function automatic void drive_reader();
+    int unsigned c;
+    logic [15:0] committed;
+    logic [15:0] length;
+
+    rd_req = '0;
+    if (directed_on) begin
+      expect_word(directed_channel, directed_word, directed_sbe, directed_ded);
+      directed_on = 1'b0;
+      return;
+    end
+    if (hammer_on) begin
+      expect_word(hammer_channel, hammer_word, response_sbe_mode, FLAG_CLEAR);
+      return;
+    end
+    if (!reader_on) return;
+
+    if (!burst_on && rng.below(100) >= reader_gap) begin
+      for (int unsigned k = 0; k < CHANNELS; k++) begin
+        c = (reader_next + k) % CHANNELS;
+        if (reader_eligible(c)) begin
+          committed = visible_at_enable[c] - read_ptr_driven[c];
+          length = (PLAN == PLAN_CONGESTION) ? 16'(MAX_BURST) : 16'(1 + rng.below(MAX_BURST));
+          if (length > committed) length = committed;
+          burst_on = 1'b1;
+          burst_channel = c;
+          burst_word = read_ptr_driven[c] >> 3;
+          burst_end = read_ptr_driven[c] + length;
+          advance_len[c] = length;
+          reader_next = (c + 1) % CHANNELS;
+          break;
+        end
+      end
+    end
+
+    if (burst_on) begin
+      c = burst_channel;
+      expect_word(c, burst_word, response_sbe_mode, FLAG_CLEAR);
+      burst_word = burst_word + 16'd1;
+      if (16'({burst_word[12:0], 3'b000} - read_ptr_driven[c])
+          >= 16'(burst_end - read_ptr_driven[c])) begin
+        burst_on = 1'b0;
+        advance_on[c] = 1'b1;
+        advance_after[c] = cycle;
+      end
+    end else if (rng.below(100) < reread_share) begin
+      c = rng.below(CHANNELS);
+      committed = visible_at_enable[c] - read_ptr_driven[c];
+      if (committed != 0 && !discard_on[c] && !clear_on[c]) begin
+        if (committed > 16'(MAX_BURST)) committed = 16'(MAX_BURST);
+        length = 16'(rng.below(int'(committed)));
+        expect_word(c, 16'(read_ptr_driven[c] + length) >> 3, response_sbe_mode, FLAG_CLEAR);
+      end
+    end
+  endfunction
+
+  // one cycle: drive at the falling edge, sample just before the rising edge, then step the reference
+  function automatic void drive_cycle();
+    byte unsigned data;
+
+    frame_en = (cycle % FRAME) == 0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      read_ptr_driven[c] = read_ptr[c];
+      refs[c].update_visible(cycle);
+      discard_on[c] = discard_until[c] >= cycle && discard_until[c] != 0;
+      clear_on[c]   = clear_at[c] == cycle && clear_at[c] != 0;
+    end
+
+    if (frame_en) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        visible_at_enable[c] = refs[c].visible;
+        if (advance_on[c] && advance_after[c] < cycle) begin
+          read_ptr[c]   = read_ptr[c] + advance_len[c];
+          advance_on[c] = 1'b0;
+        end
+        if (clear_on[c]) begin
+          read_ptr[c] = '0;
+          advance_on[c] = 1'b0;
+          visible_at_enable[c] = '0;
+          if (burst_on && burst_channel == c) burst_on = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      ctrl[c].read_ptr = read_ptr_driven[c];
+      ctrl[c].discard = discard_on[c];
+      ctrl[c].clear = clear_on[c];
+
+      if (inject_on[c] && inject_at[c] == cycle) begin
+        sources[c].queue.delete();
+        if (inject_idle[c]) sources[c].idles(1);
+        sources[c].random_packet(1 + rng.below(12), 1'b0);
+        sources[c].window = 0;
+        sources[c].force_next = 1'b1;
+        inject_on[c] = 1'b0;
+      end
+      fe_valid[c] = sources[c].next(cycle, data);
+      fe_data[c]  = data;
+    end
+
+    drive_reader();
+  endfunction
+
+  // single-bit upset in the old contents of the word two ahead of a word just written
+  function automatic void flip_ahead_of(int unsigned c, int unsigned addr);
+    int unsigned target;
+    int unsigned bank;
+    int unsigned row;
+    target = c * REGION_WORDS + (addr - c * REGION_WORDS + 2) % REGION_WORDS;
+    if (flipped[target]) return;
+    bank = bank_of(c, target);
+    row  = target / 4;
+    set_bank_word(bank, row, bank_word(bank, row) ^ (72'd1 << rng.below(72)));
+    flipped[target] = 1'b1;
+  endfunction
+
+  function automatic void check_events(int unsigned c);
+    if (bad_packet[c]) begin
+      check(refs[c].bad_events.size() != 0 && refs[c].bad_events[0] + 2 >= cycle, $sformatf(
+            "channel %0d bad-packet event without a bad packet", c));
+      if (refs[c].bad_events.size() != 0) void'(refs[c].bad_events.pop_front());
+    end
+    if (refs[c].bad_events.size() != 0) begin
+      check(refs[c].bad_events[0] + 2 >= cycle, $sformatf("channel %0d bad packet not reported", c
+            ));
+    end
+    if (drop[c]) begin
+      check(refs[c].drop_events.size() != 0 && refs[c].drop_events[0] + 2 >= cycle, $sformatf(
+            "channel %0d drop event without a dropped packet", c));
+      if (refs[c].drop_events.size() != 0) void'(refs[c].drop_events.pop_front());
+    end
+    if (refs[c].drop_events.size() != 0) begin
+      check(refs[c].drop_events[0] + 2 >= cycle, $sformatf("channel %0d drop not reported", c));
+    end
+  endfunction
+
+  function automatic void check_response();
+    expect_t entry;
+
+    if (expect_q.size() == 0 || expect_q[0].due != cycle) begin
+      check(!rd_rsp.valid, "read response without a request");
+      return;
+    end
+    entry = expect_q.pop_front();
+    check(rd_rsp.valid, "read response missing");
+    if (entry.expect_ded != FLAG_ANY) begin
+      check(rd_rsp.ded == (entry.expect_ded == FLAG_SET), $sformatf(
+            "read of word %0d: ded %b", entry.addr, rd_rsp.ded));
+    end
+    if (entry.expect_sbe != FLAG_ANY) begin
+      check(rd_rsp.sbe == (entry.expect_sbe == FLAG_SET), $sformatf(
+            "read of word %0d: sbe %b", entry.addr, rd_rsp.sbe));
+    end
+    if (entry.expect_ded == FLAG_SET) return;
+    for (int k = 0; k < 8; k++) begin
+      if (entry.mask[k]) begin
+        check(rd_rsp.data[k*8+:8] == entry.data[k*8+:8], $sformatf(
+              "channel %0d word %0d byte %0d: read %h, expected %h",
+              entry.channel,
+              entry.addr,
+              7 - k,
+              rd_rsp.data[k*8+:8],
+              entry.data[k*8+:8]
+              ));
+      end
+    end
+  endfunction
+
+  // a staging read takes its bank, then one write per bank in round-robin order
+  function automatic void check_arbitration();
+    logic        [CHANNELS-1:0] expected;
+    int unsigned                read_bank;
+    int unsigned                c;
+
+    expected  = '0;
+    read_bank = rd_req.valid ? bank_of(32'(rd_req.channel), 32'(rd_req.addr)) : 4;
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (b == read_bank) continue;
+      for (int unsigned k = 0; k < CHANNELS; k++) begin
+        c = (rr_pointer[b] + k) % CHANNELS;
+        if (wr_valid[c] && bank_of(c, 32'(wr_req[c].addr)) == b) begin
+          expected[c]   = 1'b1;
+          rr_pointer[b] = (c + 1) % CHANNELS;
+          break;
+        end
+      end
+    end
+    check(wr_ready == expected, $sformatf("write grants %h, expected %h", wr_ready, expected));
+  endfunction
+
+  function automatic void check_cycle();
+    bit expect_request;
+
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      check(status[c].commit_ptr == refs[c].visible, $sformatf(
+            "channel %0d commit pointer %h, expected %h", c, status[c].commit_ptr, refs[c].visible
+            ));
+      expect_request = frame_en && (refs[c].visible != refs[c].visible_last_enable);
+      check(status[c].request == expect_request, $sformatf(
+            "channel %0d request %b, expected %b", c, status[c].request, expect_request));
+      if (frame_en) refs[c].visible_last_enable = refs[c].visible;
+      check_events(c);
+
+      if (32'(view_queue_count[c]) > cov_queue_max) cov_queue_max = 32'(view_queue_count[c]);
+      if (view_rollback_trim[c]) cov_rollback_trim++;
+      if (wr_valid[c] && wr_ready[c]) begin
+        last_write[int'(wr_req[c].addr)] = int'(cycle);
+        flipped[int'(wr_req[c].addr)] = 1'b0;
+        if (flip_ahead) flip_ahead_of(c, 32'(wr_req[c].addr));
+      end
+    end
+
+    check_response();
+    check_arbitration();
+
+    // path taken by the request of the previous cycle
+    foreach (expect_q[i]) begin
+      if (expect_q[i].due == cycle + READ_LATENCY - 1) begin
+        if (byp[expect_q[i].channel].hit) cov_bypass++;
+        else cov_bank++;
+      end
+    end
+
+    if (view_scrub_cancel) cov_scrub_cancel++;
+    if (view_scrub_skip) cov_scrub_skip++;
+    if (view_scrub_write) cov_scrub_write++;
+    if (sbe) sbe_count++;
+    if (ded) ded_count++;
+    if (view_scrub_sbe) sbe_found++;
+    if (view_scrub_ded) ded_found++;
+    if (rd_rsp.valid && rd_rsp.sbe) sbe_found++;
+    if (rd_rsp.valid && rd_rsp.ded) ded_found++;
+    check(ingest_mismatch == '0 && !buffer_mismatch, "voted copies disagree");
+  endfunction
+
+  function automatic void model_cycle();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (fe_valid[c] && !ctrl[c].discard && !ctrl[c].clear) begin
+        refs[c].receive(fe_data[c], cycle, read_ptr_end2[c]);
+      end
+      if (ctrl[c].clear) begin
+        reset_channel(c);
+      end else begin
+        read_ptr_end2[c] = read_ptr_end1[c];
+        read_ptr_end1[c] = read_ptr[c];
+      end
+    end
+  endfunction
+
+  // the cycle engine; scenarios wait for cycle_done and change its state in between
+  event cycle_done;
+  bit   engine_on;
+
+  always @(negedge clk_i) begin
+    if (engine_on) begin
+      drive_cycle();
+      #(HALF_PERIOD - 1);
+      check_cycle();
+      model_cycle();
+      cycle++;
+      ->cycle_done;
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  // reset in mid-traffic; the byte streams carry on into cycle 0
+  task automatic apply_reset(int unsigned hold);
+    @(posedge clk_i);
+    #2;
+    engine_on = 1'b0;
+    rst_n = '0;
+    rst_vote_n = 1'b0;
+    fe_valid = '0;
+    rd_req = '0;
+    repeat (hold) @(posedge clk_i);
+    #1;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      reset_channel(c);
+      read_ptr_driven[c] = '0;
+      discard_until[c] = 0;
+      clear_at[c] = 0;
+      inject_on[c] = 1'b0;
+      sources[c].window = 0;
+    end
+    expect_q.delete();
+    burst_on = 1'b0;
+    directed_on = 1'b0;
+    hammer_on = 1'b0;
+    for (int unsigned b = 0; b < 4; b++) rr_pointer[b] = 0;
+    sbe_count = sbe_found;
+    ded_count = ded_found;
+    cycle = 0;
+    for (int unsigned a = 0; a < TOTAL_WORDS; a++) last_write[a] = -10;
+    rst_n = '1;
+    rst_vote_n = 1'b1;
+    engine_on = 1'b1;
+  endtask
+
+  // channel reset as the scheduler drives it: discard, then clear at a frame enable
+  function automatic int unsigned next_enable(int unsigned after);
+    return ((after + FRAME) / FRAME) * FRAME;
+  endfunction
+
+  function automatic void schedule_clear(int unsigned c, int unsigned lead, bit inject, bit idle);
+    int unsigned at;
+    at = next_enable(cycle + lead);
+    discard_until[c] = at;
+    clear_at[c] = at;
+    inject_on[c] = inject;
+    inject_at[c] = at + 1;
+    inject_idle[c] = idle;
+  endfunction
+
+  task automatic wait_cleared(int unsigned c);
+    while (cycle <= clear_at[c]) step();
+  endtask
+
+  task automatic wait_quiet(int unsigned cycles);
+    bit busy;
+    for (int unsigned c = 0; c < CHANNELS; c++) sources[c].mode = TX_OFF;
+    for (int unsigned limit = 0; limit < 20000; limit++) begin
+      busy = 1'b0;
+      for (int unsigned c = 0; c < CHANNELS; c++) busy |= sources[c].queue.size() != 0;
+      if (!busy) break;
+      step();
+    end
+    run(cycles);
+  endtask
+
+  task automatic set_traffic(int unsigned mode, int unsigned rate_low, int unsigned rate_span);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      sources[c].mode = mode;
+      sources[c].rate = rate_low + rng.below(rate_span + 1);
+    end
+  endtask
+
+  task automatic read_one(int unsigned c, logic [15:0] word, int unsigned sbe_mode,
+                          int unsigned ded_mode);
+    directed_on = 1'b1;
+    directed_channel = c;
+    directed_word = word;
+    directed_sbe = sbe_mode;
+    directed_ded = ded_mode;
+    run(READ_LATENCY + 2);
+  endtask
+
+  // upsets in a committed bank word: one data bit, one check bit, then two bits
+  task automatic upset_tests();
+    int unsigned        c;
+    int unsigned        addr;
+    int unsigned        bank;
+    int unsigned        row;
+    logic        [15:0] word;
+    logic        [71:0] original;
+    logic        [71:0] upset;
+    int unsigned        events_before;
+    bit                 found;
+    int unsigned        pass_limit;
+    int unsigned        low;
+    int unsigned        high;
+
+    reader_on = 1'b0;
+    run(10);
+    pass_limit = 8 * TOTAL_WORDS;
+
+    for (int unsigned trial = 0; trial < 3; trial++) begin
+      found = 1'b0;
+      for (int unsigned k = 0; k < CHANNELS && !found; k++) begin
+        c = (trial * 7 + k) % CHANNELS;
+        word = (read_ptr[c] + 16'd7) >> 3;
+        if (16'({word[12:0], 3'b000} + 16'd8 - read_ptr[c]) <= 16'(refs[c].visible - read_ptr[c])
+            && (int'(view_write_ptr[c][15:3]) % REGION_WORDS) != (int'(word[12:0]) % REGION_WORDS))
+        begin
+          found = 1'b1;
+        end
+      end
+      check(found, "no committed bank word for the upset test");
+      if (!found) continue;
+
+      addr = flat_address(c, {word[12:0], 3'b000});
+      bank = bank_of(c, addr);
+      row = addr / 4;
+      original = bank_word(bank, row);
+
+      if (trial < 2) begin
+        upset = original ^ (72'd1 << (trial == 0 ? rng.below(64) : 64 + rng.below(8)));
+        events_before = sbe_count;
+        set_bank_word(bank, row, upset);
+        read_one(c, word, FLAG_SET, FLAG_CLEAR);
+        for (int unsigned n = 0; n < pass_limit && bank_word(bank, row) != original; n++) step();
+        check(bank_word(bank, row) == original, "scrub did not write back the corrected word");
+        run(4);
+        check(sbe_count - events_before == 2, $sformatf(
+              "single-bit upset counted %0d times, expected 2", sbe_count - events_before));
+      end else begin
+        low = rng.below(72);
+        high = (low + 1 + rng.below(71)) % 72;
+        upset = original ^ (72'd1 << low) ^ (72'd1 << high);
+        events_before = ded_count;
+        set_bank_word(bank, row, upset);
+        read_one(c, word, FLAG_CLEAR, FLAG_SET);
+        for (int unsigned n = 0; n < pass_limit && ded_count - events_before < 2; n++) step();
+        check(ded_count - events_before == 2, $sformatf(
+              "double-bit upset counted %0d times, expected 2", ded_count - events_before));
+        check(bank_word(bank, row) == upset, "scrub changed a double-bit word");
+        set_bank_word(bank, row, original);
+        read_one(c, word, FLAG_CLEAR, FLAG_CLEAR);
+      end
+    end
+    reader_on = 1'b1;
+  endtask
+
+  // reset in mid-packet of a periodic stream that plants a false idle and length
+  task automatic false_resync_case(int unsigned c);
+    int unsigned bad_before;
+    int unsigned commits_before;
+    int unsigned at;
+    int unsigned recovered;
+    int unsigned period;
+
+    period = 20 * FRAME / FRAME_BYTES;
+    schedule_clear(c, 2, 1'b0, 1'b0);
+    wait_cleared(c);
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(1);
+    sources[c].resync_pattern(8, 0);
+    run(8 * period);
+    check(refs[c].commit_total >= 6, "periodic packets not received before the reset");
+
+    // the stream resumes at payload byte 2
+    schedule_clear(c, 1, 1'b0, 1'b0);
+    wait_cleared(c);
+    at = cycle;
+    bad_before = refs[c].bad_total;
+    commits_before = refs[c].commit_total;
+    sources[c].queue.delete();
+    sources[c].window = 0;
+    sources[c].resync_pattern(30, 3);
+    recovered = 0;
+    for (int unsigned n = 0; n < 16 * period && recovered == 0; n++) begin
+      step();
+      if (refs[c].commit_total != commits_before) recovered = cycle - at;
+    end
+    check(refs[c].bad_total - bad_before >= 1, "the reset did not cause a false resynchronization");
+    check(recovered != 0 && recovered <= 8 * period, $sformatf(
+          "packets received again after %0d cycles", recovered));
+    run(20 * period);
+    check(refs[c].commit_total - commits_before >= 15, "periodic packets lost after recovery");
+    sources[c].mode = TX_RANDOM;
+  endtask
+
+  // seven committed bytes in the open word, then 1-byte packets with a bad crc
+  task automatic rollback_case(int unsigned c);
+    byte unsigned body[$];
+    int unsigned bad_before;
+
+    schedule_clear(c, 2, 1'b0, 1'b0);
+    wait_cleared(c);
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(1);
+    sources[c].random_packet(6, 1'b0);
+    sources[c].idles(2);
+    for (int unsigned p = 0; p < 40; p++) begin
+      sources[c].random_packet(1, 1'b1);
+      sources[c].idles(8);
+    end
+    bad_before = refs[c].bad_total;
+    while (sources[c].queue.size() != 0) step();
+    run(20);
+    check(refs[c].commit == 16'd7, "roll-back case did not start from seven committed bytes");
+    check(refs[c].bad_total - bad_before == 40, "roll-back case packets not all received");
+    sources[c].random_packet(20, 1'b0);
+    while (sources[c].queue.size() != 0) step();
+    run(20);
+    check(refs[c].commit == 16'd28, "packet after the roll-backs not committed");
+    sources[c].mode = TX_RANDOM;
+  endtask
+
+  // every channel at once, so that completed words wait for their bank when the crc fails
+  task automatic rollback_all_case();
+    int unsigned at;
+    int unsigned trim_before;
+    int unsigned bad_before;
+    int unsigned bad_after;
+
+    at = next_enable(cycle + 2);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      discard_until[c] = at;
+      clear_at[c] = at;
+    end
+    while (cycle <= at) step();
+
+    bad_before = 0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      bad_before += refs[c].bad_total;
+      sources[c].mode   = TX_SCRIPT;
+      sources[c].rate   = 1000;
+      sources[c].phase  = 0;
+      sources[c].window = 0;
+      sources[c].queue.delete();
+      sources[c].idles(1);
+      sources[c].random_packet(6, 1'b0);
+      sources[c].idles(2);
+      for (int unsigned p = 0; p < 30; p++) begin
+        sources[c].random_packet(1, 1'b1);
+        sources[c].idles(8);
+      end
+    end
+    trim_before = cov_rollback_trim;
+    while (sources[0].queue.size() != 0) step();
+    run(20);
+
+    bad_after = 0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      bad_after += refs[c].bad_total;
+      check(refs[c].commit == 16'd7, "roll-back case did not start from seven committed bytes");
+    end
+    check(bad_after - bad_before == 30 * CHANNELS, "roll-back case packets not all received");
+    check(cov_rollback_trim != trim_before, "no queued word was dropped by a roll-back");
+  endtask
+
+  // every next word on one bank, each good one-word packet followed by a bad one, so that a
+  // roll-back finds committed words still waiting behind the other channels
+  task automatic rollback_queued_case();
+    int unsigned at;
+    int unsigned preamble;
+    int unsigned trim_before;
+
+    at = next_enable(cycle + 2);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      discard_until[c] = at;
+      clear_at[c] = at;
+    end
+    while (cycle <= at) step();
+
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      sources[c].mode   = TX_SCRIPT;
+      sources[c].rate   = 1000;
+      sources[c].phase  = 0;
+      sources[c].window = 0;
+      sources[c].queue.delete();
+      sources[c].idles(1);
+      for (int unsigned p = 0; p < (4 - c % 4) % 4; p++) sources[c].random_packet(7, 1'b0);
+    end
+    run(200);
+    at = next_enable(cycle);
+    while (cycle < at) step();
+
+    trim_before = cov_rollback_trim;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      for (int unsigned p = 0; p < 30; p++) begin
+        sources[c].random_packet(7, 1'b0);
+        sources[c].random_packet(7, 1'b1);
+        sources[c].idles(8);
+      end
+    end
+    while (sources[0].queue.size() != 0) step();
+    run(40);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      preamble = (4 - c % 4) % 4;
+      check(refs[c].commit == 16'(8 * (preamble + 30)), "good packets between roll-backs lost");
+    end
+    check(cov_rollback_trim != trim_before, "no queued word was dropped by a roll-back");
+  endtask
+
+  task automatic clear_case(int unsigned count);
+    int unsigned c;
+    int unsigned commits_before;
+    for (int unsigned n = 0; n < count; n++) begin
+      c = rng.below(CHANNELS);
+      sources[c].rate = 1000;
+      schedule_clear(c, 1 + rng.below(20), 1'b1, rng.below(4) != 0);
+      commits_before = refs[c].commit_total;
+      while (cycle <= clear_at[c] + 60) step();
+      if (inject_idle[c]) begin
+        check(refs[c].commit_total != commits_before, "packet after the clear not received");
+      end
+      run(rng.below(40));
+    end
+  endtask
+
+  // all next words on one bank at peak input, reads back to back
+  task automatic congestion_case();
+    byte unsigned body  [$];
+    int unsigned  start;
+
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      sources[c].mode  = TX_SCRIPT;
+      sources[c].rate  = 1000;
+      sources[c].phase = 0;
+      sources[c].queue.delete();
+      sources[c].idles(1);
+      for (int unsigned p = 0; p < (4 - c % 4) % 4; p++) sources[c].random_packet(7, 1'b0);
+    end
+    run(200);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      check(refs[c].commit == 16'(8 * ((4 - c % 4) % 4)), "congestion preamble not committed");
+    end
+
+    reader_gap = 0;
+    reread_share = 100;
+    start = next_enable(cycle);
+    while (cycle < start) step();
+    for (int unsigned round = 0; round < 24; round++) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) sources[c].random_packet(255, 1'b0);
+      while (sources[0].queue.size() != 0) step();
+    end
+    check(cov_queue_max >= 2, $sformatf("queue depth reached only %0d", cov_queue_max));
+  endtask
+
+  // full regions: the reader stops while traffic runs at peak, then catches up
+  task automatic fill_case(int unsigned cycles);
+    set_traffic(TX_RANDOM, 900, 100);
+    reader_on = 1'b0;
+    run(cycles);
+    reader_on = 1'b1;
+    run(2 * cycles);
+  endtask
+
+  // a write-back held off by reads on its bank while the ingest completes the same word
+  task automatic scrub_cancel_case();
+    int unsigned        c;
+    int unsigned        x_addr;
+    int unsigned        x_bank;
+    int unsigned        x_row;
+    int unsigned        x_index;
+    logic        [15:0] word;
+    bit                 found;
+    int unsigned        cancels_before;
+    int unsigned        limit;
+
+    wait_quiet(50);
+    reader_on = 1'b0;
+    run(READ_LATENCY + 2);
+    c = rng.below(CHANNELS);
+    schedule_clear(c, 1, 1'b0, 1'b0);
+    wait_cleared(c);
+
+    // word 1 of the emptied region, whose old contents get an upset
+    x_addr  = flat_address(c, 16'd8);
+    x_bank  = bank_of(c, x_addr);
+    x_row   = x_addr / 4;
+    x_index = x_row * 4 + x_bank;
+
+    // a word of another channel on the same bank, committed if there is one
+    found   = 1'b0;
+    for (int unsigned d = 0; d < CHANNELS && !found; d++) begin
+      if (d == c) continue;
+      for (int unsigned k = 0; k < 16 && !found; k++) begin
+        word = (read_ptr[d] >> 3) + 16'(k);
+        if (16'({word[12:0], 3'b000} - read_ptr[d]) < 16'(refs[d].visible - read_ptr[d]) && bank_of(
+                d, flat_address(d, {word[12:0], 3'b000})
+            ) == x_bank) begin
+          found = 1'b1;
+          hammer_channel = d;
+          hammer_word = word;
+        end
+      end
+    end
+    for (int unsigned k = 0; k < 4 && !found; k++) begin
+      hammer_channel = (c + 1) % CHANNELS;
+      hammer_word = (read_ptr[hammer_channel] >> 3) + 16'(k);
+      found = bank_of(hammer_channel, flat_address(hammer_channel, {hammer_word[12:0], 3'b000})) ==
+          x_bank;
+    end
+    check(found, "no word on the bank of the scrub case");
+    if (!found) return;
+
+    set_bank_word(x_bank, x_row, 72'd1 << rng.below(72));
+    limit = 0;
+    while (!(view_scrub_index == 14'(x_index) && view_scrub_state == 2'd1)
+           && limit < 8 * TOTAL_WORDS) begin
+      step();
+      limit++;
+    end
+    check(limit < 8 * TOTAL_WORDS, "scrubber never read the upset word");
+    hammer_on = 1'b1;
+    run(3);
+    check(view_scrub_state == 2'd3, "scrub write-back not pending");
+
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(8);
+    sources[c].random_packet(24, 1'b0);
+    limit = 0;
+    while (!(wr_valid[c] && int'(wr_req[c].addr) == int'(x_addr)) && limit < 400) begin
+      step();
+      limit++;
+    end
+    check(limit < 400, "word of the scrub case never queued");
+    cancels_before = cov_scrub_cancel;
+    hammer_on = 1'b0;
+    run(6);
+    check(cov_scrub_cancel != cancels_before, "scrub write-back not cancelled by the later write");
+    while (sources[c].queue.size() != 0) step();
+    run(20);
+    check(refs[c].commit == 16'd25, "packet of the scrub case not committed");
+    read_one(c, 16'd1, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // a region filled to two bytes past a lap from a read pointer in mid-word, so that the open
+  // word shares its row with the oldest unread word
+  task automatic shared_row_case();
+    int unsigned c;
+
+    reader_on = 1'b0;
+    run(READ_LATENCY + 2);
+    c = rng.below(CHANNELS);
+    schedule_clear(c, 1, 1'b0, 1'b0);
+    wait_cleared(c);
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(1);
+    sources[c].random_packet(3, 1'b0);
+    while (sources[c].queue.size() != 0) step();
+    run(2 * FRAME);
+    advance_on[c] = 1'b1;
+    advance_len[c] = 16'd4;
+    advance_after[c] = cycle;
+    run(2 * FRAME);
+    check(read_ptr[c] == 16'd4, "read pointer of the shared-row case not advanced");
+
+    repeat ((REGION_BYTES - 2) / 256) sources[c].random_packet(255, 1'b0);
+    sources[c].random_packet((REGION_BYTES - 2) % 256 - 1, 1'b0);
+    while (sources[c].queue.size() != 0) step();
+    run(2 * FRAME);
+    check(refs[c].commit == 16'(REGION_BYTES + 2), "region not filled two bytes past a lap");
+    read_one(c, 16'd0, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // a packet whose idle comes in cycle 0 after a reset
+  task automatic first_cycle_case();
+    sources[0].rate = 1000;
+    sources[0].queue.delete();
+    sources[0].idles(1);
+    sources[0].random_packet(5, 1'b0);
+    sources[0].force_next = 1'b1;
+    apply_reset(1 + rng.below(3));
+    run(40);
+    check(refs[0].commit_total != 0 && refs[0].commit == 16'd6, "packet from cycle 0 not received");
+  endtask
+
+  task automatic final_checks();
+    int unsigned back_to_back;
+    int unsigned drops;
+
+    reader_on = 1'b0;
+    run(READ_LATENCY + 2);
+    back_to_back = 0;
+    drops = 0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      back_to_back += refs[c].back_to_back;
+      drops += refs[c].drop_total;
+    end
+    run(4);
+    check(expect_q.size() == 0, "read responses outstanding at the end");
+    check(sbe_count == sbe_found, $sformatf(
+          "%0d corrected words reported, %0d found", sbe_count, sbe_found));
+    check(ded_count == ded_found, $sformatf(
+          "%0d double-bit words reported, %0d found", ded_count, ded_found));
+    check(back_to_back != 0, "no back-to-back packets");
+    check(drops != 0 || PLAN == PLAN_CONGESTION, "no packet dropped for lack of space");
+    check(cov_bypass != 0, "no read served by the ingest");
+    check(cov_bank != 0, "no read served by a bank");
+    if (PLAN != PLAN_CONGESTION) begin
+      check(cov_written_before != 0, "no read of a word written in the request's cycle");
+      check(cov_lap_alias != 0, "no read of a row shared with the open word");
+    end
+    check(cov_queued_head != 0, "no read of a word waiting for its bank");
+    check(cov_scrub_write != 0 || PLAN == PLAN_CONGESTION, "no scrub write-back");
+    check(cov_scrub_skip != 0, "scrubber never skipped an open word");
+    $display(
+        "plan %0d, %0d channels of %0d bytes: bypass %0d, bank %0d, written before %0d, queued %0d, shared row %0d, drops %0d, scrub write-backs %0d, cancels %0d, skips %0d, deepest queue %0d, corrected %0d, double %0d",
+        PLAN, CHANNELS, REGION_BYTES, cov_bypass, cov_bank, cov_written_before, cov_queued_head,
+        cov_lap_alias, drops, cov_scrub_write, cov_scrub_cancel, cov_scrub_skip, cov_queue_max,
+        sbe_count, ded_count);
+  endtask
+
+  int unsigned seed_arg;
+
+  initial begin
+    logic [63:0] seed;
+    byte unsigned digits[$];
+
+    seed = (64'(SEED) << 32) ^ 64'(PLAN + 1);
+    // the simulator's seed picks the stimulus, and +tb_seed gives the same stimulus in any simulator
+    if ($value$plusargs("tb_seed=%d", seed_arg)) begin
+      seed ^= 64'(seed_arg) * 64'hD1B54A32D192ED03;
+    end else begin
+      seed ^= 64'($urandom()) * 64'hD1B54A32D192ED03;
+    end
+    rng = new(seed);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      refs[c] = new(REGION_BYTES);
+      sources[c] = new(rng);
+    end
+    passed = 0;
+    failed = 0;
+    done_o = 1'b0;
+    passed_o = 0;
+    failed_o = 0;
+    engine_on = 1'b0;
+    cycle = 0;
+    frame_en = 1'b0;
+    fe_valid = '0;
+    fe_data = '0;
+    ctrl = '0;
+    rd_req = '0;
+    directed_on = 1'b0;
+    hammer_on = 1'b0;
+    reader_on = 1'b1;
+    reader_gap = 30;
+    reread_share = 40;
+    reader_next = 0;
+    response_sbe_mode = FLAG_CLEAR;
+    flip_ahead = 1'b0;
+    burst_on = 1'b0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      advance_on[c] = 1'b0;
+      discard_until[c] = 0;
+      clear_at[c] = 0;
+      inject_on[c] = 1'b0;
+    end
+    for (int unsigned a = 0; a < TOTAL_WORDS; a++) flipped[a] = 1'b0;
+    sbe_count = 0;
+    ded_count = 0;
+    sbe_found = 0;
+    ded_found = 0;
+
+    // a falling edge on every reset net, whatever the start state
+    rst_n = '1;
+    rst_vote_n = 1'b1;
+    #1;
+    rst_n = '0;
+    rst_vote_n = 1'b0;
+
+    // the banks power up unknown; start from zero words so that scrub counts are exact
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      for (int unsigned bank = 0; bank < 4; bank++) set_bank_word(bank, row, '0);
+    end
+
+    for (int unsigned i = 0; i < 9; i++) digits.push_back(8'h31 + 8'(i));
+    check(crc16(digits) == 16'h29B1, "reference crc check value");
+
+    repeat (3) @(posedge clk_i);
+    apply_reset(2);
+
+    case (PLAN)
+      PLAN_CONGESTION: begin
+        congestion_case();
+        rollback_all_case();
+        rollback_queued_case();
+        set_traffic(TX_RANDOM, 300, 700);
+        reader_gap   = 20;
+        reread_share = 40;
+        run(6000);
+      end
+
+      PLAN_SCRUB: begin
+        response_sbe_mode = FLAG_ANY;
+        flip_ahead = 1'b1;
+        set_traffic(TX_RANDOM, 600, 400);
+        run(10000);
+        apply_reset(1 + rng.below(3));
+        run(5000);
+        fill_case(2000);
+        flip_ahead = 1'b0;
+        scrub_cancel_case();
+        shared_row_case();
+        set_traffic(TX_RANDOM, 300, 700);
+        run(3000);
+      end
+
+      PLAN_DEFAULT: begin
+        set_traffic(TX_RANDOM, 200, 800);
+        run(15000);
+        first_cycle_case();
+        run(5000);
+        clear_case(12);
+        rollback_case(5);
+        false_resync_case(9);
+        for (int unsigned c = 0; c < CHANNELS; c++) sources[c].bad_share = 3;
+        fill_case(3000);
+        wait_quiet(300);
+        upset_tests();
+        shared_row_case();
+      end
+
+      default: begin
+        check(1'b0, "unknown plan");
+      end
+    endcase
+
+    wait_quiet(200);
+    final_checks();
+    passed_o = passed;
+    failed_o = failed;
+    done_o   = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,291 @@
+package tb_ingest_buf_pkg;
+
+  // traffic modes
+  localparam int unsigned TX_OFF = 0;
+  localparam int unsigned TX_RANDOM = 1;
+  localparam int unsigned TX_SCRIPT = 2;
+
+  // receive states
+  localparam int unsigned RX_HUNT = 0;
+  localparam int unsigned RX_SYNC = 1;
+  localparam int unsigned RX_BODY = 2;
+  localparam int unsigned RX_DROP = 3;
+
+  localparam int unsigned FRAME = 9;
+  localparam int unsigned FRAME_BYTES = 4;
+  localparam int unsigned COMMIT_DELAY = 4;
+
+  // xorshift64*, the same sequence in every simulator
+  class tb_random;
+    logic [63:0] state;
+
+    function new(logic [63:0] seed);
+      state = seed ^ 64'h9E3779B97F4A7C15;
+      if (state == '0) state = 64'd1;
+    endfunction
+
+    function int unsigned below(int unsigned bound);
+      logic [63:0] x;
+      x = state;
+      x ^= x >> 12;
+      x ^= x << 25;
+      x ^= x >> 27;
+      state = x;
+      x = x * 64'h2545F4914F6CDD1D;
+      return (bound == 0) ? 0 : int'(x[63:32] % bound);
+    endfunction
+  endclass
+
+  // crc-16, bit by bit from the polynomial
+  function automatic logic [15:0] crc16(byte unsigned bytes[$]);
+    logic [15:0] crc;
+    logic        feedback;
+    crc = 16'hFFFF;
+    foreach (bytes[i]) begin
+      for (int k = 7; k >= 0; k--) begin
+        feedback = crc[15] ^ bytes[i][k];
+        crc = {crc[14:0], 1'b0};
+        if (feedback) crc = crc ^ 16'h1021;
+      end
+    end
+    return crc;
+  endfunction
+
+  // one channel's receiver as the specification describes it
+  class channel_ref;
+    int unsigned         region_bytes;
+    int unsigned         state;
+    int unsigned         left;
+    byte unsigned        packet              [    $];
+    logic         [ 7:0] lfsr;
+    int unsigned         skip;
+    bit                  hunted;
+    bit                  after_packet;
+    logic         [15:0] commit;
+    byte unsigned        stream              [65536];
+    int unsigned         commit_cycles       [    $];
+    logic         [15:0] commit_ptrs         [    $];
+    logic         [15:0] visible;
+    logic         [15:0] visible_last_enable;
+    int unsigned         bad_events          [    $];
+    int unsigned         drop_events         [    $];
+    int unsigned         bad_total;
+    int unsigned         drop_total;
+    int unsigned         commit_total;
+    int unsigned         back_to_back;
+
+    function new(int unsigned region);
+      region_bytes = region;
+      bad_total = 0;
+      drop_total = 0;
+      commit_total = 0;
+      back_to_back = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      state = RX_HUNT;
+      left  = 0;
+      packet.delete();
+      lfsr = 8'hA5;
+      skip = 0;
+      hunted = 1'b1;
+      after_packet = 1'b0;
+      commit = '0;
+      commit_cycles.delete();
+      commit_ptrs.delete();
+      visible = '0;
+      visible_last_enable = '0;
+      bad_events.delete();
+      drop_events.delete();
+    endfunction
+
+    // packets whose last byte came at least four cycles ago
+    function void update_visible(int unsigned cycle);
+      while (commit_cycles.size() != 0 && commit_cycles[0] + COMMIT_DELAY <= cycle) begin
+        visible = commit_ptrs[0];
+        void'(commit_cycles.pop_front());
+        void'(commit_ptrs.pop_front());
+      end
+    endfunction
+
+    function void finish_packet(int unsigned cycle);
+      int unsigned length;
+      logic [15:0] received;
+      length   = int'(packet[0]);
+      received = {packet[length+1], packet[length+2]};
+      packet   = packet[0:length];
+      if (crc16(packet) == received) begin
+        for (int unsigned i = 0; i <= length; i++) begin
+          stream[16'(commit+16'(i))] = packet[i];
+        end
+        commit = commit + 16'(length + 1);
+        commit_cycles.push_back(cycle);
+        commit_ptrs.push_back(commit);
+        hunted = 1'b0;
+        state = RX_SYNC;
+        after_packet = 1'b1;
+        commit_total++;
+      end else begin
+        bad_events.push_back(cycle);
+        bad_total++;
+        if (hunted) begin
+          lfsr = {lfsr[6:0], lfsr[7] ^ lfsr[5] ^ lfsr[4] ^ lfsr[3]};
+          skip = int'(lfsr[2:0]);
+        end else begin
+          skip = 0;
+        end
+        hunted = 1'b1;
+        state  = RX_HUNT;
+      end
+    endfunction
+
+    // read_ptr is the read pointer after every advance made two or more cycles ago
+    function void receive(byte unsigned data, int unsigned cycle, logic [15:0] read_ptr);
+      int used;
+      int length;
+      bit follows_packet;
+
+      follows_packet = after_packet;
+      after_packet   = 1'b0;
+      case (state)
+        RX_HUNT: begin
+          if (data == 8'h00) begin
+            if (skip != 0) skip--;
+            else state = RX_SYNC;
+          end
+        end
+
+        RX_SYNC: begin
+          if (data != 8'h00) begin
+            length = int'(data);
+            used   = int'(16'(commit - read_ptr));
+            left   = length + 2;
+            if (length + 1 <= int'(region_bytes) - used) begin
+              packet.delete();
+              packet.push_back(data);
+              state = RX_BODY;
+              if (follows_packet) back_to_back++;
+            end else begin
+              state = RX_DROP;
+              drop_events.push_back(cycle);
+              drop_total++;
+            end
+          end
+        end
+
+        RX_BODY: begin
+          packet.push_back(data);
+          left--;
+          if (left == 0) finish_packet(cycle);
+        end
+
+        default: begin
+          left--;
+          if (left == 0) state = RX_SYNC;
+        end
+      endcase
+    endfunction
+  endclass
+
+  // one channel's front end: a byte queue, paced at most four bytes per frame of its own timing
+  class channel_source;
+    tb_random     rng;
+    byte unsigned queue      [$];
+    int unsigned  mode;
+    int unsigned  rate;
+    int unsigned  phase;
+    int unsigned  window;
+    bit           force_next;
+    int unsigned  bad_share;
+
+    function new(tb_random generator);
+      rng = generator;
+      mode = TX_OFF;
+      rate = 500;
+      phase = rng.below(FRAME);
+      window = 0;
+      force_next = 1'b0;
+      bad_share = 8;
+    endfunction
+
+    function void payload(ref byte unsigned bytes[$], input int unsigned length, input bit nonzero);
+      bytes.delete();
+      for (int unsigned i = 0; i < length; i++) begin
+        bytes.push_back(nonzero ? 8'(1 + rng.below(255)) : 8'(rng.below(256)));
+      end
+    endfunction
+
+    function void idles(int unsigned count);
+      repeat (count) queue.push_back(8'h00);
+    endfunction
+
+    function void packet(byte unsigned body[$], bit corrupt);
+      byte unsigned bytes[$];
+      logic [15:0] crc;
+      bytes.push_back(8'(body.size()));
+      foreach (body[i]) bytes.push_back(body[i]);
+      crc = crc16(bytes);
+      if (corrupt) crc = crc ^ 16'(1 + rng.below(32'hFFFF));
+      bytes.push_back(crc[15:8]);
+      bytes.push_back(crc[7:0]);
+      foreach (bytes[i]) queue.push_back(bytes[i]);
+    endfunction
+
+    function void random_packet(int unsigned length, bit corrupt);
+      byte unsigned body[$];
+      payload(body, length, 1'b0);
+      packet(body, corrupt);
+    endfunction
+
+    // gaps of 0 to 20 idles, now and then a few stray bytes, lengths 1 to 255, some bad crcs
+    function void refill();
+      int unsigned pick;
+      int unsigned length;
+      pick = rng.below(100);
+      idles(pick < 40 ? 0 : pick < 80 ? 1 + rng.below(3) : 4 + rng.below(17));
+      if (rng.below(100) < 2) begin
+        repeat (1 + rng.below(3)) queue.push_back(8'(1 + rng.below(255)));
+      end
+      pick = rng.below(100);
+      length = pick < 50 ? 1 + rng.below(16) : pick < 80 ? 17 + rng.below(48) : 65 + rng.below(191);
+      random_packet(length, rng.below(100) < bad_share);
+    endfunction
+
+    // periodic 16-byte packets with 00 10 at payload bytes 4 and 5 and one idle after each
+    function void resync_pattern(int unsigned packets, int unsigned first_byte);
+      byte unsigned body[$];
+      byte unsigned bytes[$];
+      logic [15:0] crc;
+      for (int unsigned p = 0; p < packets; p++) begin
+        payload(body, 16, 1'b1);
+        body[4] = 8'h00;
+        body[5] = 8'h10;
+        bytes.delete();
+        bytes.push_back(8'd16);
+        foreach (body[i]) bytes.push_back(body[i]);
+        crc = crc16(bytes);
+        bytes.push_back(crc[15:8]);
+        bytes.push_back(crc[7:0]);
+        bytes.push_back(8'h00);
+        for (int unsigned i = (p == 0) ? first_byte : 0; i < bytes.size(); i++) begin
+          queue.push_back(bytes[i]);
+        end
+      end
+    endfunction
+
+    function bit next(int unsigned cycle, output byte unsigned data);
+      if ((cycle + phase) % FRAME == 0) window = 0;
+      if (queue.size() == 0 && mode == TX_RANDOM) refill();
+      data = 8'(rng.below(256));
+      if (queue.size() != 0 && window < FRAME_BYTES && (force_next || rng.below(1000) < rate)) begin
+        data = queue.pop_front();
+        window++;
+        force_next = 1'b0;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+endpackage

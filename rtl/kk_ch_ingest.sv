@@ -1,0 +1,554 @@
+module kk_ch_ingest
+  import kk_pkg::*;
+#(
+    parameter kk_cfg_t     CFG     = KK_CFG_DEFAULT,
+    parameter int unsigned CHANNEL = 0
+) (
+    input  logic                    clk_i,
+    input  kk_rst_t                 rst_ni,
+    input  logic                    rst_vote_ni,
+    input  logic                    frame_en_i,
+    input  logic                    fe_valid_i,
+    input  logic              [7:0] fe_data_i,
+    input  kk_ingest_ctrl_t         ctrl_i,
+    output kk_ingest_status_t       status_o,
+    output logic                    wr_valid_o,
+    output kk_bank_wr_req_t         wr_req_o,
+    input  logic                    wr_ready_i,
+    output kk_open_word_t           open_o,
+    input  kk_rd_req_t              rd_req_i,
+    output kk_byp_rsp_t             byp_o,
+    output logic                    bad_packet_o,
+    output logic                    drop_o,
+    output logic                    mismatch_o
+);
+
+  localparam int unsigned RegionWords = CFG.region_bytes / KK_WORD_BYTES;
+  localparam int unsigned RegionAddrW = $clog2(RegionWords);
+  localparam int unsigned ByteW = $clog2(KK_WORD_BYTES);
+  localparam kk_waddr_t RegionBase = kk_waddr_t'(CHANNEL * RegionWords);
+  localparam logic [KK_BPTR_W:0] RegionBytes = (KK_BPTR_W + 1)'(CFG.region_bytes);
+  localparam int unsigned QueueDepth = KK_WAIT_WORDS;
+  localparam int unsigned SlotW = $clog2(QueueDepth);
+  localparam int unsigned CountW = SlotW + 1;
+  localparam int unsigned LengthW = 9;
+  localparam int unsigned CrcW = 16;
+  localparam int unsigned WordIndexW = KK_BPTR_W - ByteW;
+
+  typedef logic [RegionAddrW-1:0] region_word_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    RxHunt    = 3'd0,
+    RxSync    = 3'd1,
+    RxPayload = 3'd2,
+    RxCrcHigh = 3'd3,
+    RxCrcLow  = 3'd4,
+    RxDrop    = 3'd5
+  } rx_state_e;
+
+  localparam int unsigned RxStates = 6;
+
+  typedef struct packed {
+    logic [LengthW-1:0] remaining;
+    logic [CrcW-1:0]    crc;
+  } packet_t;
+
+  typedef struct packed {
+    logic [7:0] lfsr;
+    logic [2:0] count;
+    logic       hunted;
+  } skip_t;
+
+  localparam skip_t SkipReset = '{lfsr: KK_SKIP_LFSR_SEED, count: 3'd0, hunted: 1'b1};
+
+  typedef struct packed {
+    kk_bptr_t   visible;
+    logic [2:0] pipe;
+    logic       changed;
+  } visibility_t;
+
+  typedef struct packed {
+    slot_t  head;
+    count_t count;
+  } queue_t;
+
+  typedef struct packed {
+    logic bad_packet;
+    logic drop;
+    logic bypass_hit;
+  } event_t;
+
+  rx_state_e         state_q;
+  rx_state_e         state_d;
+  kk_bptr_t          write_ptr;
+  kk_bptr_t          commit_q;
+  kk_bptr_t          commit_d;
+  kk_bptr_t          read_ptr_q;
+  kk_bptr_t          read_ptr_d;
+  packet_t           packet_q;
+  packet_t           packet_d;
+  skip_t             skip_q;
+  skip_t             skip_d;
+  visibility_t       visibility_q;
+  visibility_t       visibility_d;
+  queue_t            queue_q;
+  queue_t            queue_d;
+  event_t            event_q;
+  event_t            event_d;
+
+  logic        [7:0] mismatch;
+  logic              state_illegal;
+
+  // input byte
+  logic              byte_valid;
+  logic              byte_idle;
+  logic        [7:0] byte_data;
+
+  assign byte_valid = fe_valid_i && !ctrl_i.discard && !ctrl_i.clear;
+  assign byte_data  = fe_data_i;
+  assign byte_idle  = byte_data == KK_IDLE_BYTE;
+
+  // crc over length, payload and the received crc
+  logic [CrcW-1:0] crc_in;
+  logic [CrcW-1:0] crc_out;
+
+  assign crc_in  = (state_q == RxSync) ? KK_CRC16_INIT : packet_q.crc;
+  assign crc_out = kk_crc16_byte(crc_in, byte_data);
+
+  // fit test
+  kk_bptr_t               used_bytes;
+  logic     [KK_BPTR_W:0] needed_bytes;
+  logic                   packet_fits;
+
+  assign used_bytes   = write_ptr - read_ptr_q;
+  assign needed_bytes = {1'b0, used_bytes} + (KK_BPTR_W + 1)'(byte_data);
+  assign packet_fits  = needed_bytes < RegionBytes;
+
+  // receive state
+  logic store;
+  logic commit;
+  logic rollback;
+
+  always_comb begin
+    state_d = state_q;
+    packet_d = packet_q;
+    skip_d = skip_q;
+    store = 1'b0;
+    commit = 1'b0;
+    rollback = 1'b0;
+    event_d.bad_packet = 1'b0;
+    event_d.drop = 1'b0;
+
+    case (state_q)
+      RxHunt: begin
+        if (byte_valid && byte_idle) begin
+          if (skip_q.count != '0) begin
+            skip_d.count = skip_q.count - 3'd1;
+          end else begin
+            state_d = RxSync;
+          end
+        end
+      end
+
+      RxSync: begin
+        if (byte_valid && !byte_idle) begin
+          if (packet_fits) begin
+            store = 1'b1;
+            packet_d.crc = crc_out;
+            packet_d.remaining = LengthW'(byte_data);
+            state_d = RxPayload;
+          end else begin
+            event_d.drop = 1'b1;
+            packet_d.remaining = LengthW'(byte_data) + LengthW'(2);
+            state_d = RxDrop;
+          end
+        end
+      end
+
+      RxPayload: begin
+        if (byte_valid) begin
+          store = 1'b1;
+          packet_d.crc = crc_out;
+          packet_d.remaining = packet_q.remaining - LengthW'(1);
+          if (packet_q.remaining == LengthW'(1)) begin
+            state_d = RxCrcHigh;
+          end
+        end
+      end
+
+      RxCrcHigh: begin
+        if (byte_valid) begin
+          packet_d.crc = crc_out;
+          state_d = RxCrcLow;
+        end
+      end
+
+      RxCrcLow: begin
+        if (byte_valid) begin
+          packet_d.crc = crc_out;
+          if (crc_out == '0) begin
+            commit = 1'b1;
+            skip_d.hunted = 1'b0;
+            state_d = RxSync;
+          end else begin
+            rollback = 1'b1;
+            event_d.bad_packet = 1'b1;
+            if (skip_q.hunted) begin
+              skip_d.lfsr = {
+                skip_q.lfsr[6:0], skip_q.lfsr[7] ^ skip_q.lfsr[5] ^ skip_q.lfsr[4] ^ skip_q.lfsr[3]
+              };
+              skip_d.count = skip_d.lfsr[2:0];
+            end else begin
+              skip_d.count = '0;
+            end
+            skip_d.hunted = 1'b1;
+            state_d = RxHunt;
+          end
+        end
+      end
+
+      RxDrop: begin
+        if (byte_valid) begin
+          packet_d.remaining = packet_q.remaining - LengthW'(1);
+          if (packet_q.remaining == LengthW'(1)) begin
+            state_d = RxSync;
+          end
+        end
+      end
+
+      default: begin
+        state_d = RxHunt;
+      end
+    endcase
+
+    if (ctrl_i.clear || state_illegal) begin
+      state_d = RxHunt;
+      skip_d  = SkipReset;
+    end
+  end
+
+  kk_tmr_fsm #(
+      .T          (rx_state_e),
+      .RESET_STATE(RxHunt),
+      .NUM_STATES (RxStates)
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(mismatch[0]),
+      .illegal_o (state_illegal)
+  );
+
+  kk_tmr_reg #(
+      .T(packet_t)
+  ) u_packet (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (packet_d),
+      .q_o       (packet_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  kk_tmr_reg #(
+      .T          (skip_t),
+      .RESET_VALUE(SkipReset)
+  ) u_skip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (skip_d),
+      .q_o       (skip_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  // write and commit pointers
+  kk_tmr_counter #(
+      .WIDTH   (KK_BPTR_W),
+      .SATURATE(1'b0)
+  ) u_write_ptr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (ctrl_i.clear),
+      .load_i      (rollback),
+      .load_value_i(commit_q),
+      .inc_i       (store),
+      .q_o         (write_ptr),
+      .mismatch_o  (mismatch[3])
+  );
+
+  always_comb begin
+    commit_d   = commit_q;
+    read_ptr_d = ctrl_i.read_ptr;
+    if (ctrl_i.clear) begin
+      commit_d   = '0;
+      read_ptr_d = '0;
+    end else if (commit) begin
+      commit_d = write_ptr;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(logic [2*KK_BPTR_W-1:0])
+  ) u_pointers (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({commit_d, read_ptr_d}),
+      .q_o       ({commit_q, read_ptr_q}),
+      .mismatch_o(mismatch[4])
+  );
+
+  // commits are at least four bytes apart, so one delayed copy of the pointer is enough
+  always_comb begin
+    visibility_d.pipe = {visibility_q.pipe[1:0], commit};
+    visibility_d.visible = visibility_q.pipe[2] ? commit_q : visibility_q.visible;
+    visibility_d.changed = visibility_q.pipe[2] || (visibility_q.changed && !frame_en_i);
+    if (ctrl_i.clear) begin
+      visibility_d = '0;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(visibility_t)
+  ) u_visibility (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (visibility_d),
+      .q_o       (visibility_q),
+      .mismatch_o(mismatch[5])
+  );
+
+  assign status_o.commit_ptr = visibility_q.visible;
+  assign status_o.request = frame_en_i && visibility_q.changed;
+
+  // open word and roll-back copy, held as codewords and corrected every cycle
+  kk_code_t open_code_q;
+  kk_code_t rollback_code_q;
+  kk_code_t open_code_d;
+  kk_code_t rollback_code_d;
+  kk_word_t open_data;
+  kk_word_t rollback_data;
+  kk_word_t open_next;
+  kk_word_t rollback_next;
+  kk_word_t inserted;
+  logic [3:0] unused_ecc;
+
+  kk_secded_dec u_open_dec (
+      .code_i(open_code_q),
+      .data_o(open_data),
+      .sbe_o (unused_ecc[0]),
+      .ded_o (unused_ecc[1])
+  );
+
+  kk_secded_dec u_rollback_dec (
+      .code_i(rollback_code_q),
+      .data_o(rollback_data),
+      .sbe_o (unused_ecc[2]),
+      .ded_o (unused_ecc[3])
+  );
+
+  logic [ByteW-1:0] byte_index;
+
+  assign byte_index = write_ptr[ByteW-1:0];
+
+  always_comb begin
+    inserted = open_data;
+    inserted[(KK_WORD_BYTES-1-32'(byte_index))*8+:8] = byte_data;
+  end
+
+  // a completed word stays in the open register as filler for the next one
+  always_comb begin
+    open_next = open_data;
+    rollback_next = rollback_data;
+    if (ctrl_i.clear) begin
+      open_next = '0;
+      rollback_next = '0;
+    end else if (rollback) begin
+      open_next = rollback_data;
+    end else if (store) begin
+      open_next = inserted;
+    end else if (commit) begin
+      rollback_next = open_data;
+    end
+  end
+
+  kk_secded_enc u_open_enc (
+      .data_i(open_next),
+      .code_o(open_code_d)
+  );
+
+  kk_secded_enc u_rollback_enc (
+      .data_i(rollback_next),
+      .code_o(rollback_code_d)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      open_code_q <= '0;
+      rollback_code_q <= '0;
+    end else begin
+      open_code_q <= open_code_d;
+      rollback_code_q <= rollback_code_d;
+    end
+  end
+
+  // queued words
+  logic                      push;
+  logic                      pop;
+  slot_t                     push_slot;
+  count_t                    count_popped;
+  logic     [WordIndexW-1:0] uncommitted_words;
+  logic                      trim_all;
+  count_t                    rollback_trim;
+  kk_code_t                  slot_code_q       [QueueDepth];
+
+  assign push = store && (byte_index == ByteW'(KK_WORD_BYTES - 1));
+  assign pop = wr_valid_o && wr_ready_i;
+  assign push_slot = queue_q.head + slot_t'(queue_q.count);
+  assign count_popped = queue_q.count - count_t'(pop);
+
+  // words completed since the last commit leave on a roll-back
+  assign uncommitted_words = write_ptr[KK_BPTR_W-1:ByteW] - commit_q[KK_BPTR_W-1:ByteW];
+  assign trim_all = uncommitted_words >= WordIndexW'(count_popped);
+  assign rollback_trim = trim_all ? count_popped : count_t'(uncommitted_words);
+
+  always_comb begin
+    queue_d.head  = queue_q.head + slot_t'(pop);
+    queue_d.count = queue_q.count + count_t'(push) - count_t'(pop);
+    if (ctrl_i.clear) begin
+      queue_d = '0;
+    end else if (rollback) begin
+      queue_d.count = count_popped - rollback_trim;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(queue_t)
+  ) u_queue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (queue_d),
+      .q_o       (queue_q),
+      .mismatch_o(mismatch[6])
+  );
+
+  for (genvar s = 0; s < QueueDepth; s++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+      if (!rst_vote_ni) begin
+        slot_code_q[s] <= '0;
+      end else if (push && push_slot == slot_t'(s)) begin
+        slot_code_q[s] <= open_code_d;
+      end
+    end
+  end
+
+  // oldest queued word to its bank
+  region_word_t open_word;
+  region_word_t head_word;
+
+  assign open_word = write_ptr[ByteW+:RegionAddrW];
+  assign head_word = open_word - region_word_t'(queue_q.count);
+
+  assign wr_valid_o = queue_q.count != '0;
+  assign wr_req_o.addr = RegionBase | kk_waddr_t'(head_word);
+  assign wr_req_o.code = slot_code_q[queue_q.head];
+
+  assign open_o.open_valid = byte_index != '0;
+  assign open_o.open_addr = RegionBase | kk_waddr_t'(open_word);
+
+  // bypass lookup, before this cycle's pop
+  logic                          request_here;
+  region_word_t                  distance;
+  logic         [WordIndexW-1:0] open_lead;
+  logic                          open_current;
+  logic                          hit_open;
+  logic                          hit_queue;
+  slot_t                         hit_slot;
+  kk_code_t                      bypass_code_q;
+  kk_code_t                      bypass_code_d;
+
+  assign request_here = rd_req_i.valid && (rd_req_i.channel == kk_ch_t'(CHANNEL))
+      && (rd_req_i.addr[KK_WADDR_W-1:RegionAddrW] == RegionBase[KK_WADDR_W-1:RegionAddrW]);
+  assign distance = open_word - rd_req_i.addr[RegionAddrW-1:0];
+
+  // serve the open word's row from the bank while the read pointer is a lap behind, because in a
+  // nearly full region that row still holds the oldest unread word
+  assign open_lead = write_ptr[KK_BPTR_W-1:ByteW] - ctrl_i.read_ptr[KK_BPTR_W-1:ByteW];
+  assign open_current = open_lead < WordIndexW'(RegionWords);
+  assign hit_open = (distance == '0) && open_current;
+  assign hit_queue = (distance != '0) && (distance <= region_word_t'(queue_q.count));
+  assign hit_slot = queue_q.head + slot_t'(queue_q.count) - slot_t'(distance);
+  assign bypass_code_d = hit_open ? open_code_q : slot_code_q[hit_slot];
+
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      bypass_code_q <= '0;
+    end else if (request_here) begin
+      bypass_code_q <= bypass_code_d;
+    end
+  end
+
+  // one-cycle events
+  assign event_d.bypass_hit = request_here && (hit_open || hit_queue);
+
+  kk_tmr_reg #(
+      .T(event_t)
+  ) u_event (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (event_d),
+      .q_o       (event_q),
+      .mismatch_o(mismatch[7])
+  );
+
+  assign byp_o.hit = event_q.bypass_hit;
+  assign byp_o.code = bypass_code_q;
+  assign bad_packet_o = event_q.bad_packet;
+  assign drop_o = event_q.drop;
+
+  assign mismatch_o = |mismatch;
+
+`ifndef SYNTHESIS
+  logic check_rst_n;
+  assign check_rst_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+
+  // a full queue never receives a fifth word
+  a_queue_overflow :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      push |-> queue_q.count < count_t'(QueueDepth));
+
+  a_queue_count :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      queue_q.count <= count_t'(QueueDepth));
+
+  a_write_handshake :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) wr_ready_i |-> wr_valid_o);
+
+  // the oldest word only leaves through a write, a roll-back or a clear
+  logic write_waits;
+  assign write_waits = wr_valid_o && !wr_ready_i && !ctrl_i.clear && !rollback;
+
+  a_write_kept :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) write_waits |=> wr_valid_o);
+
+  a_write_stable :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) write_waits |=> $stable(wr_req_o));
+
+  a_commit_spacing :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) commit |-> visibility_q.pipe == '0);
+
+  a_packet_span :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      (write_ptr - commit_q) <= kk_bptr_t'(256));
+
+  a_region_bound :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      state_q == RxSync |-> (write_ptr - read_ptr_q) <= kk_bptr_t'(CFG.region_bytes));
+
+  a_store_in_packet :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      store |-> state_q inside {RxSync, RxPayload});
+`endif
+
+endmodule
