@@ -251,7 +251,18 @@ the channels whose oldest queued word maps to that bank), then the scrubber.
 
 A read returns corrected data three cycles after its request. A single-bit
 error is corrected and counted in ``SRAM_SBE``. A double-bit error is flagged
-to the reader and counted in ``SRAM_DED``.
+to the reader and counted in ``SRAM_DED``. Both counters also count errors in
+words that the ingest still holds and serves through the bypass. When several
+channels want one bank, the channel after the last one granted on that bank
+goes first.
+
+A request for the row of a channel's open word is served from the bank, not
+the bypass, while the open word is a full region or more ahead of the read
+pointer, because that row then still holds unread bytes of the previous lap.
+
+Bank contents after power-up are undefined. Until a word is first written, the
+scrubber may count and rewrite errors in it, so the bank error counters should
+be cleared once every region has been filled.
 
 The scrubber walks every row of every bank in order, using only cycles that no
 other access wants. It reads a word and, if it finds a single-bit error, writes
@@ -1076,7 +1087,8 @@ its voted cells' disagreement bits, to the monitor.
      - ``kk_ingest_status_t``
      - ``commit_ptr`` in cycle T covers packets whose last byte was in a cycle
        up to T - 4; ``request`` is high in cycle T when that value differs from
-       the one covered at the previous enable
+       the one covered at the previous enable; ``bad_packet`` and ``drop``
+       events come one cycle after the byte that causes them
    * - scheduler
      - ingest c
      - ``kk_ingest_ctrl_t``
