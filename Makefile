@@ -1,0 +1,107 @@
+.DEFAULT_GOAL := all
+
+SEED      ?= 1
+TEST      ?=
+UPSETS    ?= 5000
+SIM       ?= verilator
+BUILD     ?= default
+BUILD_DIR := build
+PYTHON    ?= python3
+
+include tools/tools.mk
+
+BUILDS     := default small large thresholds
+TOP        := kk_fel_top
+VERILATOR  := verilator
+SLANG      := slang
+JOBS       ?= $(shell nproc)
+VERILATOR_EXTRA ?=
+
+# unit testbenches: name, file list, top
+UNIT_TESTS := prim up_encoder up_framer ingest_buf readout dl_aligner dl_decoder control
+UNIT_TOP_prim        := tb_prim
+UNIT_TOP_up_encoder  := tb_up_encoder
+UNIT_TOP_up_framer   := tb_up_framer
+UNIT_TOP_ingest_buf  := tb_ingest_buf
+UNIT_TOP_readout     := tb_readout
+UNIT_TOP_dl_aligner  := tb_dl_aligner
+UNIT_TOP_dl_decoder  := tb_dl_decoder
+UNIT_TOP_control     := tb_control
+UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
+
+.PHONY: all lint test elab model formal mutants synth pnr coverage clean unit-% lint-% help
+
+all: lint test elab
+
+help:
+	@echo "targets: lint test elab model formal mutants synth pnr coverage clean"
+	@echo "make test TEST=name SEED=n [SIM=verilator|team] [UPSETS=n]"
+
+# lint: Verilator -Wall and slang on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	$(VERILATOR) --lint-only -Wall --assert -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
+	  --Mdir $(BUILD_DIR)/lint/$*
+	$(SLANG) -f rtl/build_$*.f --top $(TOP) -Wextra --error-limit=50
+
+# elab: the synthesis tool reads the whole design, refusing latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(call ELAB_CMD,$(TOP)) -f rtl/build_default.f
+	$(call ELAB_CMD,$(TOP)) -f rtl/build_large.f
+
+# test: unit testbenches, then the top-level list; TEST=name runs one
+test:
+ifeq ($(TEST),)
+	@$(MAKE) --no-print-directory unit-tests
+	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci
+else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
+	@$(MAKE) --no-print-directory unit-$(TEST)
+else
+	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) --upsets $(UPSETS)
+endif
+
+unit-tests: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	$(UNIT_PRE_$*)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f --top-module $(UNIT_TOP_$*) \
+	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
+	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
+	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run.log
+
+unit-team-%:
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	$(UNIT_PRE_$*)
+	$(SIM_RUN) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) | tee $(BUILD_DIR)/unit/$*/run_team.log
+	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run_team.log
+
+# protocol models, outside CI
+model:
+	$(MAKE) -C model/murphi BUILD=$(CURDIR)/$(BUILD_DIR)/murphi
+
+# formal proofs
+formal:
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal
+
+# planted faults, applied to copies
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --ci
+
+# synthesis of the full-size design with the voted-group check
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/synth synth
+
+pnr:
+	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr pnr
+
+coverage:
+	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --coverage $(BUILD_DIR)/coverage
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,84 @@
+# kathakali-fel
+
+kathakali-fel is a radiation-tolerant front-end link concentrator. It packs up
+to 32 front-end byte streams into an uplink of 288-bit frames, each carrying 26
+scrambled payload bytes under two byte-interleaved RS(17,13) codes, and it
+terminates a 72-bit downlink that carries fast commands, slow control and user
+bits. The whole block runs on one 360 MHz clock, with the 40 MHz frame rate as a
+one-in-nine enable. Every flop is triplicated in a voted cell with write-back
+or held as a (72,64) SEC-DED codeword, so a single upset never changes a frame
+or a fast command.
+
+```
+ fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
+                               | commit, bypass               | reads
+                               v                              v
+                         kk_rd_sched (round-robin, priority) --> kk_rd_stage (3 slots)
+                                                              | ready records
+ kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback)
+    ^    | register bus                                       | 26 bytes per frame
+    |    v                                                    v
+    |  kk_regfile (voted, shadow and active)              kk_up_encoder (scrambler, 2 x RS(17,13),
+    |                                                       interleave, header, gearbox) --> up_data_o
+ dl_data_i --> kk_dl_aligner (3 voted cores) --> kk_dl_decoder (RS(8,6), descrambler)
+                                                   |--> slow-control word --> kk_sc_agent
+                                                   |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
+                                                   |--> user bits --> dl_user_o
+ kk_seu_monitor: disagreement counters, watchdog      kk_reset_tmr: one reset net per copy
+```
+
+## Features
+
+- Up to 32 channels of length-prefixed packets with CRC-16, idle hunt with a
+  pseudo-random skip, roll-back of bad packets, and drop of packets that do not
+  fit in the channel's circular region (512 B to 4 KiB).
+- Four single-port banks with SEC-DED and a background scrubber.
+- A readout scheduler after the DMA channel model of the TMS320F2837xD DMA
+  register guide: burst size, transfer count, wrap region, shadow and active
+  configuration, overflow flag, round-robin with fill bursts, and a priority
+  channel for slow-control replies and status that preempts at record
+  boundaries.
+- A record stream with start offsets for resynchronization after a lost frame,
+  markers for dropped data and resets, and idle fill.
+- Uplink scrambler x^58 + x^39 + 1 and two interleaved RS(17,13) codes (any
+  burst of up to 25 bits is corrected).
+- Downlink aligner with three voted cores over all 72 bit offsets, RS(8,6)
+  decoder, self-synchronizing descrambler, fixed fast-command latency, voted
+  bunch counter, and slow control with sequence numbers, CRC-8, duplicate
+  suppression and replay.
+- PRBS and loopback payloads, downlink PRBS check, per-unit upset counters and
+  a watchdog.
+
+The specification is [doc/interface.rst](doc/interface.rst). The C register
+header is [sw/kk_fel_regs.h](sw/kk_fel_regs.h).
+
+## Building and testing
+
+The test command is:
+
+```
+make test
+```
+
+It runs every unit testbench and the top-level test list. `make test
+TEST=aligner_slip SEED=5` runs one test, and `make test TEST=seu_campaign
+UPSETS=5000` runs the upset campaign. Other targets are `make lint` (Verilator
+and slang on every shipped build), `make elab` (the synthesis tool's
+elaboration check), `make model` (protocol models), `make formal`, `make
+mutants`, `make synth` and `make pnr`. The tools behind each step and their
+versions are listed in [tools/README.rst](tools/README.rst).
+
+The model is driven as in these examples:
+
+```
+python3 model/fel.py vectors --frames 20000 --ber 1e-3 --slip 37 --seed 5 --out build/vec
+python3 model/fel.py decode build/up.hex
+python3 model/fel.py sc write 0x0104 0x0003 --seq 12
+```
+
+Python needs galois, reedsolo and numpy (`requirements.txt`).
+
+## Measured results
+
+See [doc/verification.rst](doc/verification.rst) for how each figure was
+measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
