@@ -1,0 +1,230 @@
+TOP        ?= kk_fel_top
+FILE_LIST  ?= rtl/build_default.f
+BUILD_DIR  ?= build/synth
+UNIT       ?=
+EFFORT     ?= medium
+NUM_CORES  ?= $(shell nproc)
+PYTHON     ?= python3
+FLOW_HOME  ?= /opt/orfs/flow
+SEED       ?= 1
+GATE_TEST  ?= e2e_one_channel
+EQUIV_WALL ?= 7200
+
+SHELL := /bin/bash
+
+# platform
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR      := $(PLATFORM_DIR)/lib/NLDM
+MACRO        := fakeram7_2048x39
+SLOW_LIBS    := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS   := $(LIB_DIR)/$(MACRO).lib
+LEFS         := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                $(PLATFORM_DIR)/lef/$(MACRO).lef
+CELL_MODELS  := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+MACRO_MODEL  := syn/$(MACRO).sv
+DEFINES      := KK_SRAM_MACRO
+KEEP_MODULES := kk_tmr_* kk_reset_*
+
+# units laid out one by one, each at the default size unless it is named here
+UNITS := kk_frame_timer kk_ch_ingest kk_buf_mgr kk_readout kk_up_framer kk_up_encoder \
+         kk_dl_aligner kk_dl_decoder kk_fc_timing kk_sc_agent kk_regfile kk_seu_monitor
+UNIT_LIST_kk_readout := rtl/build_small.f
+
+NETLIST     = $(BUILD_DIR)/$(1)/netlist/$(1).v
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
+SYNTH_DEPS  := $(RTL_SOURCES) tools/synth.tcl syn/constraints.sdc syn/check_tmr_groups.py
+
+.PHONY: synth equiv pnr pnr-unit gates units-synth
+.DELETE_ON_ERROR:
+
+synth: $(BUILD_DIR)/$(TOP)/reports/summary.txt
+	@cat $<
+
+equiv: $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt
+	@cat $<
+
+# synthesis of one design, with the voted-cell check and the summary
+define synth_rules
+$(BUILD_DIR)/$(1)/netlist/$(1).v: $(SYNTH_DEPS)
+	@rm -rf $(BUILD_DIR)/$(1)/netlist $(BUILD_DIR)/$(1)/reports $(BUILD_DIR)/$(1)/stages
+	@mkdir -p $(BUILD_DIR)/$(1)/netlist $(BUILD_DIR)/$(1)/reports $(BUILD_DIR)/$(1)/reference
+	@echo "synthesis of $(1) from $(2)"
+	@start=$$$$(date +%s); \
+	SYNTH_BUILD_DIR=$(BUILD_DIR)/$(1) SYNTH_TOP=$(1) SYNTH_FILE_LIST=$(2) SYNTH_DEFINES="$(DEFINES)" \
+	SYNTH_LIBS="$(SLOW_LIBS)" SYNTH_MACRO_LIBS="$(MACRO_LIBS)" SYNTH_LEFS="$(LEFS)" \
+	SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
+	SYNTH_TIEHI="TIEHIx1_ASAP7_75t_R H" SYNTH_TIELO="TIELOx1_ASAP7_75t_R L" \
+	SYNTH_PORT_BUFFER=BUFx2_ASAP7_75t_R SYNTH_THREADS=$(NUM_CORES) SYNTH_EFFORT=$(EFFORT) \
+	SYNTH_KEEP_MODULES='$(KEEP_MODULES)' SYNTH_SDC=syn/constraints.sdc TMPDIR=/tmp \
+	gatesyn tools/synth.tcl > $(BUILD_DIR)/$(1)/synth.log 2>&1; status=$$$$?; \
+	echo "synthesis $$$$(( $$$$(date +%s) - start )) s" > $(BUILD_DIR)/$(1)/reports/time_synth.txt; \
+	if [ $$$$status -ne 0 ]; then tail -20 $(BUILD_DIR)/$(1)/synth.log; exit 1; fi
+
+$(BUILD_DIR)/$(1)/reports/tmr_groups.txt: $(BUILD_DIR)/$(1)/netlist/$(1).v
+	$(PYTHON) syn/check_tmr_groups.py $$< --top $(1) --liberty $(SLOW_LIBS) $(MACRO_LIBS) \
+	  --reference $(BUILD_DIR)/$(1)/reference/$(1).v --report $$@.part > /dev/null || \
+	  { grep -v ' ok$$$$' $$@.part; exit 1; }
+	@mv $$@.part $$@
+
+$(BUILD_DIR)/$(1)/reports/summary.txt: $(BUILD_DIR)/$(1)/reports/tmr_groups.txt
+	@results=$(BUILD_DIR)/$(1)/reports/results.txt; \
+	cells=$$$$(awk '$$$$1 == "cells" {print $$$$2}' $$$$results); \
+	registers=$$$$(awk '$$$$1 == "registers" {print $$$$2}' $$$$results); \
+	area=$$$$(awk '$$$$1 == "area" {print $$$$2}' $$$$results); \
+	slack=$$$$(awk '$$$$1 == "worst" && $$$$2 == "slack" {print $$$$3}' $$$$results); \
+	estimate=$$$$(sed -n 's/.*FLOW-040.*the clock of [0-9]* ps is \(met with\|missed by\) \(-\?[0-9.]*\) ps.*/\1 \2/p' \
+	  $(BUILD_DIR)/$(1)/synth.log); \
+	voted=$$$$(awk '/^voted cells:/ {print $$$$3}' $$<); \
+	for value in "$$$$cells" "$$$$registers" "$$$$area" "$$$$slack" "$$$$estimate" "$$$$voted"; do \
+	  [ -n "$$$$value" ] || { echo "summary: a figure is missing from the synthesis reports" >&2; exit 1; }; \
+	done; \
+	case "$$$$estimate" in "missed by "*) estimate="-$$$${estimate#missed by }";; *) estimate="$$$${estimate#met with }";; esac; \
+	{ echo "design                      $(1) ($(2))"; \
+	  echo "cells                       $$$$cells"; \
+	  echo "registers                   $$$$registers"; \
+	  echo "area                        $$$$area um2"; \
+	  echo "worst setup slack, SS 0.63 V $$$$slack ps (ideal clock, wires by fan-out)"; \
+	  echo "worst setup slack, estimate $$$$estimate ps (clock tree, wires and port buffers)"; \
+	  echo "voted cells                 $$$$voted, every copy present and equal"; \
+	  cat $(BUILD_DIR)/$(1)/reports/time_synth.txt; } > $$@
+endef
+
+$(eval $(call synth_rules,$(TOP),$(FILE_LIST)))
+$(foreach unit,$(filter-out $(TOP),$(UNITS)),$(eval $(call synth_rules,$(unit),$(or $(UNIT_LIST_$(unit)),rtl/build_default.f))))
+
+# equivalence with the RTL
+# eqcheck takes its inputs only from below its working folder and refuses links, so each job
+# gets a folder of its own with copies of the inputs.
+define reference_rules
+$(BUILD_DIR)/$(1)/equiv/ref/ref.v: $(RTL_SOURCES)
+	@mkdir -p $$(@D)
+	gatesyn ref --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(addprefix -D ,$(DEFINES)) \
+	  -f $(2) -o $$@ --findings $$@.findings > $$(@D)/ref.log 2>&1 || { tail -20 $$(@D)/ref.log; exit 1; }
+endef
+
+define equiv_rules
+$(BUILD_DIR)/$(1)/equiv/$(2)/verdict.txt: $(BUILD_DIR)/$(1)/equiv/ref/ref.v $(3)
+	@rm -rf $$(@D) && mkdir -p $$(@D)/in
+	@cp $$< $$<.boxes $$(@D)/in/
+	@cp $(3) $$(@D)/in/net.v
+	@cp -r $(BUILD_DIR)/$(1)/stages $$(@D)/in/stages
+	@golden_x=free; \
+	if grep -Eq '^(x|undriven|full_case|parallel_case) ' $$<.findings; then golden_x=dont_care; fi; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$$(subst $$(space),$$(comma) ,$$(patsubst %,'%',$(SLOW_LIBS) $(MACRO_LIBS)))]"; \
+	  echo "mode: replace"; \
+	  echo "control_rule: off"; \
+	  echo "golden_x: $$$$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQUIV_WALL)"; \
+	  echo "threads: $(NUM_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $$(@D)/job.yaml
+	@start=$$$$(date +%s); \
+	cd $$(@D) && eqcheck --config job.yaml > run.log 2>&1; status=$$$$?; \
+	echo "equivalence $$$$(( $$$$(date +%s) - start )) s" > time.txt; \
+	verdict=$$$$(grep -o 'Verdict: .*' run.log | tail -1); \
+	if [ $$$$status -ne 0 ]; then echo "eqcheck: $$$${verdict:-no verdict} (exit $$$$status)" >&2; exit 1; fi; \
+	echo "$(1) $(2) netlist: $$$$verdict" > verdict.txt
+endef
+
+comma := ,
+space := $(subst ,, )
+
+$(eval $(call reference_rules,$(TOP),$(FILE_LIST)))
+$(foreach unit,$(filter-out $(TOP),$(UNITS)),$(eval $(call reference_rules,$(unit),$(or $(UNIT_LIST_$(unit)),rtl/build_default.f))))
+$(eval $(call equiv_rules,$(TOP),synth,$(call NETLIST,$(TOP))))
+
+# layout: the stock flow from the synthesized netlist, with the router's own sign-off figures
+FLOW_DIR     = $(abspath $(BUILD_DIR))/$(1)/flow
+FLOW_RESULTS = $(call FLOW_DIR,$(1))/results/asap7/$(1)/base
+FLOW_REPORTS = $(call FLOW_DIR,$(1))/reports/asap7/$(1)/base
+FLOW_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
+               WORK_HOME=$(call FLOW_DIR,$(1)) SYNTH_NETLIST_FILES=$(abspath $(call NETLIST,$(1))) \
+               OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(NUM_CORES) OR_SEED=$(SEED) \
+               -o $(call FLOW_RESULTS,$(1))/1_2_yosys.v -o $(call FLOW_RESULTS,$(1))/1_2_yosys.sdc
+
+define layout_rules
+$(call FLOW_RESULTS,$(1))/6_final.v: $(call NETLIST,$(1)) $(BUILD_DIR)/$(1)/reports/summary.txt \
+  syn/config.mk syn/floorplan.tcl syn/signoff.tcl
+	@rm -rf $(call FLOW_DIR,$(1)) && mkdir -p $(call FLOW_RESULTS,$(1))
+	@cp $(call NETLIST,$(1)) $(call FLOW_RESULTS,$(1))/1_2_yosys.v
+	@cp syn/constraints.sdc $(call FLOW_RESULTS,$(1))/1_2_yosys.sdc
+	@echo "layout of $(1)"
+	@start=$$$$(date +%s); \
+	$(MAKE) --no-print-directory $(call FLOW_ARGS,$(1)) finish > $(BUILD_DIR)/$(1)/layout.log 2>&1; status=$$$$?; \
+	echo "layout $$$$(( $$$$(date +%s) - start )) s" > $(BUILD_DIR)/$(1)/reports/time_layout.txt; \
+	if [ $$$$status -ne 0 ]; then tail -30 $(BUILD_DIR)/$(1)/layout.log; exit 1; fi
+
+$(BUILD_DIR)/$(1)/reports/layout.txt: $(call FLOW_RESULTS,$(1))/6_final.v
+	@signoff=$(call FLOW_REPORTS,$(1))/signoff.txt; \
+	[ -s $$$$signoff ] || { echo "layout: no sign-off figures in $$$$signoff" >&2; exit 1; }; \
+	awk -v design=$(1) ' \
+	  $$$$1 == "setup" || $$$$1 == "hold" { seen[$$$$1 " " $$$$2] = 1; if ($$$$3 !~ /^-?[0-9.]+$$$$/ || $$$$3 < 0) bad = bad " " $$$$1 "@" $$$$2 "=" $$$$3 } \
+	  $$$$1 == "unrouted" || $$$$1 == "drc" { seen[$$$$1] = 1; if ($$$$2 !~ /^[0-9]+$$$$/ || $$$$2 > 0) bad = bad " " $$$$1 "=" $$$$2 } \
+	  END { \
+	    split("setup WC,setup BC,hold WC,hold BC,unrouted,drc", need, ","); \
+	    for (i in need) if (!(need[i] in seen)) bad = bad " " need[i] "=missing"; \
+	    if (bad != "") { print "layout of " design " fails:" bad > "/dev/stderr"; exit 1 } \
+	  }' $$$$signoff
+	@{ echo "layout of $(1)"; cat $(call FLOW_REPORTS,$(1))/signoff.txt; \
+	  cat $(BUILD_DIR)/$(1)/reports/time_layout.txt; } > $$@
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call layout_rules,$(unit))))
+$(foreach unit,$(UNITS),$(eval $(call equiv_rules,$(unit),routed,$(call FLOW_RESULTS,$(unit))/6_final.v)))
+
+pnr-unit:
+	@[ -n "$(filter $(UNIT),$(UNITS))" ] || { echo "UNIT must be one of: $(UNITS)" >&2; exit 1; }
+	@$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) \
+	  $(BUILD_DIR)/$(UNIT)/reports/summary.txt \
+	  $(BUILD_DIR)/$(UNIT)/reports/layout.txt \
+	  $(BUILD_DIR)/$(UNIT)/equiv/routed/verdict.txt
+	@cat $(BUILD_DIR)/$(UNIT)/reports/summary.txt $(BUILD_DIR)/$(UNIT)/reports/layout.txt \
+	  $(BUILD_DIR)/$(UNIT)/equiv/routed/verdict.txt
+
+units-synth: $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt)
+	@for unit in $(UNITS); do awk 'NR <= 4' $(BUILD_DIR)/$$unit/reports/summary.txt; done
+
+# the synthesized netlist in the simulator, from unknown register values, through one top-level test
+gates: $(call NETLIST,$(TOP))
+	@rm -rf $(BUILD_DIR)/$(TOP)/gates && mkdir -p $(BUILD_DIR)/$(TOP)/gates/vec $(BUILD_DIR)/$(TOP)/gates/out
+	@model=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" {print $$2}' dv/tests/tests.tsv); \
+	plusargs=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" && $$4 != "-" {print $$4}' dv/tests/tests.tsv); \
+	[ -n "$$model" ] || { echo "gates: no test $(GATE_TEST) in dv/tests/tests.tsv" >&2; exit 1; }; \
+	$(PYTHON) model/fel.py vectors $$model --seed $(SEED) --out $(BUILD_DIR)/$(TOP)/gates/vec \
+	  > $(BUILD_DIR)/$(TOP)/gates/model.log 2>&1 || { tail $(BUILD_DIR)/$(TOP)/gates/model.log; exit 1; }; \
+	{ echo "+define+KK_GATES"; echo "+incdir+$(CURDIR)/dv/tb"; \
+	  echo "$(CURDIR)/rtl/kk_pkg.sv"; \
+	  for model in $(CELL_MODELS); do echo "-v $$model"; done; \
+	  echo "$(CURDIR)/$(MACRO_MODEL)"; \
+	  echo "$(abspath $(call NETLIST,$(TOP)))"; \
+	  echo "-F $(CURDIR)/dv/tb/tb.f"; } > $(BUILD_DIR)/$(TOP)/gates/sim.f; \
+	start=$$(date +%s); \
+	cd $(BUILD_DIR)/$(TOP)/gates && poppy sim -f sim.f --top tb_top --seed $(SEED) -nospecify \
+	  +VEC=$(abspath $(BUILD_DIR))/$(TOP)/gates/vec +OUT=$(abspath $(BUILD_DIR))/$(TOP)/gates/out \
+	  +SEED=$(SEED) $$plusargs > sim.log 2>&1; status=$$?; \
+	echo "gate-level test $$(( $$(date +%s) - start )) s" > time.txt; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' sim.log | tail -1); \
+	if [ $$status -ne 0 ] || [ -z "$$summary" ] || ! echo "$$summary" | grep -q ' 0 failed$$'; then \
+	  tail -20 sim.log; echo "gates: $(GATE_TEST) failed on the netlist (exit $$status)" >&2; exit 1; fi; \
+	echo "$(GATE_TEST) on the netlist from unknown state: $$summary"
+
+# the block: the full design synthesized and proved, then each unit laid out and proved
+pnr: $(BUILD_DIR)/$(TOP)/reports/summary.txt $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt
+	@cat $^
+	@for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) UNIT=$$unit pnr-unit || exit 1; \
+	done
+	@$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) gates
