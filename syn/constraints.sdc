@@ -1,0 +1,32 @@
+set clock_period 2778
+set input_max 830
+set input_min 60
+set output_max 830
+set output_min -80
+
+# clock
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 60 [get_clocks clk_i]
+set_clock_uncertainty -hold 20 [get_clocks clk_i]
+
+# ports
+set_input_delay -max $input_max -clock clk_i [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4.0 [all_outputs]
+
+# reset
+# The block's own rst_ni is a single bit, asserted at any time and released through the reset
+# synchronizers, so no path from it is timed. A unit laid out alone takes one reset per copy
+# (rst_ni[2:0]) from those synchronizers, and these are timed like its other inputs.
+if {[llength [get_ports -quiet {rst_ni[*]}]] == 0} {
+  set_false_path -from [get_ports rst_ni]
+}
+
+# The reset nets reach the asynchronous pins of the registers with no buffers until placement
+# repairs them, so their recovery and removal checks wait for placement. The floorplan hook
+# takes this exception back.
+set_false_path -to [all_registers -async_pins]
