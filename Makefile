@@ -29,7 +29,7 @@ UNIT_TOP_dl_decoder  := tb_dl_decoder
 UNIT_TOP_control     := tb_control
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
-.PHONY: all lint test elab model formal mutants synth pnr coverage clean unit-% lint-% help
+.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean unit-% lint-% help
 
 all: lint test elab
 
@@ -99,6 +99,9 @@ synth:
 
 pnr:
 	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr pnr
+
+pnr-unit:
+	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr UNIT=$(UNIT) pnr-unit
 
 coverage:
 	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --coverage $(BUILD_DIR)/coverage
