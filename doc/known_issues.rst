@@ -14,13 +14,19 @@ Missing features and unfinished checks
 
    * - Item
      - Reason
-   * - Bank RAM macro mapping
-     - ``kk_sram_1p`` holds a behavioral array. The mapping of the banks to the
-       PDK's RAM macros is not written, so ``make pnr`` cannot take the full
-       design to layout.
-   * - ``make pnr`` and equivalence of routed netlists
-     - Not run to completion. See the verification document for what the
-       synthesis and layout runs reached.
+   * - ``make pnr`` gate-level step
+     - Every unit was laid out, routed without violations and proved equal to
+       its RTL, and the full synthesized netlist was proved equal to the RTL.
+       The last step of ``make pnr``, one top-level test on the synthesized
+       netlist, does not build yet: the testbench instantiates the top with its
+       ``CFG`` parameter and flips bank bits through the behavioral RAM array,
+       and the netlist has neither. The whole ``make pnr`` has not been run in
+       one go.
+   * - Control outputs from an unknown start
+     - Started from unknown register values in four-state simulation,
+       ``seu_alarm_o`` stays unknown after reset in ``e2e_one_channel``, in the
+       RTL and in the synthesized netlist. Unknown values from bank words that
+       were never written reach voted cells through the scrubber's events.
    * - Line and branch coverage target
      - ``make coverage`` collects Verilator coverage from the top-level list, but
        the 90% figure and the exclusion list are not established.
@@ -37,8 +43,18 @@ Missing features and unfinished checks
 Missed targets
 --------------
 
-No stated target has been measured as missed. Figures are in the
-verification document with the make target that measured each.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Best figure and reason
+   * - 360 MHz at full size before layout
+     - Timed without layout, the full default build (``make synth``) misses the
+       clock by 161 ps on the path from ``fe_data_i`` through the SEC-DED
+       encoder into the ingest's roll-back codeword. The ingest laid out alone
+       (``make pnr-unit UNIT=kk_ch_ingest``) meets the clock with 658 ps to
+       spare, and every other unit meets it after layout at both corners.
 
 Weaknesses
 ----------
