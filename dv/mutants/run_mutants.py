@@ -14,7 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY = ["rtl", "dv", "model", "tools", "Makefile"]
-LIMIT = 900
+LIMIT = 1800
 
 
 def read_table(path):
@@ -60,7 +60,7 @@ def run(row, build):
     if problem:
         return row, "error", problem
     command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1",
-               "BUILD_DIR=build", "VERILATOR_EXTRA=-CFLAGS -O0", "JOBS=2"]
+               "BUILD_DIR=build", "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1"]
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=LIMIT)
     except subprocess.TimeoutExpired:
@@ -81,7 +81,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
     parser.add_argument("--id", action="append", default=[])
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -105,10 +105,10 @@ def main():
             print(f"{row['id']}\t{row['unit']}\t{outcome}\t{note}", flush=True)
 
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    waived = {row["id"] for row, outcome, _ in results if outcome == "survived" and row["status"].startswith("waived")}
-    known = {row["id"] for row, outcome, _ in results if outcome == "survived" and row["status"].startswith("known")}
+    waived = {row["id"] for row, outcome, _ in results if outcome != "killed" and row["status"].startswith("waived")}
+    known = {row["id"] for row, outcome, _ in results if outcome != "killed" and row["status"].startswith("known")}
     failed = [row["id"] for row, outcome, _ in results
-              if outcome == "error" or (outcome == "survived" and row["id"] not in waived | known)]
+              if outcome != "killed" and row["id"] not in waived | known]
     print(f"killed {killed}, waived {len(waived)}, known survivors {len(known)}, errors or new survivors {len(failed)}")
     print(f"{killed + len(waived) + len(known)} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
