@@ -56,6 +56,33 @@ Missed targets
        (``make pnr-unit UNIT=kk_ch_ingest``) meets the clock with 658 ps to
        spare, and every other unit meets it after layout at both corners.
 
+Planted faults not killed
+-------------------------
+
+``make mutants`` kills 23 of the 30 planted faults. Two are waived as
+equivalent in the table. The other five stay listed here until a test kills
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Fault
+     - Reason
+   * - ``m07``, ``m15``
+     - The slow-control testbench runs past the runner's wall-clock limit under
+       these faults in the agent's request state machine. A time-out is no
+       kill, and the testbench's cycle watchdog did not end the run.
+   * - ``m16``
+     - A fault in the monitor's own disagreement output survives, because no
+       test upsets the monitor's cells and reads its counter.
+   * - ``m17``
+     - Saturating instead of wrapping the status sequence number survives,
+       because no test sends 256 status messages.
+   * - ``m25``
+     - A fault in the open-word row given to the scrubber reached the
+       wall-clock limit in its first run before the ingest test ended.
+
 Weaknesses
 ----------
 
