@@ -1,0 +1,9 @@
+tb_pkg.sv
+tb_fe_source.sv
+tb_dl_source.sv
+tb_up_sink.sv
+tb_fc_monitor.sv
+tb_lock_monitor.sv
+tb_bcnt_check.sv
+tb_upsets.sv
+tb_top.sv

@@ -1,0 +1,412 @@
+`ifndef KK_CHANNELS
+`define KK_CHANNELS 24
+`endif
+`ifndef KK_REGION
+`define KK_REGION 1024
+`endif
+`ifndef KK_LOCK
+`define KK_LOCK 8
+`endif
+`ifndef KK_UNLOCK
+`define KK_UNLOCK 8
+`endif
+`ifndef KK_WINDOW
+`define KK_WINDOW 64
+`endif
+
+// bank array of the buffer manager, the one place that knows its hierarchy
+`define KK_BANK_MEM(bank) dut.u_buf.g_bank[bank].u_sram.mem
+
+module tb_top;
+
+  import kk_pkg::*;
+  import tb_pkg::*;
+
+  localparam kk_cfg_t CFG = '{
+      channels: `KK_CHANNELS,
+      region_bytes: `KK_REGION,
+      lock_count: `KK_LOCK,
+      unlock_threshold: `KK_UNLOCK,
+      unlock_window: `KK_WINDOW,
+      orbit_length: KK_CFG_DEFAULT.orbit_length,
+      max_burst: KK_CFG_DEFAULT.max_burst
+  };
+  localparam int Channels = CFG.channels;
+  localparam int RegionWords = CFG.region_bytes / KK_WORD_BYTES;
+
+  // 360 MHz, in the default time unit of 1 ps
+  localparam int HalfPeriod = 1389;
+  localparam int ResetCycles = 6;
+  localparam int ResetSkew = 377;
+  localparam int WatchdogSlack = 1000;
+  localparam int FrameCycles = KK_FRAME_CYCLES;
+
+  typedef struct packed {
+    logic [31:0] cycle;
+    logic [7:0]  kind;
+    logic [23:0] arg;
+  } action_t;
+
+  localparam logic [7:0] ActFlip = 8'd1;
+
+  logic                      clk_i;
+  logic                      rst_ni;
+  logic [Channels-1:0]       fe_valid_i;
+  logic [Channels-1:0][7:0]  fe_data_i;
+  logic [KK_UP_WORD_W-1:0]   up_data_o;
+  logic                      up_frame_o;
+  logic [7:0]                dl_data_i;
+  kk_fc_t                    fc_o;
+  logic [11:0]               bcnt_o;
+  logic [KK_DL_USER_W-1:0]   dl_user_o;
+  logic                      dl_user_valid_o;
+  logic                      dl_locked_o;
+  logic                      seu_alarm_o;
+  logic                      checking;
+
+  kk_fel_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .fe_valid_i(fe_valid_i),
+      .fe_data_i(fe_data_i),
+      .up_data_o(up_data_o),
+      .up_frame_o(up_frame_o),
+      .dl_data_i(dl_data_i),
+      .fc_o(fc_o),
+      .bcnt_o(bcnt_o),
+      .dl_user_o(dl_user_o),
+      .dl_user_valid_o(dl_user_valid_o),
+      .dl_locked_o(dl_locked_o),
+      .seu_alarm_o(seu_alarm_o)
+  );
+
+  tb_fe_source #(
+      .Channels(Channels)
+  ) u_fe (
+      .fe_valid(fe_valid_i),
+      .fe_data(fe_data_i)
+  );
+
+  tb_dl_source u_dl (.dl_data(dl_data_i));
+
+  tb_up_sink u_up (
+      .clk(clk_i),
+      .enable(checking),
+      .up_data(up_data_o),
+      .up_frame(up_frame_o)
+  );
+
+  tb_fc_monitor u_fc (
+      .clk(clk_i),
+      .enable(checking),
+      .fc(fc_o),
+      .user_valid(dl_user_valid_o),
+      .user(dl_user_o)
+  );
+
+  tb_lock_monitor u_lock (
+      .clk(clk_i),
+      .enable(checking),
+      .locked(dl_locked_o)
+  );
+
+  tb_bcnt_check #(
+      .Orbit(CFG.orbit_length)
+  ) u_bcnt (
+      .clk(clk_i),
+      .enable(checking),
+      .bcnt(bcnt_o),
+      .fc(fc_o)
+  );
+
+  tb_upsets u_upsets ();
+
+  // run settings
+  string vec_dir;
+  string out_dir;
+  int unsigned seed;
+  int reset_at;
+  int upsets;
+  int lock_target;
+  int relock_target;
+  int unlock_target;
+  int relocks_min;
+  int spread_target;
+
+  logic [31:0] meta[MetaWords];
+  action_t actions[];
+  int next_action;
+  int cycles;
+  int end_cycle;
+  int cycle;
+  int slips[$];
+  int first_phase;
+  bit running;
+  bit alarm_seen;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #(HalfPeriod) clk_i = ~clk_i;
+  end
+
+  // vectors
+  task automatic load_meta();
+    int fd;
+    fd = open_vector(vec_dir, "meta.hex");
+    for (int i = 0; i < MetaWords; i++) begin
+      if ($fscanf(fd, "%h", meta[i]) != 1) short_vector("meta.hex", i, MetaWords);
+    end
+    close_vector(fd, "meta.hex", MetaWords);
+    cycles = int'(meta[MetaCycles]);
+    $display("vectors: %0d cycles, %0d frames, %0d fast-command and %0d lock events, %0d actions, seed %0d",
+             cycles, meta[MetaFrames], meta[MetaFcEvents], meta[MetaLockEvents], meta[MetaActions],
+             meta[MetaSeed]);
+  endtask
+
+  task automatic match_build(input int index, input int value, input string what);
+    if (int'(meta[index]) != value) begin
+      $fatal(1, "vectors were made for %s %0d, this build has %0d", what, meta[index], value);
+    end
+  endtask
+
+  task automatic load_actions(input int count);
+    int fd;
+    action_t line;
+    fd = open_vector(vec_dir, "act.hex");
+    actions = new[count];
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%h", line) != 1) short_vector("act.hex", i, count);
+      if (line.kind != ActFlip) $fatal(1, "act.hex line %0d has unknown kind %0d", i, line.kind);
+      if (i > 0 && line.cycle < actions[i-1].cycle) $fatal(1, "act.hex is not in cycle order at line %0d", i);
+      actions[i] = line;
+    end
+    close_vector(fd, "act.hex", count);
+  endtask
+
+  // bank actions
+  task automatic flip_bank_bit(input int word, input int bit_index);
+    int channel;
+    int bank;
+    int row;
+    channel = word / RegionWords;
+    bank = (word + channel) % KK_BANKS;
+    row = word / KK_BANKS;
+    if (channel >= Channels || bit_index >= KK_CODE_W) begin
+      $fatal(1, "bank action out of range: word %0d bit %0d", word, bit_index);
+    end
+    case (bank)
+      0: `KK_BANK_MEM(0)[row][bit_index] = ~`KK_BANK_MEM(0)[row][bit_index];
+      1: `KK_BANK_MEM(1)[row][bit_index] = ~`KK_BANK_MEM(1)[row][bit_index];
+      2: `KK_BANK_MEM(2)[row][bit_index] = ~`KK_BANK_MEM(2)[row][bit_index];
+      default: `KK_BANK_MEM(3)[row][bit_index] = ~`KK_BANK_MEM(3)[row][bit_index];
+    endcase
+  endtask
+
+  task automatic play_actions(input int now);
+    while (next_action < actions.size() && int'(actions[next_action].cycle) == now) begin
+      flip_bank_bit(int'(actions[next_action].arg[23:8]), int'(actions[next_action].arg[7:0]));
+      next_action++;
+    end
+  endtask
+
+  // reset
+  task automatic reset_outputs_quiet();
+    check(CheckReset, !up_frame_o && up_data_o == '0 && fc_o == '0 && !dl_user_valid_o,
+          $sformatf("outputs not quiet in reset: frame %0b data %h fc %h user valid %0b", up_frame_o,
+                    up_data_o, fc_o, dl_user_valid_o));
+  endtask
+
+  // Inputs go on with the vectors after a reset in mid-traffic, so the block must
+  // ignore them until cycle 0. rst_ni is released in mid-cycle, and cycle 0
+  // starts at the second rising edge after it.
+  task automatic power_up(input int traffic_from);
+    if (traffic_from < 0) begin
+      u_fe.quiet();
+      u_dl.quiet();
+    end
+    for (int i = 0; i < ResetCycles; i++) begin
+      @(negedge clk_i);
+      if (traffic_from >= 0) begin
+        u_fe.drive(traffic_from + i);
+        u_dl.drive(traffic_from + i);
+      end
+    end
+    reset_outputs_quiet();
+    rst_ni = 1'b1;
+    @(posedge clk_i);
+    @(negedge clk_i);
+    if (traffic_from >= 0) begin
+      u_fe.drive(traffic_from + ResetCycles);
+      u_dl.drive(traffic_from + ResetCycles);
+    end
+    @(posedge clk_i);
+  endtask
+
+  // one pass over the vectors; a pass that is cut short ends with rst_ni asserted
+  task automatic run_pass(input int stop_at, input int traffic_from);
+    int last;
+    last = (stop_at >= 0) ? stop_at : end_cycle;
+    u_up.restart();
+    u_fc.restart();
+    u_lock.restart();
+    u_bcnt.restart();
+    u_upsets.restart();
+    next_action = 0;
+    power_up(traffic_from);
+    checking = 1'b1;
+    for (cycle = 0; cycle < last; cycle++) begin
+      @(negedge clk_i);
+      u_up.sample(cycle);
+      if (cycle < cycles) begin
+        u_fc.sample(cycle);
+        u_lock.sample(cycle);
+        u_bcnt.sample(cycle);
+      end
+      u_fe.drive(cycle);
+      u_dl.drive(cycle);
+      if (u_upsets.injected > 0 && seu_alarm_o) alarm_seen = 1'b1;
+      play_actions(cycle);
+      u_upsets.apply(cycle);
+      @(posedge clk_i);
+    end
+    checking = 1'b0;
+    u_up.close(stop_at < 0);
+    u_fc.close(last < cycles ? last : cycles);
+    u_lock.close(last < cycles ? last : cycles);
+    if (stop_at >= 0) begin
+      @(negedge clk_i);
+      u_fe.drive(stop_at);
+      u_dl.drive(stop_at);
+      #(ResetSkew) rst_ni = 1'b0;
+      $display("rst_ni asserted in cycle %0d", stop_at);
+    end
+  endtask
+
+  // figures
+  task automatic figure(input string name, input string value, input string target, input bit ok);
+    $display("FIGURE %s %s %s", name, value, target);
+    check(CheckFigure, ok, $sformatf("%s is %s against %s", name, value, target));
+  endtask
+
+  task automatic report_figures();
+    int first;
+    int worst;
+    int rise;
+    int relocks;
+    int spread;
+    int unpaired;
+    int unlocks;
+    if (lock_target > 0) begin
+      first = u_lock.first_rise_after(-1);
+      if (first < 0) figure("lock_frames", "none", $sformatf("<=%0d", lock_target), 1'b0);
+      else figure("lock_frames", frames_text(first), $sformatf("<=%0d", lock_target),
+                  first <= lock_target * FrameCycles);
+    end
+    if (relock_target > 0) begin
+      worst = -1;
+      foreach (slips[i]) begin
+        rise = u_lock.first_rise_after(slips[i]);
+        if (rise < 0) worst = -2;
+        else if (worst != -2 && rise - slips[i] > worst) worst = rise - slips[i];
+      end
+      if (worst < 0) figure("relock_frames", "none", $sformatf("<=%0d", relock_target), 1'b0);
+      else figure("relock_frames", frames_text(worst), $sformatf("<=%0d", relock_target),
+                  worst <= relock_target * FrameCycles);
+      $display("slips in the stimulus: %0d", slips.size());
+    end
+    if (unlock_target >= 0) begin
+      unlocks = u_lock.falls.size();
+      figure("unlocks", $sformatf("%0d", unlocks), $sformatf("<=%0d", unlock_target), unlocks <= unlock_target);
+    end
+    if (spread_target >= 0) begin
+      u_fc.latency_spread(spread, unpaired);
+      relocks = (u_lock.rises.size() > 0) ? u_lock.rises.size() - 1 : 0;
+      figure("fc_latency_spread", $sformatf("%0d", spread), $sformatf("<=%0d", spread_target),
+             spread <= spread_target);
+      if (unpaired > 0) $display("fast-command events without a shifted partner: %0d", unpaired);
+      figure("relocks", $sformatf("%0d", relocks), $sformatf(">=%0d", relocks_min), relocks >= relocks_min);
+    end
+    if (upsets > 0) begin
+      check(CheckAlarm, alarm_seen, "seu_alarm_o never rose after the first upset");
+      figure("seu_changed", $sformatf("%0d", u_up.changed + u_fc.changed()), "<=0",
+             u_up.changed + u_fc.changed() == 0);
+      $display("upsets injected: %0d in %0d events over %0d sites", u_upsets.injected, u_upsets.events,
+               u_upsets.site_count());
+    end
+  endtask
+
+  function automatic int plusarg_int(input string name, input int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // A falling edge is needed for the asynchronous reset to act on flops that
+  // start from a random state, so rst_ni is asserted shortly after time zero.
+  initial begin
+    rst_ni   = 1'b1;
+    checking = 1'b0;
+    running  = 1'b0;
+    #(ResetSkew) rst_ni = 1'b0;
+    cycle   = -1;
+    if (!$value$plusargs("VEC=%s", vec_dir)) $fatal(1, "+VEC=dir is required");
+    if (!$value$plusargs("OUT=%s", out_dir)) out_dir = ".";
+    seed          = int'(plusarg_int("SEED", 1));
+    reset_at      = plusarg_int("RESET_AT", -1);
+    upsets        = plusarg_int("UPSETS", 0);
+    lock_target   = plusarg_int("LOCK_TARGET", 0);
+    relock_target = plusarg_int("RELOCK_TARGET", 0);
+    unlock_target = plusarg_int("UNLOCK_TARGET", -1);
+    spread_target = plusarg_int("SPREAD_TARGET", -1);
+    relocks_min   = plusarg_int("RELOCKS_MIN", 0);
+    random_seed(seed);
+
+    load_meta();
+    match_build(MetaChannels, CFG.channels, "channels");
+    match_build(MetaRegion, CFG.region_bytes, "region bytes");
+    match_build(MetaLockCount, CFG.lock_count, "lock count");
+    match_build(MetaUnlockThreshold, CFG.unlock_threshold, "unlock threshold");
+    match_build(MetaUnlockWindow, CFG.unlock_window, "unlock window");
+    match_build(MetaOrbit, CFG.orbit_length, "orbit length");
+    u_fe.load(vec_dir, cycles);
+    u_dl.load(vec_dir, cycles);
+    u_up.load(vec_dir, int'(meta[MetaFrames]));
+    u_fc.load(vec_dir, int'(meta[MetaFcEvents]));
+    u_lock.load(vec_dir, int'(meta[MetaLockEvents]));
+    load_actions(int'(meta[MetaActions]));
+    u_dl.find_slips(slips, first_phase);
+    $display("downlink frames start at bit %0d of the stimulus", first_phase);
+    end_cycle = u_up.last_frame_cycle();
+    if (end_cycle < cycles) end_cycle = cycles;
+    if (reset_at >= end_cycle) $fatal(1, "+RESET_AT=%0d is past the end of the vectors", reset_at);
+    if (upsets > 0) u_upsets.plan(upsets, cycles);
+
+    running = 1'b1;
+    if (reset_at >= 0) run_pass(reset_at, -1);
+    run_pass(-1, reset_at >= 0 ? reset_at + 1 : -1);
+    running = 1'b0;
+
+    u_up.write(out_dir);
+    report_figures();
+    report();
+    $display("%0d passed, %0d failed", total_passed(), total_failed());
+    if (total_failed() != 0) $fatal(1, "%0d checks failed", total_failed());
+    $finish;
+  end
+
+  alarm_known :
+  assert property (@(posedge clk_i) disable iff (!checking) !$isunknown(seu_alarm_o))
+  else check(CheckAlarm, 1'b0, "assertion: seu_alarm_o unknown");
+
+  // cycle watchdog
+  initial begin
+    int limit;
+    wait (running);
+    limit = 2 * (end_cycle + ResetCycles + 2) + WatchdogSlack;
+    repeat (limit) @(posedge clk_i);
+    if (running) $fatal(1, "watchdog: no end after %0d cycles", limit);
+  end
+
+endmodule

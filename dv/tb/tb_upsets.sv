@@ -1,0 +1,151 @@
+// Read a copy, flip the masked bits and hold the result on it. The forced value
+// lives in a module variable because a force may not name an automatic one.
+`define KK_UPSET_FORCE(target, msb, cast) \
+  if (slot == 0) begin \
+    upset_value0[msb:0] = target ^ mask[msb:0]; \
+    force target = cast(upset_value0[msb:0]); \
+  end else begin \
+    upset_value1[msb:0] = target ^ mask[msb:0]; \
+    force target = cast(upset_value1[msb:0]); \
+  end
+
+module tb_upsets;
+
+  import tb_pkg::*;
+
+  // forced values, declared ahead of the sites that use them
+  localparam int ValueWidth = 4096;
+  logic [ValueWidth-1:0] upset_value0;
+  logic [ValueWidth-1:0] upset_value1;
+
+`ifdef KK_UPSETS
+`include "tb_upset_sites.svh"
+`else
+  localparam int UpsetSites = 0;
+  localparam int UpsetWidthMax = 1;
+  localparam int UpsetWidth[1] = '{1};
+  localparam int UpsetGroup[1] = '{0};
+  localparam int UpsetCopy[1] = '{0};
+
+  task automatic upset_force(input int slot, input int site, input logic [UpsetWidthMax-1:0] mask);
+    $fatal(1, "upset %0d/%0d/%0b asked of a build without upset sites", slot, site, mask);
+  endtask
+
+  task automatic upset_release(input int site);
+    $fatal(1, "upset %0d released in a build without upset sites", site);
+  endtask
+`endif
+
+  localparam int ResetSyncCopy = 3;
+  localparam int PairEvery = 10;
+  localparam int PairTries = 1000;
+
+  // a copy held in reset by a synchronizer upset needs about three cycles to recover
+  localparam int MinGap = 8;
+  localparam int Margin = 64;
+
+  typedef struct packed {
+    int cycle;
+    int site_a;
+    int bit_a;
+    int site_b;
+    int bit_b;
+  } upset_t;
+
+  upset_t schedule[$];
+  int next;
+  int injected;
+  int events;
+
+  function automatic int site_count();
+    return UpsetSites;
+  endfunction
+
+  // synchronizer sites first, so that a short campaign still reaches them
+  function automatic void site_order(ref int order[$]);
+    int others[$];
+    int pick;
+    order.delete();
+    for (int s = 0; s < UpsetSites; s++) begin
+      if (UpsetCopy[s] == ResetSyncCopy) order.push_back(s);
+      else others.push_back(s);
+    end
+    while (others.size() > 0) begin
+      pick = int'(random_below(others.size()));
+      order.push_back(others[pick]);
+      others.delete(pick);
+    end
+  endfunction
+
+  // a partner in another voter group and another copy, never a synchronizer
+  function automatic int partner(int site);
+    int other;
+    if (UpsetCopy[site] == ResetSyncCopy) return -1;
+    for (int i = 0; i < PairTries; i++) begin
+      other = int'(random_below(UpsetSites));
+      if (UpsetCopy[other] != ResetSyncCopy && UpsetGroup[other] != UpsetGroup[site] &&
+          UpsetCopy[other] != UpsetCopy[site]) begin
+        return other;
+      end
+    end
+    return -1;
+  endfunction
+
+  // beyond one pass over every site, upsets fall on flops, so wide sites draw more
+  function automatic int weighted_site();
+    longint total;
+    longint pick;
+    total = 0;
+    for (int s = 0; s < UpsetSites; s++) total += longint'(UpsetWidth[s]);
+    pick = longint'(random_next()) * total >> 32;
+    for (int s = 0; s < UpsetSites; s++) begin
+      if (pick < longint'(UpsetWidth[s])) return s;
+      pick -= longint'(UpsetWidth[s]);
+    end
+    return UpsetSites - 1;
+  endfunction
+
+  task automatic plan(input int count, input int cycles);
+    int order[$];
+    int spacing;
+    upset_t entry;
+    if (UpsetSites == 0) $fatal(1, "this build holds no upset sites");
+    if (UpsetWidthMax > ValueWidth) $fatal(1, "an upset site is wider than %0d bits", ValueWidth);
+    spacing = (cycles - 2 * Margin) / count;
+    if (spacing < MinGap) begin
+      $fatal(1, "%0d cycles of vectors are too short for %0d upsets %0d cycles apart", cycles, count, MinGap);
+    end
+    site_order(order);
+    schedule.delete();
+    for (int i = 0; i < count; i++) begin
+      entry.cycle  = Margin + i * spacing + int'(random_below(spacing - MinGap + 1));
+      entry.site_a = (i < order.size()) ? order[i] : weighted_site();
+      entry.bit_a  = int'(random_below(UpsetWidth[entry.site_a]));
+      entry.site_b = (i % PairEvery == PairEvery - 1) ? partner(entry.site_a) : -1;
+      entry.bit_b  = (entry.site_b >= 0) ? int'(random_below(UpsetWidth[entry.site_b])) : 0;
+      schedule.push_back(entry);
+    end
+    $display("upset plan: %0d events over %0d sites, one in %0d a pair", count, UpsetSites, PairEvery);
+    if (count < UpsetSites) $display("upset plan reaches %0d of the %0d sites", count, UpsetSites);
+  endtask
+
+  task automatic restart();
+    next = 0;
+  endtask
+
+  // force in mid-cycle and release before the edge, which then repairs the copy
+  task automatic apply(input int cycle);
+    upset_t entry;
+    if (next >= schedule.size() || schedule[next].cycle != cycle) return;
+    entry = schedule[next];
+    upset_force(0, entry.site_a, UpsetWidthMax'(1) << entry.bit_a);
+    if (entry.site_b >= 0) upset_force(1, entry.site_b, UpsetWidthMax'(1) << entry.bit_b);
+    #1;
+    upset_release(entry.site_a);
+    if (entry.site_b >= 0) upset_release(entry.site_b);
+    injected += (entry.site_b >= 0) ? 2 : 1;
+    events++;
+    next++;
+  endtask
+
+endmodule

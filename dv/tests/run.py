@@ -1,0 +1,402 @@
+#!/usr/bin/env python3
+"""Run top-level tests: model vectors, testbench build, simulation and figures."""
+
+import argparse
+import concurrent.futures
+import fcntl
+import hashlib
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.tsv")
+TB_DIR = os.path.join(ROOT, "dv", "tb")
+MODEL = os.path.join(ROOT, "model", "fel.py")
+COLUMNS = ["name", "model", "build", "plusargs", "ci", "known"]
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
+UP_HEADER = bytes([0xF6, 0x28])
+PAYLOAD_BYTES = 26
+SCRAMBLER_LENGTH = 58
+SCRAMBLER_TAP = 39
+
+
+class Test:
+    def __init__(self, fields):
+        values = dict(zip(COLUMNS, fields))
+        self.name = values["name"]
+        self.model = [] if values["model"] == "-" else shlex.split(values["model"])
+        self.build = values["build"]
+        self.plusargs = [] if values["plusargs"] == "-" else shlex.split(values["plusargs"])
+        self.ci = values["ci"] == "yes"
+        self.known = values["known"] == "yes"
+
+    def plusarg(self, name):
+        for item in self.plusargs:
+            if item.startswith("+" + name + "="):
+                return item.split("=", 1)[1]
+        return None
+
+    @property
+    def upsets(self):
+        return self.plusarg("UPSETS") is not None
+
+
+def load_tests():
+    tests = []
+    header_seen = False
+    with open(TEST_LIST) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if not header_seen:
+                if fields != COLUMNS:
+                    sys.exit("%s: header must be %s" % (TEST_LIST, " ".join(COLUMNS)))
+                header_seen = True
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit("%s:%d: %d columns, expected %d" % (TEST_LIST, number, len(fields), len(COLUMNS)))
+            tests.append(Test(fields))
+    return tests
+
+
+# sources and builds
+
+def source_files():
+    found = []
+    for folder in (os.path.join(ROOT, "rtl"), TB_DIR):
+        for name in sorted(os.listdir(folder)):
+            if name.endswith((".sv", ".svh", ".f", ".vlt")):
+                found.append(os.path.join(folder, name))
+    return found
+
+
+def stamp(options):
+    digest = hashlib.sha1(" ".join(options).encode())
+    for path in source_files():
+        status = os.stat(path)
+        digest.update(("%s %d %d" % (path, status.st_mtime_ns, status.st_size)).encode())
+    return digest.hexdigest()
+
+
+def variant_name(build, upsets, coverage):
+    name = "tb_" + build
+    if upsets:
+        name += "_upsets"
+    if coverage:
+        name += "_cov"
+    return name
+
+
+def variant_defines(upsets):
+    return ["+define+KK_UPSETS"] if upsets else []
+
+
+def check_upset_list(folder):
+    """The committed site list must match the design as it stands."""
+    fresh = os.path.join(folder, "tb_upset_sites.svh")
+    command = [sys.executable, os.path.join(TB_DIR, "gen_upset_list.py"), "--out", fresh]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        return "upset list generation failed:\n" + result.stdout + result.stderr
+    with open(fresh) as handle:
+        new = handle.read()
+    with open(os.path.join(TB_DIR, "tb_upset_sites.svh")) as handle:
+        old = handle.read()
+    if new != old:
+        return "dv/tb/tb_upset_sites.svh is out of date with the design; regenerate it with gen_upset_list.py"
+    return None
+
+
+def build_verilator(build_root, build, upsets, coverage, log):
+    folder = os.path.join(build_root, variant_name(build, upsets, coverage))
+    os.makedirs(folder, exist_ok=True)
+    # two runs building one folder at once corrupt its precompiled headers
+    with open(os.path.join(folder, "lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_locked(folder, build, upsets, coverage, log)
+
+
+def build_locked(folder, build, upsets, coverage, log):
+    binary = os.path.join(folder, "obj", "sim")
+    options = ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-O2", "-Wall", "-Wno-fatal",
+               "--x-assign", "unique", "--x-initial", "unique",
+               "-f", os.path.join(ROOT, "rtl", "build_%s.f" % build),
+               "+incdir+" + TB_DIR, "-F", os.path.join(TB_DIR, "tb.f"),
+               os.path.join(TB_DIR, "tb.vlt"),
+               "--top-module", "tb_top", "--Mdir", os.path.join(folder, "obj"), "-o", "sim"]
+    options += variant_defines(upsets)
+    lint_waivers = os.path.join(ROOT, "rtl", "lint.vlt")
+    if os.path.exists(lint_waivers):
+        options.insert(options.index("--top-module"), lint_waivers)
+    if coverage:
+        options += ["--coverage-line", "--coverage-user"]
+    key = stamp(options)
+    stamp_file = os.path.join(folder, "stamp")
+    if os.path.exists(binary) and os.path.exists(stamp_file):
+        with open(stamp_file) as handle:
+            if handle.read() == key:
+                return binary, None
+    if upsets:
+        problem = check_upset_list(folder)
+        if problem:
+            return None, problem
+    log("building %s" % os.path.relpath(folder, ROOT))
+    with open(os.path.join(folder, "build.log"), "w") as output:
+        result = subprocess.run(options, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(os.path.join(folder, "build.log")) as handle:
+            text = handle.read().splitlines()
+        errors = [line for line in text if line.startswith("%Error") or "error:" in line]
+        return None, "build failed, see %s:\n%s" % (os.path.join(folder, "build.log"),
+                                                   "\n".join((errors or text)[-20:]))
+    # the design has its own lint target, while the testbench must build without warnings
+    with open(os.path.join(folder, "build.log")) as handle:
+        own = [line for line in handle if line.startswith("%Warning") and "/dv/tb/" in line]
+    if own:
+        return None, "testbench warnings:\n" + "".join(own[:20])
+    with open(stamp_file, "w") as handle:
+        handle.write(key)
+    return binary, None
+
+
+def team_file_list(build_root, build, upsets):
+    folder = os.path.join(build_root, variant_name(build, upsets, False))
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, "sim.f")
+    # the design's file lists name their files from the top of the repository
+    lines = ["-f " + os.path.join("rtl", "build_%s.f" % build),
+             "+incdir+" + TB_DIR] + variant_defines(upsets) + ["-F " + os.path.join(TB_DIR, "tb.f")]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path
+
+
+# uplink channel-data share, decoded from the captured frames
+
+def crc8(data):
+    crc = 0xFF
+    for value in data:
+        crc ^= value
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x07) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+    return crc
+
+
+def payload_stream(frames):
+    history = (1 << SCRAMBLER_LENGTH) - 1
+    mask = history
+    stream = []
+    for frame in frames:
+        data = frame.to_bytes(36, "big")
+        if data[:2] != UP_HEADER:
+            raise ValueError("frame without header")
+        # A0 B0 A1 B1 ... puts scrambled payload byte j at frame byte j + 2
+        for value in data[2:2 + PAYLOAD_BYTES]:
+            plain = 0
+            for position in range(7, -1, -1):
+                bit = (value >> position) & 1
+                plain = (plain << 1) | (bit ^ ((history >> (SCRAMBLER_TAP - 1)) & 1)
+                                        ^ ((history >> (SCRAMBLER_LENGTH - 1)) & 1))
+                history = ((history << 1) | bit) & mask
+            stream.append(plain)
+    return stream
+
+
+def channel_share(up_hex, from_frame=None):
+    """Share of payload bytes that carry channel data, from a frame on or over the second half."""
+    with open(up_hex) as handle:
+        frames = [int(line, 16) for line in handle if line.strip()]
+    if len(frames) < 4:
+        raise ValueError("too few frames")
+    stream = payload_stream(frames)[PAYLOAD_BYTES:]
+    data = bytearray(len(stream))
+    position = 0
+    while position + 3 <= len(stream):
+        tag, length = stream[position], stream[position + 1]
+        header = 4 if tag & 0x20 else 3
+        if position + header > len(stream):
+            break
+        if crc8(stream[position:position + header - 1]) != stream[position + header - 1]:
+            raise ValueError("record header check fails at payload byte %d" % position)
+        start = position + header
+        if tag >> 6 == 1:
+            for index in range(start, min(start + length, len(stream))):
+                data[index] = 1
+        position = start + length
+    first = len(frames) // 2 if from_frame is None else from_frame
+    if first >= len(frames) - 1:
+        raise ValueError("no frames after frame %d" % first)
+    window = data[max(first - 1, 0) * PAYLOAD_BYTES:]
+    return 100.0 * sum(window) / len(window)
+
+
+# one test
+
+def run_one(test, args, binaries, log):
+    seed = args.seed
+    folder = os.path.join(args.build_dir, "tests", "%s_%d" % (test.name, seed))
+    vec = os.path.join(folder, "vec")
+    out = os.path.join(folder, "out")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(vec)
+    os.makedirs(out)
+    lines = []
+    started = time.time()
+
+    def finish(ok, reason=""):
+        return {"test": test, "ok": ok, "reason": reason, "lines": lines, "seconds": time.time() - started,
+                "folder": folder}
+
+    if not os.path.exists(MODEL):
+        return finish(False, "model/fel.py not found")
+    model_options = list(test.model)
+    plusargs = list(test.plusargs)
+    if test.upsets and args.upsets is not None:
+        plusargs = [item for item in plusargs if not item.startswith("+UPSETS=")] + ["+UPSETS=%d" % args.upsets]
+        if "--frames" in model_options:
+            index = model_options.index("--frames") + 1
+            needed = (args.upsets * 16 + 256) // 9
+            model_options[index] = str(max(int(model_options[index]), needed))
+    command = [sys.executable, MODEL, "vectors"] + model_options + ["--seed", str(seed), "--out", vec]
+    with open(os.path.join(folder, "model.log"), "w") as output:
+        result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        return finish(False, "model failed, see %s" % os.path.join(folder, "model.log"))
+
+    plusargs = ["+VEC=" + vec, "+OUT=" + out, "+SEED=%d" % seed] + plusargs
+    if args.sim == "verilator":
+        binary, problem = binaries[(test.build, test.upsets)]
+        if problem:
+            return finish(False, problem)
+        command = [binary, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + plusargs
+        if args.coverage:
+            os.makedirs(args.coverage, exist_ok=True)
+            command.append("+verilator+coverage+file+" + os.path.join(
+                os.path.abspath(args.coverage), "%s_%d.dat" % (test.name, seed)))
+    else:
+        runner = os.environ.get("SIM_RUN")
+        random_start = os.environ.get("SIM_RANDOM")
+        if not runner or random_start is None:
+            return finish(False, "SIM_RUN and SIM_RANDOM must come from the make include")
+        command = shlex.split(runner) + ["-f", team_file_list(args.build_dir, test.build, test.upsets),
+                                         "--top", "tb_top", "--seed", str(seed)]
+        command += shlex.split(random_start) + plusargs
+    try:
+        with open(os.path.join(folder, "sim.log"), "w") as output:
+            result = subprocess.run(command, cwd=ROOT if args.sim == "team" else folder, stdout=output,
+                                    stderr=subprocess.STDOUT, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return finish(False, "no result after %d s" % args.timeout)
+    with open(os.path.join(folder, "sim.log")) as handle:
+        text = handle.read().splitlines()
+    summary = None
+    for line in text:
+        if line.startswith("FIGURE ") or line.startswith("FAIL "):
+            lines.append(line)
+        match = SUMMARY.match(line.strip())
+        if match:
+            summary = (int(match.group(1)), int(match.group(2)))
+    if summary is not None:
+        lines.append("checks: %d passed, %d failed" % summary)
+
+    share_ok = True
+    target = test.plusarg("SHARE_TARGET")
+    if target is not None:
+        try:
+            first = test.plusarg("SHARE_FROM")
+            share = channel_share(os.path.join(out, "up.hex"), int(first) if first else None)
+            share_ok = share >= float(target)
+            lines.append("FIGURE channel_data_share %.2f%% >=%s%%" % (share, target))
+        except (OSError, ValueError) as error:
+            share_ok = False
+            lines.append("FIGURE channel_data_share none >=%s%% (%s)" % (target, error))
+
+    if result.returncode != 0 or summary is None:
+        tail = [line for line in text[-6:] if line not in lines]
+        return finish(False, "simulation failed (exit %d), see %s\n%s"
+                      % (result.returncode, os.path.join(folder, "sim.log"), "\n".join(tail)))
+    if summary[1] != 0 or summary[0] == 0:
+        return finish(False, "%d checks failed" % summary[1] if summary[1] else "no checks ran")
+    if not share_ok:
+        return finish(False, "channel-data share below target")
+    return finish(True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", help="one test by name")
+    parser.add_argument("--ci", action="store_true", help="the tests that CI runs")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sim", choices=["verilator", "team"], default="verilator")
+    parser.add_argument("--upsets", type=int, help="upsets for tests that inject them")
+    parser.add_argument("--coverage", help="folder for line and branch coverage data")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
+    parser.add_argument("--list", action="store_true", help="print the tests and stop")
+    args = parser.parse_args()
+    args.build_dir = os.path.abspath(args.build_dir)
+
+    tests = load_tests()
+    if args.list:
+        for test in tests:
+            print("%-24s %-10s ci=%s known=%s" % (test.name, test.build, "yes" if test.ci else "no",
+                                                  "yes" if test.known else "no"))
+        return 0
+    if args.test:
+        chosen = [test for test in tests if test.name == args.test]
+        if not chosen:
+            sys.exit("no test %s in %s" % (args.test, os.path.relpath(TEST_LIST, ROOT)))
+    else:
+        chosen = [test for test in tests if test.ci]
+
+    def log(text):
+        print(text, flush=True)
+
+    binaries = {}
+    if args.sim == "verilator":
+        for key in sorted({(test.build, test.upsets) for test in chosen}):
+            binaries[key] = build_verilator(args.build_dir, key[0], key[1], bool(args.coverage), log)
+            if binaries[key][1]:
+                log("build of %s failed: %s" % (variant_name(key[0], key[1], False), binaries[key][1]))
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, args, binaries, log) for test in chosen]
+        for future in concurrent.futures.as_completed(futures):
+            outcome = future.result()
+            results.append(outcome)
+            test = outcome["test"]
+            if outcome["ok"]:
+                state = "KNOWN-PASS" if test.known else "PASS"
+            else:
+                state = "KNOWN-FAIL" if test.known else "FAIL"
+            log("%-10s %s (seed %d, %.0f s)" % (state, test.name, args.seed, outcome["seconds"]))
+            for line in outcome["lines"]:
+                log("    " + line)
+            if outcome["reason"]:
+                log("    " + outcome["reason"].replace("\n", "\n    "))
+
+    passed = sum(1 for outcome in results if outcome["ok"])
+    failed = [outcome for outcome in results if not outcome["ok"] and not outcome["test"].known]
+    known_failing = [outcome["test"].name for outcome in results if not outcome["ok"] and outcome["test"].known]
+    known_passing = [outcome["test"].name for outcome in results if outcome["ok"] and outcome["test"].known]
+    if args.test and not results[0]["ok"]:
+        failed = results
+    if known_failing:
+        log("known issues, still failing: " + " ".join(sorted(known_failing)))
+    if known_passing:
+        log("known issues that now pass: " + " ".join(sorted(known_passing)))
+    log("%d passed, %d failed" % (passed, len(failed)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
