@@ -24,12 +24,17 @@ module kk_buf_mgr
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned ScrubW = $clog2(TotalWords);
   localparam int unsigned PointerW = $clog2(Channels);
+  localparam int unsigned RegionWords = kk_region_words(CFG);
+  localparam int unsigned RegionAddrW = $clog2(RegionWords);
+  localparam int unsigned RegionRowW = RegionAddrW - KK_BANK_W;
 
   typedef logic [KK_BANK_W-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [Channels-1:0] channel_vec_t;
   typedef logic [PointerW-1:0] pointer_t;
   typedef logic [ScrubW-1:0] scrub_index_t;
+  typedef logic [RegionAddrW:0] fill_t;
+  typedef logic [RowW-RegionRowW-1:0] region_t;
 
   typedef struct packed {
     logic req;
@@ -101,7 +106,7 @@ module kk_buf_mgr
     return pointer;
   endfunction
 
-  logic [13:0] mismatch;
+  logic [14:0] mismatch;
 
   // staging read
   bank_t read_bank;
@@ -223,6 +228,30 @@ module kk_buf_mgr
     for (int unsigned b = 0; b < KK_BANKS; b++) begin
       wr_ready_o = wr_ready_o | grant[b];
     end
+  end
+
+  // words written per region since reset
+  // a channel writes its region in order from word 0, so every word below the mark holds a
+  // codeword, and a roll-back or channel reset leaves the mark alone
+  fill_t        filled_q        [Channels];
+  channel_vec_t filled_mismatch;
+
+  for (genvar c = 0; c < Channels; c++) begin : g_filled
+    fill_t filled_next;
+    fill_t filled_d;
+
+    assign filled_next = fill_t'(wr_req_i[c].addr[RegionAddrW-1:0]) + fill_t'(1);
+    assign filled_d = (wr_ready_o[c] && filled_next > filled_q[c]) ? filled_next : filled_q[c];
+
+    kk_tmr_reg #(
+        .T(fill_t)
+    ) u_filled (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (filled_d),
+        .q_o       (filled_q[c]),
+        .mismatch_o(filled_mismatch[c])
+    );
   end
 
   // read pipeline: bank access, bypass merge, correction
@@ -371,6 +400,35 @@ module kk_buf_mgr
 
   assign open_hit = open_rows != '0;
 
+  // scrubbed word written
+  // the mark is sampled in the read cycle, since a write granted then lands after the read
+  region_t scrub_region;
+  fill_t   scrub_word;
+  fill_t   scrub_filled;
+  logic    scrub_written;
+
+  assign scrub_region = scrub_row[RowW-1:RegionRowW];
+  assign scrub_word   = fill_t'({scrub_row[RegionRowW-1:0], scrub_bank - bank_t'(scrub_region)});
+
+  always_comb begin
+    scrub_filled = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      if (32'(scrub_region) == c) begin
+        scrub_filled = filled_q[c];
+      end
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(logic)
+  ) u_scrub_written (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (scrub_word < scrub_filled),
+      .q_o       (scrub_written),
+      .mismatch_o(mismatch[14])
+  );
+
   // an ingest write that lands after the scrub read cancels the write-back
   assign write_hit = cmd_q[scrub_bank].req && cmd_q[scrub_bank].we && !cmd_q[scrub_bank].scrub
       && (cmd_q[scrub_bank].row == scrub_row);
@@ -408,7 +466,7 @@ module kk_buf_mgr
       end
 
       ScrubCheck: begin
-        if (scrub_sbe && !write_hit) begin
+        if (scrub_written && scrub_sbe && !write_hit) begin
           scrub_state_d = ScrubWrite;
         end else begin
           scrub_advance = 1'b1;
@@ -436,7 +494,7 @@ module kk_buf_mgr
   always_ff @(posedge clk_i or negedge rst_vote_ni) begin
     if (!rst_vote_ni) begin
       scrub_code_q <= '0;
-    end else if (scrub_state_q == ScrubCheck) begin
+    end else if (scrub_state_q == ScrubCheck && scrub_written) begin
       scrub_code_q <= scrub_code_d;
     end
   end
@@ -474,7 +532,7 @@ module kk_buf_mgr
   // error events, a scrub event waits while a readout event of its kind goes out
   logic scrub_found;
 
-  assign scrub_found   = scrub_state_q == ScrubCheck;
+  assign scrub_found   = scrub_state_q == ScrubCheck && scrub_written;
   assign pending_d.sbe = (scrub_found && scrub_sbe) || (pending_q.sbe && flags_q.sbe);
   assign pending_d.ded = (scrub_found && scrub_ded) || (pending_q.ded && flags_q.ded);
 
@@ -491,7 +549,7 @@ module kk_buf_mgr
   assign sbe_o = flags_q.sbe || pending_q.sbe;
   assign ded_o = flags_q.ded || pending_q.ded;
 
-  assign mismatch_o = |mismatch;
+  assign mismatch_o = |mismatch || |filled_mismatch;
 
 `ifndef SYNTHESIS
   logic check_rst_n;

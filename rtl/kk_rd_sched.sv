@@ -514,8 +514,11 @@ module kk_rd_sched
       sample_q.decide && keep && !resume |-> (granted & active_bit) == '0);
 
   // enables are nine cycles apart, so the pipeline never overlaps
+  // the enable also stays high through reset into cycle 0, so the first one is left out
   a_enable_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) frame_en_i |=> !frame_en_i [* 8]);
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) frame_en_i && $past(
+      rst_vote_n
+  ) |=> !frame_en_i [* 8]);
 
   a_marker_pop :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) chm_pop_i |-> chm_o.valid);
