@@ -260,9 +260,10 @@ A request for the row of a channel's open word is served from the bank, not
 the bypass, while the open word is a full region or more ahead of the read
 pointer, because that row then still holds unread bytes of the previous lap.
 
-Bank contents after power-up are undefined. Until a word is first written, the
-scrubber may count and rewrite errors in it, so the bank error counters should
-be cleared once every region has been filled.
+Bank contents after power-up are undefined. The buffer manager keeps, for each
+channel, how far into its region words have been written since reset, and the
+scrubber neither counts nor rewrites errors in a word that has not been
+written.
 
 The scrubber walks every row of every bank in order, using only cycles that no
 other access wants. It reads a word and, if it finds a single-bit error, writes

@@ -22,11 +22,18 @@ Missing features and unfinished checks
        ``CFG`` parameter and flips bank bits through the behavioral RAM array,
        and the netlist has neither. The whole ``make pnr`` has not been run in
        one go.
-   * - Control outputs from an unknown start
-     - Started from unknown register values in four-state simulation,
-       ``seu_alarm_o`` stays unknown after reset in ``e2e_one_channel``, in the
-       RTL and in the synthesized netlist. Unknown values from bank words that
-       were never written reach voted cells through the scrubber's events.
+   * - Gate-level run from an unknown start
+     - The RTL leaves reset with every control output known in four-state
+       simulation of ``e2e_one_channel``. The synthesized netlist was run from
+       unknown values for about 540 cycles of that test with no failing check,
+       but not to the end.
+   * - Row register of the large build's banks
+     - In builds with more than 2048 rows per bank, the voted register that
+       selects the macro row of a read has no reset and its disagreement bit is
+       not reported. It holds unknown values until the bank's first read.
+   * - Unvoted counter in the staging engine
+     - ``taken_q`` in the staging engine is an 8-bit control counter on the
+       voted reset that is neither voted nor a SEC-DED word.
    * - Line and branch coverage target
      - ``make coverage`` collects Verilator coverage from the top-level list, but
        the 90% figure and the exclusion list are not established.
