@@ -362,8 +362,12 @@ def main():
 
     binaries = {}
     if args.sim == "verilator":
-        for key in sorted({(test.build, test.upsets) for test in chosen}):
-            binaries[key] = build_verilator(args.build_dir, key[0], key[1], bool(args.coverage), log)
+        keys = sorted({(test.build, test.upsets) for test in chosen})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(keys)) as pool:
+            built = {key: pool.submit(build_verilator, args.build_dir, key[0], key[1], bool(args.coverage), log)
+                     for key in keys}
+        for key in keys:
+            binaries[key] = built[key].result()
             if binaries[key][1]:
                 log("build of %s failed: %s" % (variant_name(key[0], key[1], False), binaries[key][1]))
 
