@@ -2,8 +2,7 @@
 
 SEED      ?= 1
 TEST      ?=
-UPSETS    ?= 5000
-SIM       ?= verilator
+SIM       ?= team
 BUILD     ?= default
 BUILD_DIR := build
 PYTHON    ?= python3
@@ -53,17 +52,21 @@ elab:
 	$(call ELAB_CMD,$(TOP)) -f rtl/build_large.f
 
 # test: unit testbenches, then the top-level list; TEST=name runs one
+TEST_ENV   = SIM_RUN='$(SIM_RUN)' SIM_RANDOM='$(call SIM_RANDOM,$(TOP))'
+UPSET_ARGS = $(if $(filter command line,$(origin UPSETS)),--upsets $(UPSETS))
+UNIT_RULE  = $(if $(filter team,$(SIM)),unit-team,unit)
+
 test:
 ifeq ($(TEST),)
 	@$(MAKE) --no-print-directory unit-tests
-	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci
 else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
-	@$(MAKE) --no-print-directory unit-$(TEST)
+	@$(MAKE) --no-print-directory $(UNIT_RULE)-$(TEST)
 else
-	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) --upsets $(UPSETS)
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS)
 endif
 
-unit-tests: $(addprefix unit-,$(UNIT_TESTS))
+unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))
 
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
@@ -104,7 +107,7 @@ pnr-unit:
 	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr UNIT=$(UNIT) pnr-unit
 
 coverage:
-	$(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --coverage $(BUILD_DIR)/coverage
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --coverage $(BUILD_DIR)/coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -56,6 +56,13 @@ Missed targets
 
    * - Target
      - Best figure and reason
+   * - No changed uplink frame across 5,000 upsets
+     - The full ``seu_campaign`` (5,500 upsets in 5,000 events) changes no fast
+       command and no payload byte except the alarm flag of the status
+       messages, which reports ``seu_alarm_o`` as specified. The expected
+       vectors come from the run without upsets, where that flag is clear, so
+       the test fails and is marked as a known issue. The short campaign in CI
+       ends before the first status message and passes.
    * - 360 MHz at full size before layout
      - Timed without layout, the full default build (``make synth``) misses the
        clock by 161 ps on the path from ``fe_data_i`` through the SEC-DED

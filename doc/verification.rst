@@ -136,6 +136,10 @@ is never edited to suit a result.
 Measured results
 ----------------
 
+The figures below were measured by the make targets named, at seed 1 unless
+stated. The top-level figures include the ten-cycle output latency of the fast
+commands.
+
 .. list-table::
    :header-rows: 1
 
@@ -145,13 +149,49 @@ Measured results
      - Make target
    * - Lock from any offset
      - within 10 frames
-     - 8.11 frames worst over all 72 offsets
+     - 8.11 frames worst over all 72 offsets (4.11 with a lock count of 4)
      - ``make test TEST=dl_aligner``
+   * - Lock at the top level
+     - within 10 frames
+     - 9.6 frames (5.6 on the thresholds build)
+     - ``make test TEST=e2e_one_channel``
    * - Relock after a bit slip
      - within 20 frames
      - 10.22 frames worst over slips of 1 to 71 bits
      - ``make test TEST=dl_aligner``
+   * - Relock at the top level
+     - within 20 frames
+     - 10.4 frames (``aligner_slip``), 12.2 frames (``fc_relock``)
+     - ``make test TEST=aligner_slip``, ``make test TEST=fc_relock``
    * - No unlock at a bit error rate of 1e-3
      - 0 in 200,000 frames
      - 0 in 200,000 frames
-     - ``make test TEST=dl_aligner``
+     - ``make test TEST=ber``, ``make test TEST=dl_aligner``
+   * - Fast-command latency across relocks
+     - identical across 100
+     - spread 0 across 104 relocks
+     - ``make test TEST=fc_relock``
+   * - Channel-data share, all channels backlogged, status at its default
+     - at least 97%
+     - 97.58%
+     - ``make test TEST=efficiency``
+   * - Upsets without a changed frame or fast command
+     - 5,000
+     - no fast command changed; only the status messages' alarm flag differs
+       (listed as a known issue)
+     - ``make test TEST=seu_campaign``
+   * - Planted faults killed
+     - 30, at most two waived
+     - 23 killed, 2 waived, 5 listed as known issues
+     - ``make mutants``
+
+What was run
+------------
+
+In this state of the design the following were run: ``make lint`` on the four
+builds, every unit test in Verilator and in the team simulator, the CI list of
+top-level tests in both simulators, the full ``ber`` and ``seu_campaign`` tests,
+``make model``, the proofs of the voted cells, ``make mutants``, ``make synth``
+and the unit-by-unit layout with equivalence proofs. Not run: line and branch
+coverage against its target, the whole ``make pnr`` in one go and the
+gate-level top-level test.

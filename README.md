@@ -80,5 +80,28 @@ Python needs galois, reedsolo and numpy (`requirements.txt`).
 
 ## Measured results
 
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Lock from any offset | 10 frames | 8.11 frames worst over all 72 offsets | `make test TEST=dl_aligner` |
+| Lock at the top level, with output latency | 10 frames | 9.6 frames | `make test TEST=e2e_one_channel` |
+| Relock after a bit slip | 20 frames | 10.22 frames worst over slips of 1 to 71 bits | `make test TEST=dl_aligner` |
+| Relock at the top level | 20 frames | 10.4 frames (`aligner_slip`), 12.2 (`fc_relock`) | `make test TEST=aligner_slip`, `TEST=fc_relock` |
+| No unlock at BER 1e-3 | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=ber`, `TEST=dl_aligner` |
+| Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` |
+| Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events: no fast command changed, payload differs only in the alarm flag of status messages (see known issues) | `make test TEST=seu_campaign SIM=verilator` |
+| Clock at the slow corner | 360 MHz | every unit laid out alone meets setup and hold at both corners; full size before layout misses by 161 ps | `make pnr`, `make synth` |
+
+The full default build synthesizes to about 224,000 cells (about 45,900
+registers, 28,100 of them in 484 voted cells, every copy kept). `make pnr`
+therefore lays the design out unit by unit from one flow configuration
+(`syn/config.mk`) and one constraints file (`syn/constraints.sdc`): the frame
+timer, one channel ingest, the buffer manager with its eight bank macros, the
+readout (from the 8-channel, 512 B build, because it has about 53,000 cells at
+the default size), the frame builder and encoder, the aligner and decoder, the
+fast-command unit, the slow-control agent, the register file and the monitor.
+The top level's own logic is checked in the full-size synthesis and its
+equivalence proof.
+
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
