@@ -1,4 +1,6 @@
 .DEFAULT_GOAL := all
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
 
 SEED      ?= 1
 TEST      ?=
@@ -28,7 +30,7 @@ UNIT_TOP_dl_decoder  := tb_dl_decoder
 UNIT_TOP_control     := tb_control
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
-.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean unit-% lint-% help
+.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean help unit-tests
 
 all: lint test elab
 
