@@ -11,6 +11,7 @@ import hashlib
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 UNITS = {
@@ -93,9 +94,10 @@ def mutate(text):
 
 
 def shuf(items, count, seed):
-    source = Path(f"/tmp/kk_mutant_source_{seed}")
     stream = b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096))
-    source.write_bytes(stream)
+    with tempfile.NamedTemporaryFile(delete=False) as handle:
+        handle.write(stream)
+    source = Path(handle.name)
     keys = [f"{i}" for i in range(len(items))]
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(keys) + "\n", capture_output=True, text=True, check=True)
