@@ -73,9 +73,10 @@ Missed targets
 Planted faults not killed
 -------------------------
 
-``make mutants`` kills 23 of the 30 planted faults. Two are waived as
-equivalent in the table. The other five stay listed here until a test kills
-them.
+``make mutants`` kills 25 of the 30 planted faults. Two are waived as
+equivalent in the table (``m09`` drives only the sink of unused signals, and
+``m13`` changes response data that the agent never uses for a write). The
+other three survive and stay listed here until a test kills them.
 
 .. list-table::
    :header-rows: 1
@@ -83,10 +84,6 @@ them.
 
    * - Fault
      - Reason
-   * - ``m07``, ``m15``
-     - The slow-control testbench runs past the runner's wall-clock limit under
-       these faults in the agent's request state machine. A time-out is no
-       kill, and the testbench's cycle watchdog did not end the run.
    * - ``m16``
      - A fault in the monitor's own disagreement output survives, because no
        test upsets the monitor's cells and reads its counter.
@@ -94,8 +91,8 @@ them.
      - Saturating instead of wrapping the status sequence number survives,
        because no test sends 256 status messages.
    * - ``m25``
-     - A fault in the open-word row given to the scrubber reached the
-       wall-clock limit in its first run before the ingest test ended.
+     - A fault in the open-word row given to the scrubber survives, because
+       skipping the wrong row has no effect that a test observes at the ports.
 
 Weaknesses
 ----------

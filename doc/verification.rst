@@ -182,7 +182,7 @@ commands.
      - ``make test TEST=seu_campaign``
    * - Planted faults killed
      - 30, at most two waived
-     - 23 killed, 2 waived, 5 listed as known issues
+     - 25 killed, 2 waived, 3 listed as known issues
      - ``make mutants``
 
 What was run

@@ -76,7 +76,11 @@ python3 model/fel.py decode build/up.hex
 python3 model/fel.py sc write 0x0104 0x0003 --seq 12
 ```
 
-Python needs galois, reedsolo and numpy (`requirements.txt`).
+Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
+uses the team simulator by default (`SIM=verilator` selects Verilator). CI
+(`.ci/run`) runs `make lint`, the model's own tests, `make test`, `make elab`
+and `make mutants`, which took 23 minutes on eight cores, most of it in the
+planted-fault builds.
 
 ## Measured results
 
