@@ -34,13 +34,12 @@ Missing features and unfinished checks
    * - Unvoted counter in the staging engine
      - ``taken_q`` in the staging engine is an 8-bit control counter on the
        voted reset that is neither voted nor a SEC-DED word.
-   * - Formal proofs beyond the voted cells
-     - ``make formal`` proves the three voted cells. The proofs of the aligner's
-       lock and unlock bounds, the scheduler's ordering, resume, configuration
-       and service properties, and zero syndromes of every RS codeword are not
-       yet part of it. The RS codewords are checked in simulation against
-       reedsolo and galois, and the readout protocol model checks ordering and
-       bounded service at a small size.
+   * - Formal proofs not closed
+     - The aligner's unlock bound (every verdict bad unlocks within the window)
+       did not close within the run's time, and the scheduler's ordering,
+       resume, configuration and service proofs did not finish, so neither is
+       part of ``make formal``. The unit tests and the readout protocol model
+       check these properties in simulation and at a small size.
    * - Line and branch coverage target
      - ``make coverage`` collects Verilator coverage from the top-level list, but
        the 90% figure and the exclusion list are not established.

@@ -121,9 +121,30 @@ three data units per channel and one priority message.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys. The voted cells are proved with one copy
-driven free by the harness: the vote never shows the corrupted value, and the
-copy equals the vote one cycle after the free drive stops.
+``make formal`` runs SymbiYosys. Each property is also written as concurrent
+SVA beside its harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Kind
+   * - a copy driven free by the harness never reaches the vote, and equals
+       the vote one cycle after the free drive stops
+     - ``kk_tmr_reg``, ``kk_tmr_counter``, ``kk_tmr_fsm``
+     - unbounded (abc pdr)
+   * - every codeword has zero syndrome at alpha^0 to alpha^3, for free data
+       bytes and any codeword length
+     - ``kk_up_rs_enc``
+     - unbounded (k-induction on a step lemma proved for every state)
+   * - exact headers at a free fixed offset lock within lock count plus one
+       frames, at the offset and not earlier
+     - ``kk_dl_aligner`` (lock count 3, threshold 3, window 8)
+     - bounded, depth 40 cycles
+   * - once locked, no bad verdict ever drops the lock or moves its offset
+     - ``kk_dl_aligner`` (same size)
+     - unbounded (abc pdr)
 
 Planted faults
 --------------

@@ -1,0 +1,61 @@
+# Lock and unlock bounds of kk_dl_aligner at lock count 3, unlock threshold 3 and a window of
+# 8 frames, with free data bits and verdicts two cycles after each delivered frame.
+#   lock      bounded, depth 40: with exact headers at a free fixed offset o, a lock happens by
+#             the cycle after the check of header lock_count - 1, (o + 72 * 2 + 7) / 8 + 1,
+#             at most 28 cycles, and within lock_count + 1 frames (36 cycles).
+#   lock_zero bounded, depth 40: as lock with zero codeword bits, the lock is at offset o and
+#             not earlier.
+#   hold      unbounded (abc pdr): once locked, no bad verdict since the lock keeps the lock
+#             and its offset, with free verdicts at any time.
+#   unlock    bounded, depth 70: with every verdict bad, a lock lasts at most 29 cycles
+#             (threshold 3 frames and the two-cycle verdict), inside the 8-frame window. The
+#             depth covers every lock that starts by cycle 40, the first one included. PDR
+#             does not close it, because the history window is not inductive by itself.
+# The cover tasks show the 29-cycle lock and a lock held for 40 cycles.
+# Run from the repository root.
+
+[tasks]
+lock
+lock_zero
+hold
+unlock
+hold_cover
+unlock_cover
+
+[options]
+lock: mode bmc
+lock: depth 40
+lock_zero: mode bmc
+lock_zero: depth 40
+hold: mode prove
+unlock: mode bmc
+unlock: depth 70
+hold_cover: mode cover
+hold_cover: depth 80
+unlock_cover: mode cover
+unlock_cover: depth 70
+
+[engines]
+lock: smtbmc bitwuzla
+lock_zero: smtbmc bitwuzla
+hold: abc pdr
+unlock: smtbmc bitwuzla
+hold_cover: smtbmc bitwuzla
+unlock_cover: smtbmc bitwuzla
+
+[script]
+lock: read_slang -G SCENARIO=0 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+lock_zero: read_slang -G SCENARIO=0 -G ZERO_DATA=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+hold: read_slang -G SCENARIO=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+hold_cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+unlock: read_slang -G SCENARIO=2 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+unlock_cover: read_slang -G SCENARIO=2 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+prep -top kk_dl_aligner_fv
+
+[files]
+rtl/kk_pkg.sv
+rtl/kk_tmr_copy.sv
+rtl/kk_tmr_reg.sv
+rtl/kk_dl_align_core.sv
+rtl/kk_dl_aligner.sv
+formal/dl_aligner/kk_dl_aligner_fv.sv

@@ -1,0 +1,413 @@
+module kk_readout_fv
+  import kk_pkg::*;
+#(
+    parameter int unsigned CHANNELS = 3,
+    parameter int unsigned REGION = 64,
+    // 0 free traffic with every reset, 1 single-burst transfers and no reset for the service bound
+    parameter int unsigned SCENARIO = 0,
+    // enables with a free slot that an eligible channel sees up to its grant
+    parameter int unsigned SERVICE_BOUND = 3
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic              [CHANNELS-1:0][ 7:0] advance_i,
+    input logic              [CHANNELS-1:0]       enable_i,
+    input logic              [CHANNELS-1:0]       channel_reset_i,
+    input logic              [CHANNELS-1:0]       overflow_clear_i,
+    input logic              [CHANNELS-1:0][ 7:0] burst_i,
+    input logic              [CHANNELS-1:0][ 7:0] count_i,
+    input logic                                   core_reset_i,
+    input logic                                   prio_reset_i,
+    input logic                                   ded_i,
+    input logic                                   sbe_i,
+    input kk_word_t                               data_i,
+    input logic              [               2:0] take_i,
+    input logic                                   done_i,
+    input logic                                   marker_pop_i
+);
+
+  localparam kk_cfg_t CFG = '{
+      channels: CHANNELS,
+      region_bytes: REGION,
+      lock_count: 8,
+      unlock_threshold: 8,
+      unlock_window: 64,
+      orbit_length: 3564,
+      max_burst: 128
+  };
+
+  localparam int unsigned FrameCycles = KK_FRAME_CYCLES;
+  localparam int unsigned ScenarioFree = 0;
+  localparam int unsigned ScenarioService = 1;
+
+  typedef logic [CHANNELS-1:0] mask_t;
+
+  logic started = 1'b0;
+  logic check;
+  logic [3:0] phase;
+  logic frame_en;
+
+  kk_ingest_status_t [CHANNELS-1:0] ingest_status;
+  kk_ingest_ctrl_t   [CHANNELS-1:0] ingest_ctrl;
+  kk_ch_reg2hw_t     [CHANNELS-1:0] ch_reg;
+  kk_ch_hw2reg_t     [CHANNELS-1:0] ch_hw2reg;
+  kk_rd_req_t                       rd_req;
+  kk_rd_rsp_t                       rd_rsp;
+  kk_rec_head_t                     rec_head;
+  kk_rec_pull_t                     rec_pull;
+  kk_chm_t                          chm;
+  logic                             core_clear;
+  kk_ch_t                           active_channel;
+  logic                             active_valid;
+  logic                             prio_pending;
+  logic                             mismatch_sched;
+  logic                             mismatch_stage;
+
+  always_ff @(posedge clk_i) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_ni);
+    end
+  end
+
+  assign check = started && rst_ni;
+
+  // frame enable in cycle 0 and every ninth cycle after, high through reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase <= '0;
+    end else begin
+      phase <= (phase == 4'(FrameCycles - 1)) ? '0 : phase + 4'd1;
+    end
+  end
+
+  assign frame_en = phase == '0;
+
+  // ingest: commit pointers advance freely within the region and return to zero on a clear
+  kk_bptr_t [CHANNELS-1:0] commit;
+  kk_bptr_t [CHANNELS-1:0] commit_seen;
+  kk_bptr_t [CHANNELS-1:0] commit_next;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      commit_next[c] = commit[c] + kk_bptr_t'(advance_i[c]);
+      assume (commit_next[c] - ingest_ctrl[c].read_ptr <= kk_bptr_t'(REGION));
+      ingest_status[c].commit_ptr = commit[c];
+      ingest_status[c].request = frame_en && commit[c] != commit_seen[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit <= '0;
+      commit_seen <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        commit[c] <= ingest_ctrl[c].clear ? '0 : commit_next[c];
+        if (frame_en) begin
+          commit_seen[c] <= ingest_ctrl[c].clear ? '0 : commit[c];
+        end
+      end
+    end
+  end
+
+  // register file: clamped shadow values and write-one pulses
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      ch_reg[c].enable = enable_i[c];
+      ch_reg[c].reset = channel_reset_i[c];
+      ch_reg[c].overflow_clear = overflow_clear_i[c];
+      ch_reg[c].burst_shadow = burst_i[c];
+      ch_reg[c].count_shadow = count_i[c];
+      assume (burst_i[c] != '0 && burst_i[c] <= KK_BURST_RESET);
+      assume (count_i[c] != '0);
+      if (SCENARIO == ScenarioService) begin
+        assume (enable_i[c] && !channel_reset_i[c] && count_i[c] == 8'd1);
+      end
+    end
+    if (SCENARIO == ScenarioService) begin
+      assume (!core_reset_i && !prio_reset_i);
+    end
+  end
+
+  // buffer manager: every read answered three cycles later
+  logic [KK_RD_LATENCY-1:0] read_valid;
+  kk_ch_t [KK_RD_LATENCY-1:0] read_channel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid <= '0;
+      read_channel <= '0;
+    end else begin
+      read_valid <= {read_valid[KK_RD_LATENCY-2:0], rd_req.valid};
+      read_channel <= {read_channel[KK_RD_LATENCY-2:0], rd_req.channel};
+    end
+  end
+
+  assign rd_rsp = '{
+      valid: read_valid[KK_RD_LATENCY-1],
+      sbe: sbe_i && read_valid[KK_RD_LATENCY-1],
+      ded: ded_i && read_valid[KK_RD_LATENCY-1],
+      data: data_i
+  };
+
+  // frame builder: takes up to four bytes a cycle and marks the last
+  logic [7:0] taken;
+
+  always_comb begin
+    rec_pull.take = take_i;
+    rec_pull.done = done_i;
+    if (!rec_head.valid) begin
+      assume (take_i == '0 && !done_i);
+    end else if (done_i) begin
+      assume (taken + 8'(take_i) == rec_head.length && take_i <= 3'd4);
+    end else begin
+      assume (taken + 8'(take_i) < rec_head.length && take_i <= 3'd4);
+    end
+    if (!chm.valid) begin
+      assume (!marker_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken <= '0;
+    end else if (core_clear || (rec_head.valid && done_i)) begin
+      taken <= '0;
+    end else if (rec_head.valid) begin
+      taken <= taken + 8'(take_i);
+    end
+  end
+
+  kk_readout #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i               (clk_i),
+      .rst_ni              ({3{rst_ni}}),
+      .rst_vote_ni         (rst_ni),
+      .frame_en_i          (frame_en),
+      .ingest_i            (ingest_status),
+      .ingest_o            (ingest_ctrl),
+      .ch_reg_i            (ch_reg),
+      .ch_hw2reg_o         (ch_hw2reg),
+      .core_reset_i        (core_reset_i),
+      .prio_reset_i        (prio_reset_i),
+      .rd_req_o            (rd_req),
+      .rd_rsp_i            (rd_rsp),
+      .rec_head_o          (rec_head),
+      .rec_pull_i          (rec_pull),
+      .chm_o               (chm),
+      .chm_pop_i           (marker_pop_i),
+      .core_clear_o        (core_clear),
+      .active_channel_o    (active_channel),
+      .active_valid_o      (active_valid),
+      .prio_reset_pending_o(prio_pending),
+      .mismatch_sched_o    (mismatch_sched),
+      .mismatch_stage_o    (mismatch_stage)
+  );
+
+  // grants and completions inside the readout
+  logic     grant;
+  kk_ch_t   grant_channel;
+  kk_bptr_t grant_start;
+  kk_bptr_t grant_commit;
+  logic [7:0] grant_burst;
+  logic [7:0] grant_length;
+  logic     done;
+  kk_ch_t   done_channel;
+  kk_bptr_t done_read_ptr;
+
+  assign grant = u_dut.grant_valid;
+  assign grant_channel = u_dut.grant_channel;
+  assign grant_start = u_dut.grant_start;
+  assign grant_commit = u_dut.grant_commit;
+  assign grant_burst = u_dut.grant_burst;
+  assign grant_length = u_dut.u_stage.grant_length;
+  assign done = u_dut.done_valid;
+  assign done_channel = u_dut.done_channel;
+  assign done_read_ptr = u_dut.done_read_ptr;
+
+  // reference: read pointer, the burst in staging and its age in enables, per channel
+  kk_bptr_t [CHANNELS-1:0] read_ref;
+  kk_bptr_t [CHANNELS-1:0] last_end;
+  mask_t                   busy;
+  mask_t                   cut;
+  kk_bptr_t [CHANNELS-1:0] burst_start;
+  kk_bptr_t [CHANNELS-1:0] burst_commit;
+  logic     [CHANNELS-1:0][7:0] burst_length;
+  logic     [CHANNELS-1:0][2:0] burst_age;
+  logic     [1:0]          grants_in_frame;
+  kk_bptr_t [CHANNELS-1:0] burst_end;
+  kk_bptr_t [CHANNELS-1:0] available;
+  logic     [CHANNELS-1:0][7:0] expected_length;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      burst_end[c] = cut[c] ? burst_commit[c] : burst_start[c] + kk_bptr_t'(burst_length[c]);
+      available[c] = grant_commit - read_ref[c];
+      expected_length[c] = (available[c] < kk_bptr_t'(ch_hw2reg[c].burst_active)) ?
+          available[c][7:0] : ch_hw2reg[c].burst_active;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ref <= '0;
+      last_end <= '0;
+      busy <= '0;
+      cut <= '0;
+      burst_start <= '0;
+      burst_commit <= '0;
+      burst_length <= '0;
+      burst_age <= '0;
+      grants_in_frame <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (frame_en && busy[c]) begin
+          burst_age[c] <= burst_age[c] + 3'd1;
+        end
+        if (read_valid[KK_RD_LATENCY-1] && ded_i && 32'(read_channel[KK_RD_LATENCY-1]) == c) begin
+          cut[c] <= 1'b1;
+        end
+        if (done && 32'(done_channel) == c) begin
+          read_ref[c] <= burst_end[c];
+          last_end[c] <= burst_end[c];
+          busy[c] <= 1'b0;
+        end
+        if (grant && 32'(grant_channel) == c) begin
+          busy[c] <= 1'b1;
+          cut[c] <= 1'b0;
+          burst_age[c] <= '0;
+          burst_start[c] <= grant_start;
+          burst_commit[c] <= grant_commit;
+          burst_length[c] <= grant_length;
+        end
+        if (ingest_ctrl[c].clear) begin
+          read_ref[c] <= '0;
+          last_end[c] <= '0;
+          busy[c] <= 1'b0;
+        end
+      end
+      if (frame_en) begin
+        grants_in_frame <= 2'(grant);
+      end else if (grant && grants_in_frame != '1) begin
+        grants_in_frame <= grants_in_frame + 2'd1;
+      end
+    end
+  end
+
+  // byte accounting
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    logic grant_here;
+    logic done_here;
+
+    assign grant_here = grant && 32'(grant_channel) == c;
+    assign done_here = done && 32'(done_channel) == c;
+
+    always_comb begin
+      if (check) begin
+        a_read_pointer : assert (ingest_ctrl[c].read_ptr == read_ref[c]);
+        a_done_staged : assert (!done_here || (busy[c] && burst_age[c] == 3'd4));
+        a_done_pointer : assert (!done_here || done_read_ptr == burst_end[c]);
+        a_staged_once : assert (!grant_here || !busy[c]);
+        a_staging_bound : assert (!busy[c] || burst_age[c] <= 3'd4);
+        a_clear_idle : assert (!ingest_ctrl[c].clear || !busy[c] || core_clear);
+        if (grant_here) begin
+          a_grant_start : assert (grant_start == read_ref[c]);
+          a_grant_resume : assert (grant_start == last_end[c]);
+          a_grant_commit : assert (grant_commit == commit_seen[c]);
+          a_grant_bytes : assert (available[c] != '0 && available[c] <= kk_bptr_t'(REGION));
+          a_grant_length : assert (grant_length == expected_length[c]);
+          a_grant_burst : assert (grant_burst == ch_hw2reg[c].burst_active);
+        end
+      end
+    end
+
+    // the active burst and count load at an enable outside a transfer, and only there
+    logic [7:0] burst_before;
+    logic [7:0] count_before;
+    logic [7:0] burst_shadow_before;
+    logic [7:0] count_shadow_before;
+    logic       load_before;
+    logic       checked_before;
+
+    always_ff @(posedge clk_i) begin
+      burst_before <= ch_hw2reg[c].burst_active;
+      count_before <= ch_hw2reg[c].count_active;
+      burst_shadow_before <= burst_i[c];
+      count_shadow_before <= count_i[c];
+      load_before <= frame_en && !ch_hw2reg[c].in_transfer;
+      checked_before <= check;
+    end
+
+    always_comb begin
+      if (check && checked_before) begin
+        if (load_before) begin
+          a_config_load : assert (ch_hw2reg[c].burst_active == burst_shadow_before &&
+              ch_hw2reg[c].count_active == count_shadow_before);
+        end else begin
+          a_config_held : assert (ch_hw2reg[c].burst_active == burst_before &&
+              ch_hw2reg[c].count_active == count_before);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      a_one_grant : assert (!(grant && grants_in_frame != '0 && !frame_en));
+      a_no_mismatch : assert (!mismatch_sched && !mismatch_stage);
+    end
+  end
+
+  // service: opportunities are enables with a free staging slot, counted per waiting channel
+  logic             opportunity;
+  mask_t            eligible;
+  logic [CHANNELS-1:0][3:0] waiting;
+
+  assign opportunity = frame_en && u_dut.slot_free;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic done_here;
+      done_here = done && 32'(done_channel) == c;
+      eligible[c] = commit[c] != (done_here ? burst_end[c] : read_ref[c]) &&
+          !(busy[c] && !done_here);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (grant && 32'(grant_channel) == c) begin
+          waiting[c] <= '0;
+        end else if (opportunity && eligible[c] && waiting[c] != '1) begin
+          waiting[c] <= waiting[c] + 4'd1;
+        end
+      end
+    end
+  end
+
+  if (SCENARIO == ScenarioService) begin : g_service
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+      always_comb begin
+        if (check) begin
+          a_service : assert (32'(waiting[c]) <= SERVICE_BOUND);
+        end
+        c_service : cover (check && 32'(waiting[c]) == SERVICE_BOUND);
+      end
+    end
+  end
+
+  always_comb begin
+    c_second_burst : cover (check && grant && last_end[grant_channel] != '0);
+    c_cut : cover (check && done && cut[done_channel]);
+    c_two_staging : cover (check && busy == '1);
+  end
+
+endmodule

@@ -1,0 +1,231 @@
+module kk_readout_sva
+  import kk_pkg::*;
+#(
+    parameter kk_cfg_t CFG = KK_CFG_DEFAULT,
+    // enables with a free slot that an eligible channel sees up to its grant
+    parameter int unsigned SERVICE_BOUND = 3
+) (
+    input logic                                 clk_i,
+    input kk_rst_t                              rst_ni,
+    input logic                                 frame_en_i,
+    input kk_ingest_status_t [CFG.channels-1:0] ingest_i,
+    input kk_ingest_ctrl_t   [CFG.channels-1:0] ingest_o,
+    input kk_ch_reg2hw_t     [CFG.channels-1:0] ch_reg_i,
+    input kk_ch_hw2reg_t     [CFG.channels-1:0] ch_hw2reg_o,
+    input logic                                 core_reset_i,
+    input logic                                 prio_reset_i,
+    input kk_rd_req_t                           rd_req_o,
+    input kk_rd_rsp_t                           rd_rsp_i,
+    input logic                                 core_clear_o,
+    input logic                                 prio_reset_pending_o,
+    input logic                                 slot_free,
+    input logic                                 grant_valid,
+    input kk_ch_t                               grant_channel,
+    input kk_bptr_t                             grant_start,
+    input kk_bptr_t                             grant_commit,
+    input logic              [             7:0] grant_burst,
+    input logic              [             7:0] grant_length,
+    input logic                                 done_valid,
+    input kk_ch_t                               done_channel,
+    input kk_bptr_t                             done_read_ptr
+);
+
+  localparam int unsigned N = CFG.channels;
+  localparam int unsigned Region = CFG.region_bytes;
+
+  typedef logic [N-1:0] mask_t;
+
+  logic rst_vote_n;
+
+  assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+
+  // reads of each channel, answered three cycles later
+  logic   [KK_RD_LATENCY-1:0] read_valid;
+  kk_ch_t [KK_RD_LATENCY-1:0] read_channel;
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      read_valid <= '0;
+      read_channel <= '0;
+    end else begin
+      read_valid <= {read_valid[KK_RD_LATENCY-2:0], rd_req_o.valid};
+      read_channel <= {read_channel[KK_RD_LATENCY-2:0], rd_req_o.channel};
+    end
+  end
+
+  // reference: read pointer, the burst in staging and its age in enables
+  kk_bptr_t [N-1:0]      read_ref;
+  kk_bptr_t [N-1:0]      last_end;
+  kk_bptr_t [N-1:0]      commit_seen;
+  mask_t                 busy;
+  mask_t                 cut;
+  kk_bptr_t [N-1:0]      burst_start;
+  kk_bptr_t [N-1:0]      burst_commit;
+  logic     [N-1:0][7:0] burst_length;
+  logic     [N-1:0][2:0] burst_age;
+  kk_bptr_t [N-1:0]      burst_end;
+  mask_t                 grant_here;
+  mask_t                 done_here;
+  mask_t                 eligible;
+  logic     [N-1:0][3:0] waiting;
+  logic                  disturbed;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      grant_here[c] = grant_valid && 32'(grant_channel) == c;
+      done_here[c] = done_valid && 32'(done_channel) == c;
+      burst_end[c] = cut[c] ? burst_commit[c] : burst_start[c] + kk_bptr_t'(burst_length[c]);
+      eligible[c] = ch_reg_i[c].enable && (!busy[c] || done_here[c]) &&
+          ingest_i[c].commit_ptr != (done_here[c] ? burst_end[c] : read_ref[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      read_ref <= '0;
+      last_end <= '0;
+      commit_seen <= '0;
+      busy <= '0;
+      cut <= '0;
+      burst_start <= '0;
+      burst_commit <= '0;
+      burst_length <= '0;
+      burst_age <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (frame_en_i) begin
+          commit_seen[c] <= ingest_o[c].clear ? '0 : ingest_i[c].commit_ptr;
+          if (busy[c]) begin
+            burst_age[c] <= burst_age[c] + 3'd1;
+          end
+        end
+        if (read_valid[KK_RD_LATENCY-1] && rd_rsp_i.ded && 32'(read_channel[KK_RD_LATENCY-1]) == c) begin
+          cut[c] <= 1'b1;
+        end
+        if (done_here[c]) begin
+          read_ref[c] <= burst_end[c];
+          last_end[c] <= burst_end[c];
+          busy[c] <= 1'b0;
+        end
+        if (grant_here[c]) begin
+          busy[c] <= 1'b1;
+          cut[c] <= 1'b0;
+          burst_age[c] <= '0;
+          burst_start[c] <= grant_start;
+          burst_commit[c] <= grant_commit;
+          burst_length[c] <= grant_length;
+        end
+        if (ingest_o[c].clear) begin
+          read_ref[c] <= '0;
+          last_end[c] <= '0;
+          busy[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Service is counted for single-burst transfers only, because a longer transfer can hold the
+  // grants for its whole count. Every reset or disable restarts the count.
+  always_comb begin
+    disturbed = core_reset_i || prio_reset_i || prio_reset_pending_o || core_clear_o;
+    for (int c = 0; c < N; c++) begin
+      disturbed |= !ch_reg_i[c].enable || ch_reg_i[c].reset || ch_hw2reg_o[c].reset_pending ||
+          ch_hw2reg_o[c].count_active != 8'd1 || ch_reg_i[c].count_shadow != 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      waiting <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (grant_here[c] || disturbed) begin
+          waiting[c] <= '0;
+        end else if (frame_en_i && slot_free && eligible[c] && waiting[c] != '1) begin
+          waiting[c] <= waiting[c] + 4'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N; c++) begin : g_channel
+    kk_bptr_t   available;
+    logic [7:0] expected_length;
+
+    assign available = grant_commit - read_ref[c];
+    assign expected_length = (available < kk_bptr_t'(ch_hw2reg_o[c].burst_active)) ?
+        available[7:0] : ch_hw2reg_o[c].burst_active;
+
+    // no byte lost or read twice
+    a_read_pointer :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n) ingest_o[c].read_ptr == read_ref[c]);
+
+    a_grant_start :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_start == read_ref[c]);
+
+    a_grant_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_commit == commit_seen[c]);
+
+    a_grant_bytes :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> available != '0 && available <= kk_bptr_t'(Region));
+
+    a_grant_length :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_length == expected_length);
+
+    a_done_pointer :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        done_here[c] |-> done_read_ptr == burst_end[c]);
+
+    // exact resume address
+    a_grant_resume :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_start == last_end[c]);
+
+    // one burst staging per channel, ready at the fifth enable
+    a_staged_once :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n) grant_here[c] |-> !busy[c]);
+
+    a_done_staged :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        done_here[c] |-> busy[c] && burst_age[c] == 3'd4);
+
+    a_clear_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        ingest_o[c].clear && !core_clear_o |-> !busy[c]);
+
+    // configuration swaps at enables outside a transfer, and only there
+    a_config_load :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        frame_en_i && !ch_hw2reg_o[c].in_transfer |=>
+        ch_hw2reg_o[c].burst_active == $past(ch_reg_i[c].burst_shadow) &&
+        ch_hw2reg_o[c].count_active == $past(ch_reg_i[c].count_shadow));
+
+    a_config_held :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        !(frame_en_i && !ch_hw2reg_o[c].in_transfer) |=>
+        $stable(ch_hw2reg_o[c].burst_active) && $stable(ch_hw2reg_o[c].count_active));
+
+    a_grant_burst :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_burst == ch_hw2reg_o[c].burst_active);
+
+    // bounded service
+    a_service :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n) 32'(waiting[c]) <= SERVICE_BOUND);
+  end
+
+  // one grant per frame enable
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      grant_valid |=> !grant_valid until frame_en_i);
+
+endmodule
+
+bind kk_readout kk_readout_sva #(.CFG(CFG)) u_readout_sva (
+    .*,
+    .grant_length(u_stage.grant_length)
+);
