@@ -36,10 +36,11 @@ Missing features and unfinished checks
        voted reset that is neither voted nor a SEC-DED word.
    * - Formal proofs not closed
      - The aligner's unlock bound (every verdict bad unlocks within the window)
-       did not close within the run's time, and the scheduler's ordering,
-       resume, configuration and service proofs did not finish, so neither is
-       part of ``make formal``. The unit tests and the readout protocol model
-       check these properties in simulation and at a small size.
+       did not close in about seven minutes, and the scheduler's ordering,
+       resume, configuration and service proofs did not finish either. Both are
+       in ``make formal``, which therefore fails until they close. The unit
+       tests and the readout protocol model check these properties in
+       simulation and at a small size.
    * - Line and branch coverage target
      - ``make coverage`` collects Verilator coverage from the top-level list, but
        the 90% figure and the exclusion list are not established.
