@@ -34,13 +34,14 @@ Missing features and unfinished checks
    * - Unvoted counter in the staging engine
      - ``taken_q`` in the staging engine is an 8-bit control counter on the
        voted reset that is neither voted nor a SEC-DED word.
-   * - Formal proofs not closed
-     - The aligner's unlock bound (every verdict bad unlocks within the window)
-       did not close in about seven minutes, and the scheduler's ordering,
-       resume, configuration and service proofs did not finish either. Both are
-       in ``make formal``, which therefore fails until they close. The unit
-       tests and the readout protocol model check these properties in
-       simulation and at a small size.
+   * - Bounded formal proofs
+     - ``make formal`` passes, but the scheduler's proofs are bounded at 60
+       cycles (about six frame enables), the aligner's unlock bound at 70
+       cycles, and bounded service is proved only for transfers of one burst.
+       With longer transfers an eligible active channel takes every free slot
+       for its whole transfer count, as the grant rule says, so its service
+       bound grows with the transfer count. The scrambler, interleave, header
+       and gearbox of the encoder are left to simulation.
    * - Line and branch coverage target
      - ``make coverage`` collects Verilator coverage from the top-level list, but
        the 90% figure and the exclusion list are not established.

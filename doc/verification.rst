@@ -145,6 +145,22 @@ SVA beside its harness.
    * - once locked, no bad verdict ever drops the lock or moves its offset
      - ``kk_dl_aligner`` (same size)
      - unbounded (abc pdr)
+   * - with every verdict bad, a lock lasts at most 29 cycles, inside the
+       window
+     - ``kk_dl_aligner`` (same size)
+     - bounded, depth 70 cycles
+   * - the read pointer moves only at completion, by the burst length or to
+       the commit pointer seen at the grant on a cut; every burst starts where
+       the last one ended; a grant covers min(active burst, K - P) bytes;
+       completion exactly five enables after the grant; never two bursts of
+       one channel staging; at most one grant per enable; configuration loads
+       only outside a transfer
+     - ``kk_readout`` (3 channels, 64-byte regions)
+     - bounded, depth 60 cycles
+   * - an eligible channel is granted by its third enable with a free slot,
+       for transfers of one burst
+     - ``kk_readout`` (same size)
+     - bounded, depth 48 cycles
 
 Planted faults
 --------------

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Run every formal proof of the block and print one line per task."""
 
 import argparse
 import os
@@ -88,7 +87,7 @@ def describe(options, note):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Run the formal proofs, one line per task.")
     parser.add_argument("--build", default="build/formal", help="folder for the proof runs")
     parser.add_argument("--only", action="append", help="run the named proofs only")
     args = parser.parse_args()
@@ -104,6 +103,9 @@ def main():
             continue
         tasks = read_tasks(os.path.join(root, path))
         prefix = os.path.join(build, name)
+        for task in tasks:
+            # a stale status from an earlier run must never count
+            shutil.rmtree(prefix if task is None else f"{prefix}_{task}", ignore_errors=True)
         started = time.monotonic()
         if sby is None:
             print(f"{name}: sby not found", file=sys.stderr)

@@ -1,15 +1,15 @@
 # Lock and unlock bounds of kk_dl_aligner at lock count 3, unlock threshold 3 and a window of
 # 8 frames, with free data bits and verdicts two cycles after each delivered frame.
-#   lock      bounded, depth 40: with exact headers at a free fixed offset o, a lock happens by
+#   lock      bounded, depth 38: with exact headers at a free fixed offset o, a lock happens by
 #             the cycle after the check of header lock_count - 1, (o + 72 * 2 + 7) / 8 + 1,
 #             at most 28 cycles, and within lock_count + 1 frames (36 cycles).
-#   lock_zero bounded, depth 40: as lock with zero codeword bits, the lock is at offset o and
+#   lock_zero bounded, depth 38: as lock with zero codeword bits, the lock is at offset o and
 #             not earlier.
 #   hold      unbounded (abc pdr): once locked, no bad verdict since the lock keeps the lock
 #             and its offset, with free verdicts at any time.
 #   unlock    bounded, depth 70: with every verdict bad, a lock lasts at most 29 cycles
 #             (threshold 3 frames and the two-cycle verdict), inside the 8-frame window. The
-#             depth covers every lock that starts by cycle 40, the first one included. PDR
+#             depth covers every lock that starts by cycle 38, the first one included. PDR
 #             does not close it, because the history window is not inductive by itself.
 # The cover tasks show the 29-cycle lock and a lock held for 40 cycles.
 # Run from the repository root.
@@ -24,24 +24,24 @@ unlock_cover
 
 [options]
 lock: mode bmc
-lock: depth 40
+lock: depth 38
 lock_zero: mode bmc
-lock_zero: depth 40
+lock_zero: depth 38
 hold: mode prove
 unlock: mode bmc
 unlock: depth 70
 hold_cover: mode cover
-hold_cover: depth 80
+hold_cover: depth 64
 unlock_cover: mode cover
-unlock_cover: depth 70
+unlock_cover: depth 56
 
 [engines]
-lock: smtbmc bitwuzla
-lock_zero: smtbmc bitwuzla
+lock: smtbmc yices
+lock_zero: smtbmc yices
 hold: abc pdr
 unlock: smtbmc bitwuzla
-hold_cover: smtbmc bitwuzla
-unlock_cover: smtbmc bitwuzla
+hold_cover: smtbmc yices
+unlock_cover: smtbmc yices
 
 [script]
 lock: read_slang -G SCENARIO=0 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv

@@ -38,25 +38,25 @@ module kk_dl_aligner_fv
   localparam int unsigned ScenarioGood = 1;
   localparam int unsigned ScenarioBad = 2;
 
-  logic                      started = 1'b0;
-  logic [               7:0] stream;
-  logic [               3:0] phase;
-  logic [               7:0] cycle;
-  logic                      seen_lock;
-  logic [VerdictDelay-1:0]   delivered;
-  logic                      verdict_valid;
-  logic                      verdict_bad;
-  logic                      clean;
-  logic                      was_locked;
-  logic [KK_DL_OFFSET_W-1:0] was_offset;
-  logic [               7:0] locked_cycles;
-  int unsigned               lock_cycle;
+  logic                              started = 1'b0;
+  logic         [               7:0] stream;
+  logic         [               3:0] phase;
+  logic         [               7:0] cycle;
+  logic                              seen_lock;
+  logic         [  VerdictDelay-1:0] delivered;
+  logic                              verdict_valid;
+  logic                              verdict_bad;
+  logic                              clean;
+  logic                              was_locked;
+  logic         [KK_DL_OFFSET_W-1:0] was_offset;
+  logic         [               7:0] locked_cycles;
+  int unsigned                       lock_cycle;
 
-  kk_dl_frame_t              frame;
-  logic                      locked;
-  logic [KK_DL_OFFSET_W-1:0] offset;
-  logic [               2:0] resync;
-  logic                      mismatch;
+  kk_dl_frame_t                      frame;
+  logic                              locked;
+  logic         [KK_DL_OFFSET_W-1:0] offset;
+  logic         [               2:0] resync;
+  logic                              mismatch;
 
   always_ff @(posedge clk_i) begin
     started <= 1'b1;
@@ -118,7 +118,7 @@ module kk_dl_aligner_fv
   // The good scenario takes free verdicts at any time while locked, which covers every decoder.
   always_comb begin
     verdict_valid = delivered[VerdictDelay-1] && locked;
-    verdict_bad = verdict_bad_i;
+    verdict_bad   = verdict_bad_i;
     if (SCENARIO == ScenarioGood) begin
       verdict_valid = verdict_valid_i && locked;
     end
@@ -192,11 +192,16 @@ module kk_dl_aligner_fv
         a_unlock_window : assert (32'(locked_cycles) <= FrameCycles * UNLOCK_WINDOW);
       end
     end
+  end
 
-    if (SCENARIO == ScenarioBad) begin
+  if (SCENARIO == ScenarioBad) begin : g_bad
+    always_comb begin
       c_unlock_bound : cover (started && rst_ni && 32'(locked_cycles) == UnlockBound);
     end
-    if (SCENARIO == ScenarioGood) begin
+  end
+
+  if (SCENARIO == ScenarioGood) begin : g_good
+    always_comb begin
       c_hold : cover (started && rst_ni && locked_cycles == 8'd40);
     end
   end

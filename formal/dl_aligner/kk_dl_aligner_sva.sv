@@ -3,14 +3,14 @@ module kk_dl_aligner_sva
 #(
     parameter kk_cfg_t CFG = KK_CFG_DEFAULT
 ) (
-    input logic                                clk_i,
-    input kk_rst_t                             rst_ni,
-    input logic              [            7:0] dl_data_i,
-    input logic                                verdict_valid_i,
-    input logic                                verdict_bad_i,
-    input kk_dl_frame_t                        frame_o,
-    input logic                                locked_o,
-    input logic              [KK_DL_OFFSET_W-1:0] offset_o
+    input logic                              clk_i,
+    input kk_rst_t                           rst_ni,
+    input logic         [               7:0] dl_data_i,
+    input logic                              verdict_valid_i,
+    input logic                              verdict_bad_i,
+    input kk_dl_frame_t                      frame_o,
+    input logic                              locked_o,
+    input logic         [KK_DL_OFFSET_W-1:0] offset_o
 );
 
   localparam int unsigned Offsets = KK_DL_OFFSETS;
@@ -20,18 +20,18 @@ module kk_dl_aligner_sva
   localparam int unsigned UnlockBound = FrameCycles * CFG.unlock_threshold + 2;
   localparam int unsigned WindowBound = FrameCycles * CFG.unlock_window;
 
-  logic                 rst_vote_n;
-  logic [          7:0] previous;
-  logic [         14:0] window;
-  logic [          6:0] first_start;
-  logic [         15:0] cycle;
-  logic [Offsets-1:0]   exact;
-  logic [Offsets-1:0]   checked;
-  logic [Offsets-1:0]   clean_start;
-  logic                 seen_lock;
-  logic                 clean;
-  logic                 all_bad;
-  logic [         15:0] locked_cycles;
+  logic               rst_vote_n;
+  logic [        7:0] previous;
+  logic [       14:0] window;
+  logic [        6:0] first_start;
+  logic [       15:0] cycle;
+  logic [Offsets-1:0] exact;
+  logic [Offsets-1:0] checked;
+  logic [Offsets-1:0] clean_start;
+  logic               seen_lock;
+  logic               clean;
+  logic               all_bad;
+  logic [       15:0] locked_cycles;
 
   assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
@@ -39,14 +39,14 @@ module kk_dl_aligner_sva
   assign window = {previous[6:0], dl_data_i};
 
   always_comb begin
-    exact = '0;
+    exact   = '0;
     checked = '0;
     for (int j = 0; j < 8; j++) begin
       int unsigned offset;
       offset = (32'(first_start) + 32'(j)) % Offsets;
       if (cycle != '0 || j == 7) begin
         checked[offset] = 1'b1;
-        exact[offset] = window[14-j-:8] == KK_DL_HEADER;
+        exact[offset]   = window[14-j-:8] == KK_DL_HEADER;
       end
     end
   end
@@ -65,7 +65,7 @@ module kk_dl_aligner_sva
         cycle <= cycle + 16'd1;
       end
       clean_start <= clean_start & (~checked | exact);
-      seen_lock <= seen_lock || locked_o;
+      seen_lock   <= seen_lock || locked_o;
     end
   end
 
@@ -98,7 +98,9 @@ module kk_dl_aligner_sva
   // good frames keep the lock and its offset
   a_hold :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      locked_o && clean && !(verdict_valid_i && verdict_bad_i) |=> locked_o && $stable(offset_o));
+      locked_o && clean && !(verdict_valid_i && verdict_bad_i) |=> locked_o && $stable(
+      offset_o
+  ));
 
   // bad frames only drop the lock within the threshold, inside the window
   a_unlock_bound :

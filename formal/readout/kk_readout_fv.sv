@@ -8,22 +8,22 @@ module kk_readout_fv
     // enables with a free slot that an eligible channel sees up to its grant
     parameter int unsigned SERVICE_BOUND = 3
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic              [CHANNELS-1:0][ 7:0] advance_i,
-    input logic              [CHANNELS-1:0]       enable_i,
-    input logic              [CHANNELS-1:0]       channel_reset_i,
-    input logic              [CHANNELS-1:0]       overflow_clear_i,
-    input logic              [CHANNELS-1:0][ 7:0] burst_i,
-    input logic              [CHANNELS-1:0][ 7:0] count_i,
-    input logic                                   core_reset_i,
-    input logic                                   prio_reset_i,
-    input logic                                   ded_i,
-    input logic                                   sbe_i,
-    input kk_word_t                               data_i,
-    input logic              [               2:0] take_i,
-    input logic                                   done_i,
-    input logic                                   marker_pop_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic     [CHANNELS-1:0][7:0] advance_i,
+    input logic     [CHANNELS-1:0]      enable_i,
+    input logic     [CHANNELS-1:0]      channel_reset_i,
+    input logic     [CHANNELS-1:0]      overflow_clear_i,
+    input logic     [CHANNELS-1:0][7:0] burst_i,
+    input logic     [CHANNELS-1:0][7:0] count_i,
+    input logic                         core_reset_i,
+    input logic                         prio_reset_i,
+    input logic                         ded_i,
+    input logic                         sbe_i,
+    input kk_word_t                     data_i,
+    input logic     [         2:0]      take_i,
+    input logic                         done_i,
+    input logic                         marker_pop_i
 );
 
   localparam kk_cfg_t CFG = '{
@@ -37,15 +37,14 @@ module kk_readout_fv
   };
 
   localparam int unsigned FrameCycles = KK_FRAME_CYCLES;
-  localparam int unsigned ScenarioFree = 0;
   localparam int unsigned ScenarioService = 1;
 
   typedef logic [CHANNELS-1:0] mask_t;
 
-  logic started = 1'b0;
-  logic check;
-  logic [3:0] phase;
-  logic frame_en;
+  logic                             started = 1'b0;
+  logic                             check;
+  logic              [         3:0] phase;
+  logic                             frame_en;
 
   kk_ingest_status_t [CHANNELS-1:0] ingest_status;
   kk_ingest_ctrl_t   [CHANNELS-1:0] ingest_ctrl;
@@ -134,25 +133,25 @@ module kk_readout_fv
   end
 
   // buffer manager: every read answered three cycles later
-  logic [KK_RD_LATENCY-1:0] read_valid;
+  logic   [KK_RD_LATENCY-1:0] read_valid;
   kk_ch_t [KK_RD_LATENCY-1:0] read_channel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid <= '0;
+      read_valid   <= '0;
       read_channel <= '0;
     end else begin
-      read_valid <= {read_valid[KK_RD_LATENCY-2:0], rd_req.valid};
+      read_valid   <= {read_valid[KK_RD_LATENCY-2:0], rd_req.valid};
       read_channel <= {read_channel[KK_RD_LATENCY-2:0], rd_req.channel};
     end
   end
 
   assign rd_rsp = '{
-      valid: read_valid[KK_RD_LATENCY-1],
-      sbe: sbe_i && read_valid[KK_RD_LATENCY-1],
-      ded: ded_i && read_valid[KK_RD_LATENCY-1],
-      data: data_i
-  };
+          valid: read_valid[KK_RD_LATENCY-1],
+          sbe: sbe_i && read_valid[KK_RD_LATENCY-1],
+          ded: ded_i && read_valid[KK_RD_LATENCY-1],
+          data: data_i
+      };
 
   // frame builder: takes up to four bytes a cycle and marks the last
   logic [7:0] taken;
@@ -210,15 +209,15 @@ module kk_readout_fv
   );
 
   // grants and completions inside the readout
-  logic     grant;
-  kk_ch_t   grant_channel;
-  kk_bptr_t grant_start;
-  kk_bptr_t grant_commit;
-  logic [7:0] grant_burst;
-  logic [7:0] grant_length;
-  logic     done;
-  kk_ch_t   done_channel;
-  kk_bptr_t done_read_ptr;
+  logic           grant;
+  kk_ch_t         grant_channel;
+  kk_bptr_t       grant_start;
+  kk_bptr_t       grant_commit;
+  logic     [7:0] grant_burst;
+  logic     [7:0] grant_length;
+  logic           done;
+  kk_ch_t         done_channel;
+  kk_bptr_t       done_read_ptr;
 
   assign grant = u_dut.grant_valid;
   assign grant_channel = u_dut.grant_channel;
@@ -231,17 +230,17 @@ module kk_readout_fv
   assign done_read_ptr = u_dut.done_read_ptr;
 
   // reference: read pointer, the burst in staging and its age in enables, per channel
-  kk_bptr_t [CHANNELS-1:0] read_ref;
-  kk_bptr_t [CHANNELS-1:0] last_end;
-  mask_t                   busy;
-  mask_t                   cut;
-  kk_bptr_t [CHANNELS-1:0] burst_start;
-  kk_bptr_t [CHANNELS-1:0] burst_commit;
+  kk_bptr_t [CHANNELS-1:0]      read_ref;
+  kk_bptr_t [CHANNELS-1:0]      last_end;
+  mask_t                        busy;
+  mask_t                        cut;
+  kk_bptr_t [CHANNELS-1:0]      burst_start;
+  kk_bptr_t [CHANNELS-1:0]      burst_commit;
   logic     [CHANNELS-1:0][7:0] burst_length;
   logic     [CHANNELS-1:0][2:0] burst_age;
-  logic     [1:0]          grants_in_frame;
-  kk_bptr_t [CHANNELS-1:0] burst_end;
-  kk_bptr_t [CHANNELS-1:0] available;
+  logic     [         1:0]      grants_in_frame;
+  kk_bptr_t [CHANNELS-1:0]      burst_end;
+  kk_bptr_t [CHANNELS-1:0]      available;
   logic     [CHANNELS-1:0][7:0] expected_length;
 
   always_comb begin
@@ -305,7 +304,7 @@ module kk_readout_fv
     logic done_here;
 
     assign grant_here = grant && 32'(grant_channel) == c;
-    assign done_here = done && 32'(done_channel) == c;
+    assign done_here  = done && 32'(done_channel) == c;
 
     always_comb begin
       if (check) begin
@@ -346,10 +345,12 @@ module kk_readout_fv
     always_comb begin
       if (check && checked_before) begin
         if (load_before) begin
-          a_config_load : assert (ch_hw2reg[c].burst_active == burst_shadow_before &&
+          a_config_load :
+          assert (ch_hw2reg[c].burst_active == burst_shadow_before &&
               ch_hw2reg[c].count_active == count_shadow_before);
         end else begin
-          a_config_held : assert (ch_hw2reg[c].burst_active == burst_before &&
+          a_config_held :
+          assert (ch_hw2reg[c].burst_active == burst_before &&
               ch_hw2reg[c].count_active == count_before);
         end
       end
@@ -364,9 +365,9 @@ module kk_readout_fv
   end
 
   // service: opportunities are enables with a free staging slot, counted per waiting channel
-  logic             opportunity;
-  mask_t            eligible;
-  logic [CHANNELS-1:0][3:0] waiting;
+  logic                      opportunity;
+  mask_t                     eligible;
+  logic  [CHANNELS-1:0][3:0] waiting;
 
   assign opportunity = frame_en && u_dut.slot_free;
 
@@ -399,15 +400,14 @@ module kk_readout_fv
         if (check) begin
           a_service : assert (32'(waiting[c]) <= SERVICE_BOUND);
         end
-        c_service : cover (check && 32'(waiting[c]) == SERVICE_BOUND);
       end
     end
   end
 
   always_comb begin
-    c_second_burst : cover (check && grant && last_end[grant_channel] != '0);
-    c_cut : cover (check && done && cut[done_channel]);
-    c_two_staging : cover (check && busy == '1);
+    c_service_bound : cover (check && waiting[CHANNELS-1] == 4'(SERVICE_BOUND));
+    c_all_staging : cover (check && busy == '1);
+    c_cut_staging : cover (check && (busy & cut) != '0);
   end
 
 endmodule

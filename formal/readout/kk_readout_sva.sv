@@ -3,7 +3,7 @@ module kk_readout_sva
 #(
     parameter kk_cfg_t CFG = KK_CFG_DEFAULT,
     // enables with a free slot that an eligible channel sees up to its grant
-    parameter int unsigned SERVICE_BOUND = 3
+    parameter int unsigned SERVICE_BOUND = CFG.channels
 ) (
     input logic                                 clk_i,
     input kk_rst_t                              rst_ni,
@@ -45,10 +45,10 @@ module kk_readout_sva
 
   always_ff @(posedge clk_i or negedge rst_vote_n) begin
     if (!rst_vote_n) begin
-      read_valid <= '0;
+      read_valid   <= '0;
       read_channel <= '0;
     end else begin
-      read_valid <= {read_valid[KK_RD_LATENCY-2:0], rd_req_o.valid};
+      read_valid   <= {read_valid[KK_RD_LATENCY-2:0], rd_req_o.valid};
       read_channel <= {read_channel[KK_RD_LATENCY-2:0], rd_req_o.channel};
     end
   end
@@ -149,7 +149,7 @@ module kk_readout_sva
   end
 
   for (genvar c = 0; c < N; c++) begin : g_channel
-    kk_bptr_t   available;
+    kk_bptr_t available;
     logic [7:0] expected_length;
 
     assign available = grant_commit - read_ref[c];
@@ -201,13 +201,20 @@ module kk_readout_sva
     a_config_load :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
         frame_en_i && !ch_hw2reg_o[c].in_transfer |=>
-        ch_hw2reg_o[c].burst_active == $past(ch_reg_i[c].burst_shadow) &&
-        ch_hw2reg_o[c].count_active == $past(ch_reg_i[c].count_shadow));
+        ch_hw2reg_o[c].burst_active == $past(
+        ch_reg_i[c].burst_shadow
+    ) && ch_hw2reg_o[c].count_active == $past(
+        ch_reg_i[c].count_shadow
+    ));
 
     a_config_held :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
         !(frame_en_i && !ch_hw2reg_o[c].in_transfer) |=>
-        $stable(ch_hw2reg_o[c].burst_active) && $stable(ch_hw2reg_o[c].count_active));
+        $stable(
+        ch_hw2reg_o[c].burst_active
+    ) && $stable(
+        ch_hw2reg_o[c].count_active
+    ));
 
     a_grant_burst :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
@@ -225,7 +232,9 @@ module kk_readout_sva
 
 endmodule
 
-bind kk_readout kk_readout_sva #(.CFG(CFG)) u_readout_sva (
+bind kk_readout kk_readout_sva #(
+    .CFG(CFG)
+) u_readout_sva (
     .*,
     .grant_length(u_stage.grant_length)
 );

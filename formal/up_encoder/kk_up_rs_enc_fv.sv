@@ -13,13 +13,13 @@ module kk_up_rs_enc_fv
     input logic [15:0] data_i
 );
 
-  logic               started = 1'b0;
-  logic               check;
-  parity_t            parity;
-  logic               mismatch;
-  syndrome_t          data_syndrome;
-  syndrome_t          data_next;
-  logic      [   4:0] bytes_fed;
+  logic            started = 1'b0;
+  logic            check;
+  parity_t         parity;
+  logic            mismatch;
+  syndrome_t       data_syndrome;
+  syndrome_t       data_next;
+  logic      [4:0] bytes_fed;
 
   always_ff @(posedge clk_i) begin
     started <= 1'b1;

@@ -1,13 +1,13 @@
 module kk_up_rs_enc_sva
   import kk_rs_check_pkg::*;
 (
-    input logic                  clk_i,
-    input kk_pkg::kk_rst_t       rst_ni,
-    input logic                  valid_i,
-    input logic                  first_i,
-    input logic                  pair_i,
-    input logic           [15:0] data_i,
-    input logic           [31:0] parity_o
+    input logic                   clk_i,
+    input kk_pkg::kk_rst_t        rst_ni,
+    input logic                   valid_i,
+    input logic                   first_i,
+    input logic                   pair_i,
+    input logic            [15:0] data_i,
+    input logic            [31:0] parity_o
 );
 
   logic      rst_vote_n;
@@ -37,8 +37,7 @@ module kk_up_rs_enc_sva
   end
 
   a_zero_syndrome :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      valid_i |=> codeword_syndrome == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) valid_i |=> codeword_syndrome == '0);
 
 endmodule
 
