@@ -868,8 +868,70 @@ Global registers
 
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
-9 slow control, 10 register file, 11 monitor and reset tree. A unit's counter
-advances in every cycle in which any of its voted cells has a disagreeing copy.
+9 slow control, 10 register file, 11 monitor and reset tree.
+
+Upset monitor
+~~~~~~~~~~~~~
+
+Every voted cell compares its three copies in every cycle, and every unit
+reports the OR of its cells' disagreements. An upset of one copy in cycle t
+(the copy holds the inverted value at the edge that ends cycle t) is outvoted,
+and the copy reloads from the vote at that edge, so its unit disagrees in cycle
+t only. The monitor registers the disagreement of each unit in cycle d as an
+event in cycle d + 1. The latency is the same for every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Disagreement
+     - ``seu_alarm_o`` high from
+     - Counters
+   * - upset of one copy of a voted cell in cycle t
+     - unit u in cycle t
+     - cycle t + 2
+     - ``SEU_*`` of unit u plus one, read from cycle t + 2
+   * - upsets in two units in cycle t
+     - both units in cycle t
+     - cycle t + 2
+     - each unit's ``SEU_*`` plus one
+   * - upset of the second flop of reset synchronizer k in cycle t
+     - reset tree in cycles r = t and r + 1
+     - cycle r + 2
+     - ``SEU_MONITOR`` plus two, read from cycle r + 3
+   * - upset of the first flop of reset synchronizer k in cycle t
+     - reset tree in cycles r = t + 1 and r + 1
+     - cycle r + 2
+     - ``SEU_MONITOR`` plus two, read from cycle r + 3
+
+A unit's ``SEU_*`` counter advances by one for every cycle in which any of its
+cells disagrees, so two upsets in one unit in one cycle count once, and an
+upset of one copy always counts exactly once. ``ALIGN_RESYNC0`` to ``2`` count
+the disagreement of aligner core k directly, from cycle d + 1.
+
+An upset in the first flop of a synchronizer reaches the second flop at the next
+edge. A synchronized reset that is low in cycle r resets copy k of every voted
+cell, which then holds its reset value in cycle r + 1 and reloads from the vote
+at the edge that ends it. Whether a copy's reset value differs from the vote
+depends on the state, so the monitor counts a cycle in which the three
+synchronized resets differ, and the cycle after it, for unit 11 alone. In those
+two cycles no other ``SEU_*`` counter and no ``ALIGN_RESYNC`` counter advances,
+even for an upset of another unit.
+
+A watchdog event at frame enable e acts on the alarm as a disagreement in cycle
+e, so the alarm is high from cycle e + 2.
+
+A write of ``CONTROL`` with bit 2 set, whose register access is in cycle w,
+clears the alarm, which is low from cycle w + 2. A disagreement in cycle w, or a
+watchdog event at an enable in cycle w, sets the alarm again in the same edge,
+so it stays high. A disagreement in cycle w + 1 or later raises it again from
+its cycle plus two. In general, ``seu_alarm_o`` is high in cycle c exactly when
+some disagreement or watchdog event in a cycle d no later than c - 2 has no
+alarm clear with its access in a cycle w with d < w <= c - 2.
+
+A write to a ``SEU_*`` counter in cycle w clears it from cycle w + 1. The event
+of a disagreement in cycle w - 1 is then lost, and disagreements from cycle w
+on are counted.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
