@@ -332,6 +332,7 @@ module kk_fel_top
   logic [KK_NUM_UNITS-1:0] unit_mismatch;
   logic [KK_NUM_UNITS-1:0] seu_event;
   logic                    monitor_mismatch;
+  logic                    reset_window;
 
   always_comb begin
     unit_mismatch = '0;
@@ -346,23 +347,25 @@ module kk_fel_top
     unit_mismatch[KK_UNIT_FC] = fc_mismatch;
     unit_mismatch[KK_UNIT_SC] = sc_mismatch;
     unit_mismatch[KK_UNIT_REGFILE] = regfile_mismatch;
-    unit_mismatch[KK_UNIT_MONITOR] = monitor_mismatch || reset_mismatch;
+    unit_mismatch[KK_UNIT_MONITOR] = monitor_mismatch;
   end
 
   kk_seu_monitor #(
       .CFG(CFG)
   ) u_monitor (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .frame_en_i   (frame_en),
-      .mismatch_i   (unit_mismatch),
-      .boundary_i   (boundary),
-      .record_mode_i(reg2hw.up_mode != KK_MODE_PRBS && reg2hw.up_mode != KK_MODE_LOOPBACK),
-      .alarm_clear_i(reg2hw.alarm_clear),
-      .seu_event_o  (seu_event),
-      .watchdog_o   (watchdog),
-      .seu_alarm_o  (seu_alarm_o),
-      .mismatch_o   (monitor_mismatch)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .frame_en_i      (frame_en),
+      .mismatch_i      (unit_mismatch),
+      .boundary_i      (boundary),
+      .record_mode_i   (reg2hw.up_mode != KK_MODE_PRBS && reg2hw.up_mode != KK_MODE_LOOPBACK),
+      .alarm_clear_i   (reg2hw.alarm_clear),
+      .reset_mismatch_i(reset_mismatch),
+      .seu_event_o     (seu_event),
+      .watchdog_o      (watchdog),
+      .seu_alarm_o     (seu_alarm_o),
+      .reset_window_o  (reset_window),
+      .mismatch_o      (monitor_mismatch)
   );
 
   // status and counter events
@@ -378,9 +381,9 @@ module kk_fel_top
     hw2reg.counter_event[KK_CNT_SRAM_DED] = sram_ded;
     hw2reg.counter_event[KK_CNT_DL_PRBS] = prbs_error;
     hw2reg.counter_event[KK_CNT_WATCHDOG] = watchdog;
-    hw2reg.counter_event[KK_CNT_RESYNC0] = resync[0];
-    hw2reg.counter_event[KK_CNT_RESYNC1] = resync[1];
-    hw2reg.counter_event[KK_CNT_RESYNC2] = resync[2];
+    hw2reg.counter_event[KK_CNT_RESYNC0] = resync[0] && !reset_window;
+    hw2reg.counter_event[KK_CNT_RESYNC1] = resync[1] && !reset_window;
+    hw2reg.counter_event[KK_CNT_RESYNC2] = resync[2] && !reset_window;
     hw2reg.seu_event = seu_event;
     hw2reg.active_channel = active_channel;
     hw2reg.active_valid = active_valid;

@@ -10,9 +10,11 @@ module kk_seu_monitor
     input  logic                       boundary_i,
     input  logic                       record_mode_i,
     input  logic                       alarm_clear_i,
+    input  logic                       reset_mismatch_i,
     output logic    [KK_NUM_UNITS-1:0] seu_event_o,
     output logic                       watchdog_o,
     output logic                       seu_alarm_o,
+    output logic                       reset_window_o,
     output logic                       mismatch_o
 );
 
@@ -20,26 +22,41 @@ module kk_seu_monitor
   localparam int unsigned IdleWidth = $clog2(WatchdogFrames);
 
   typedef struct packed {
+    logic reset_after;
     logic watchdog;
     logic alarm;
   } flags_t;
 
-  logic   [IdleWidth-1:0] idle_frames;
-  logic                   idle_restart;
-  logic                   expired;
-  flags_t                 flags_d;
-  flags_t                 flags_q;
-  logic                   event_mismatch;
-  logic                   idle_mismatch;
-  logic                   flags_mismatch;
+  logic   [KK_NUM_UNITS-1:0] events_d;
+  logic   [   IdleWidth-1:0] idle_frames;
+  logic                      idle_restart;
+  logic                      expired;
+  flags_t                    flags_d;
+  flags_t                    flags_q;
+  logic                      event_mismatch;
+  logic                      idle_mismatch;
+  logic                      flags_mismatch;
 
   // disagreement events
+  // a copy reset by one synchronizer differs from the vote only where the state differs from
+  // its reset value, so a reset-tree disagreement and the cycle after it count for this unit
+  // alone to keep every counter independent of the state
+  assign reset_window_o = reset_mismatch_i || flags_q.reset_after;
+
+  always_comb begin
+    events_d = mismatch_i;
+    if (reset_window_o) begin
+      events_d = '0;
+      events_d[KK_UNIT_MONITOR] = 1'b1;
+    end
+  end
+
   kk_tmr_reg #(
       .T(logic [KK_NUM_UNITS-1:0])
   ) u_events (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (mismatch_i),
+      .d_i       (events_d),
       .q_o       (seu_event_o),
       .mismatch_o(event_mismatch)
   );
@@ -66,6 +83,7 @@ module kk_seu_monitor
   // alarm
   // an event in the cycle of a clear sets the alarm again to avoid losing it
   always_comb begin
+    flags_d.reset_after = reset_mismatch_i;
     flags_d.watchdog = expired;
     flags_d.alarm = (flags_q.alarm && !alarm_clear_i) || (|seu_event_o) || flags_q.watchdog;
   end
@@ -100,6 +118,10 @@ module kk_seu_monitor
   a_alarm_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       seu_alarm_o && !alarm_clear_i |=> seu_alarm_o);
+
+  a_reset_window :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      reset_window_o |=> seu_event_o == KK_NUM_UNITS'(1) << KK_UNIT_MONITOR);
 
   a_alarm_cause :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) $rose(

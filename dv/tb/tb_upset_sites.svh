@@ -100,7 +100,7 @@ localparam int UpsetWidth[UpsetSites] = '{
     16, 16, 16, 16, 16, 16, 16, 17, 17, 17, 2, 2, 2, 16, 16, 16,
     16, 16, 16, 16, 16, 16, 17, 17, 17, 2, 2, 2, 16, 16, 16, 16,
     16, 16, 16, 16, 16, 17, 17, 17, 2, 2, 2, 16, 16, 16, 16, 16,
-    16, 16, 16, 16, 18, 18, 18, 12, 12, 12, 4, 4, 4, 2, 2, 2
+    16, 16, 16, 16, 18, 18, 18, 12, 12, 12, 4, 4, 4, 3, 3, 3
 };
 
 localparam int UpsetGroup[UpsetSites] = '{
@@ -1836,9 +1836,9 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1530: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy0.q, 3, )
     1531: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy1.q, 3, )
     1532: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy2.q, 3, )
-    1533: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy0.q, 1, )
-    1534: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy1.q, 1, )
-    1535: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy2.q, 1, )
+    1533: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy0.q, 2, )
+    1534: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy1.q, 2, )
+    1535: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy2.q, 2, )
     default: $fatal(1, "no upset site %0d", site);
   endcase
 endtask

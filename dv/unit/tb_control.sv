@@ -229,7 +229,11 @@ module tb_control;
   logic [NumUnits-1:0] mon_seu_event;
   logic mon_watchdog;
   logic mon_alarm;
+  logic mon_reset_mismatch;
+  logic mon_reset_window;
   logic monitor_mismatch;
+
+  assign mon_reset_mismatch = rst_n[0] != rst_n[1] || rst_n[1] != rst_n[2];
 
   kk_seu_monitor #(
       .CFG(Cfg)
@@ -240,11 +244,13 @@ module tb_control;
       .mismatch_i   (mon_mismatch),
       .boundary_i   (mon_boundary),
       .record_mode_i(mon_record),
-      .alarm_clear_i(mon_clear),
-      .seu_event_o  (mon_seu_event),
-      .watchdog_o   (mon_watchdog),
-      .seu_alarm_o  (mon_alarm),
-      .mismatch_o   (monitor_mismatch)
+      .alarm_clear_i   (mon_clear),
+      .reset_mismatch_i(mon_reset_mismatch),
+      .seu_event_o     (mon_seu_event),
+      .watchdog_o      (mon_watchdog),
+      .seu_alarm_o     (mon_alarm),
+      .reset_window_o  (mon_reset_window),
+      .mismatch_o      (monitor_mismatch)
   );
 
   // random source, the same on every simulator
@@ -404,6 +410,7 @@ module tb_control;
   logic [NumUnits-1:0] m_mon_event;
   bit m_mon_watchdog;
   bit m_mon_alarm;
+  bit m_mon_reset_after;
   int unsigned m_mon_idle;
 
   int unsigned m_total[4];
@@ -463,6 +470,7 @@ module tb_control;
     m_mon_event = '0;
     m_mon_watchdog = 1'b0;
     m_mon_alarm = 1'b0;
+    m_mon_reset_after = 1'b0;
     m_mon_idle = 0;
     for (int e = 0; e < 4; e++) begin
       m_total[e]   = 0;
@@ -616,7 +624,7 @@ module tb_control;
 
     // monitor
     `TB_CHECK(
-        mon_seu_event == m_mon_event && mon_watchdog == m_mon_watchdog && mon_alarm == m_mon_alarm,
+        mon_seu_event == m_mon_event && mon_watchdog == m_mon_watchdog && mon_alarm == m_mon_alarm && mon_reset_window == (mon_reset_mismatch || m_mon_reset_after),
         $sformatf("monitor %h/%b/%b, expected %h/%b/%b", mon_seu_event, mon_watchdog, mon_alarm,
                   m_mon_event, m_mon_watchdog, m_mon_alarm))
   endtask
@@ -917,7 +925,11 @@ module tb_control;
     // monitor
     m_mon_alarm = (m_mon_alarm && !mon_clear) || (|m_mon_event) || m_mon_watchdog;
     seu_now = mon_mismatch;
+    if (mon_reset_mismatch || m_mon_reset_after) begin
+      seu_now = NumUnits'(1) << (NumUnits - 1);
+    end
     m_mon_event = seu_now;
+    m_mon_reset_after = mon_reset_mismatch;
     m_mon_watchdog = 1'b0;
     if (mon_boundary || !mon_record) begin
       m_mon_idle = 0;
