@@ -895,6 +895,10 @@ event in cycle d + 1. The latency is the same for every unit.
      - both units in cycle t
      - cycle t + 2
      - each unit's ``SEU_*`` plus one
+   * - upset of one bit of a SEC-DED word of the slow-control agent in cycle t
+     - unit 9 in cycle t
+     - cycle t + 2
+     - ``SEU_SC`` plus one, read from cycle t + 2
    * - upset of the second flop of reset synchronizer k in cycle t
      - reset tree in cycles r = t and r + 1
      - cycle r + 2
@@ -903,6 +907,12 @@ event in cycle d + 1. The latency is the same for every unit.
      - reset tree in cycles r = t + 1 and r + 1
      - cycle r + 2
      - ``SEU_MONITOR`` plus two, read from cycle r + 3
+
+The slow-control agent holds its four priority-queue entries and its stored
+request and reply as SEC-DED words, which are decoded and written back in every
+cycle. A word whose syndrome is not zero counts as a disagreement of unit 9 in
+that cycle, so a flipped bit is corrected at the edge that ends its cycle and
+is counted once, like an upset of a voted copy.
 
 A unit's ``SEU_*`` counter advances by one for every cycle in which any of its
 cells disagrees, so two upsets in one unit in one cycle count once, and an
