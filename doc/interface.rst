@@ -1019,10 +1019,19 @@ Downlink PRBS check
 With ``DL_CONTROL`` bit 0 set, the user bits of every good frame with valid user
 bits are checked as a PRBS-23 (x^23 + x^18 + 1) stream: a user bit is in error
 if it differs from the XOR of the user bits 18 and 23 positions earlier in the
-stream of checked bits. Bits with fewer than 23 checked bits before them since
-reset are not checked. A frame with any error is counted in ``DL_PRBS``. A
-frame whose user bits are not checked leaves a gap in the stream, so the first
-checked frame after it can be counted once without a real error.
+stream of checked bits. A frame with any error is counted in ``DL_PRBS``.
+
+Any other delivered frame is a gap: a bad frame, a good frame without valid
+user bits, or any frame while bit 0 is clear. The stream of checked bits starts
+again after a gap, as after reset. Bits with fewer than 23 checked bits before
+them since reset or the last gap are not checked, so the first checked frame
+after a gap checks only its last user bit (``dl_user_o[0]``) against its own
+earlier bits, and the frames after it are checked in full. Frames lost while
+the aligner is unlocked always leave a gap, because the first frame delivered
+after them has no valid user bits.
+
+Bit 0 is taken for a frame in cycle ``t_last + 3`` of that frame, so a write
+whose register access is in cycle w applies to frames with ``t_last + 3 > w``.
 
 Resets
 ------
