@@ -225,8 +225,8 @@ module kk_dl_decoder
   );
 
   // prbs-23 rule over the stream of checked user bits
-  // bits with fewer than 23 predecessors since reset are not checked, so the first checked
-  // frame only tests its last bit
+  // bits with fewer than 23 predecessors since reset or the last unchecked frame are not
+  // checked, so the first checked frame only tests its last bit
   assign check = stage_q[1] && result_q.user_valid && prbs_check_i;
   assign checked = {checker_q.history, result_q.data[KK_DL_DATA_BITS-1-:KK_DL_USER_W]};
   assign rule_mask = checker_q.primed ? '1 : KK_DL_USER_W'(1);
@@ -238,10 +238,10 @@ module kk_dl_decoder
   always_comb begin
     checker_d = checker_q;
     if (stage_q[1]) begin
-      checker_d.error = check && (|(rule_error & rule_mask));
+      checker_d.error  = check && (|(rule_error & rule_mask));
+      checker_d.primed = check;
     end
     if (check) begin
-      checker_d.primed  = 1'b1;
       checker_d.history = checked[Span-1:0];
     end
   end

@@ -109,6 +109,7 @@ module tb_dl_decoder;
   longint         uncorrectable_frames = 0;
   longint         miscorrected_frames = 0;
   longint         prbs_events = 0;
+  longint         dut_prbs_events = 0;
   longint         user_valid_frames = 0;
 
   function automatic void model_reset();
@@ -219,12 +220,16 @@ module tb_dl_decoder;
 
   always @(posedge clk) begin
     if (!in_reset) begin
+      if (prbs_error === 1'b1) dut_prbs_events++;
       compare_outputs();
       foreach (pending[i]) begin
         if (pending[i].cycle + LockDelay == cycle) pending[i].locked = locked;
-        if (pending[i].cycle + VerdictDelay == cycle && pending[i].good && pending[i].user_valid &&
-            prbs_check) begin
-          pending[i].prbs_error = prbs_rule(pending[i].data[47:24]);
+        if (pending[i].cycle + VerdictDelay == cycle) begin
+          if (pending[i].good && pending[i].user_valid && prbs_check) begin
+            pending[i].prbs_error = prbs_rule(pending[i].data[47:24]);
+          end else begin
+            checked_bits.delete();
+          end
         end
       end
       if (frame.valid) model_frame();
@@ -375,6 +380,48 @@ module tb_dl_decoder;
     check(cycle_errors == errors_before, "prbs: events follow the reference");
   endtask
 
+  // every kind of gap in a clean PRBS stream, then one planted error after the restart
+  task automatic prbs_gap_restart();
+    int errors_before;
+    longint events_before;
+    logic [47:0] data;
+    errors_before = cycle_errors;
+    prbs_payload  = 1'b1;
+    prbs_check    = 1'b1;
+    for (int n = 0; n < 6; n++) send(random_data(), 1'b1, '0, FrameCycles);
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int n = 0; n < 6; n++) send(random_data(), 1'b1, '0, FrameCycles);
+      events_before = dut_prbs_events;
+      case (kind)
+        0: send(random_data(), 1'b0, '0, FrameCycles);
+        1: begin
+          void'(random_data());
+          repeat (FrameCycles) @(negedge clk);
+        end
+        2: send(random_data(), 1'b1, '0, FrameCycles + 4);
+        default: begin
+          prbs_check = 1'b0;
+          send(random_data(), 1'b1, '0, FrameCycles);
+          prbs_check = 1'b1;
+        end
+      endcase
+      for (int n = 0; n < 6; n++) send(random_data(), 1'b1, '0, FrameCycles);
+      check(dut_prbs_events == events_before, $sformatf(
+            "prbs gap %0d: %0d events without an error", kind, dut_prbs_events - events_before));
+      events_before = dut_prbs_events;
+      data = random_data();
+      data[24+$urandom_range(23)] ^= 1'b1;
+      send(data, 1'b1, '0, FrameCycles);
+      for (int n = 0; n < 4; n++) send(random_data(), 1'b1, '0, FrameCycles);
+      check(dut_prbs_events > events_before && dut_prbs_events <= events_before + 2, $sformatf(
+            "prbs gap %0d: %0d events for one planted error", kind, dut_prbs_events - events_before
+            ));
+    end
+    settle();
+    prbs_payload = 1'b0;
+    check(cycle_errors == errors_before, "prbs gaps: events follow the reference");
+  endtask
+
   // lock input toggling around the sampling cycle
   initial begin
     forever begin
@@ -417,6 +464,7 @@ module tb_dl_decoder;
     check(cycle_errors == 0, "resets in mid-traffic: outputs follow the reference");
 
     user_valid_rule(3000);
+    prbs_gap_restart();
     prbs_check = 1'b1;
     prbs_run(2000);
 
