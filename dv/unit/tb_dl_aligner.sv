@@ -1,3 +1,5 @@
+`include "tb_common.svh"
+
 // testbench waivers: the reference model indexes with 64-bit counters, keeps its state with
 // blocking assignments in a clocked process, starts from declared values and hands the
 // scrambler history to the reference package by reference
@@ -53,24 +55,7 @@ module tb_dl_aligner;
   );
 
   // results
-  int passed = 0;
-  int failed = 0;
-  int cycle_errors = 0;
-  longint cycle = 0;
-
-  function automatic void check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("ERROR: %s", what);
-    end
-  endfunction
-
-  function automatic void cycle_error(string what);
-    cycle_errors++;
-    if (cycle_errors <= 20) $display("ERROR: cycle %0d: %s", cycle, what);
-  endfunction
+  `TB_CHECK_HELPERS
 
   // transmitter: frames, slips and bit errors
   typedef struct {

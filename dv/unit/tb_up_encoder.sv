@@ -1,30 +1,4 @@
-// upset one copy of a voted cell for one cycle
-`define TB_ENC_UPSET(PATH, K, BIT) \
-  begin \
-    case (K) \
-      0: begin \
-        upset_value = 256'(PATH.u_copy0.q); \
-        upset_value[(BIT) % PATH.u_copy0.WIDTH] ^= 1'b1; \
-        force PATH.u_copy0.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy0.q; \
-      end \
-      1: begin \
-        upset_value = 256'(PATH.u_copy1.q); \
-        upset_value[(BIT) % PATH.u_copy1.WIDTH] ^= 1'b1; \
-        force PATH.u_copy1.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy1.q; \
-      end \
-      default: begin \
-        upset_value = 256'(PATH.u_copy2.q); \
-        upset_value[(BIT) % PATH.u_copy2.WIDTH] ^= 1'b1; \
-        force PATH.u_copy2.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy2.q; \
-      end \
-    endcase \
-  end
+`include "tb_common.svh"
 
 module tb_up_encoder;
 
@@ -40,6 +14,7 @@ module tb_up_encoder;
   localparam int unsigned CODE_BYTES = KK_UP_RS_N;
   localparam int unsigned SYNDROMES = KK_UP_RS_N - KK_UP_RS_K;
   localparam int unsigned NUM_CELLS = 8;
+  localparam int unsigned UpsetBits = 256;
 
   // per cycle, in parts per 10,000, during the upset run
   localparam int unsigned P_UPSET = 400;
@@ -68,7 +43,7 @@ module tb_up_encoder;
   int unsigned                    upsets;
   bit                             upset_run;
   bit                             in_reset;
-  logic        [           255:0] upset_value;
+  logic        [   UpsetBits-1:0] upset_value;
 
   // clock and watchdog
   initial begin
@@ -193,14 +168,14 @@ module tb_up_encoder;
     // the upset value is held at the widest cell's width and cut to each copy by the force
     // verilator lint_off WIDTHTRUNC
     case (target)
-      0: `TB_ENC_UPSET(u_dut.u_hold, copy, bit_index)
-      1: `TB_ENC_UPSET(u_dut.u_tx, copy, bit_index)
-      2: `TB_ENC_UPSET(u_dut.u_out, copy, bit_index)
-      3: `TB_ENC_UPSET(u_dut.u_scrambler.u_history, copy, bit_index)
-      4: `TB_ENC_UPSET(u_dut.u_rs_a.u_parity, copy, bit_index)
-      5: `TB_ENC_UPSET(u_dut.u_rs_b.u_parity, copy, bit_index)
-      6: `TB_ENC_UPSET(u_dut.u_step.u_reg, copy, bit_index)
-      default: `TB_ENC_UPSET(u_timer.u_phase.u_reg, copy, bit_index)
+      0: `TB_COPY_UPSET(u_dut.u_hold, copy, bit_index, @(posedge clk))
+      1: `TB_COPY_UPSET(u_dut.u_tx, copy, bit_index, @(posedge clk))
+      2: `TB_COPY_UPSET(u_dut.u_out, copy, bit_index, @(posedge clk))
+      3: `TB_COPY_UPSET(u_dut.u_scrambler.u_history, copy, bit_index, @(posedge clk))
+      4: `TB_COPY_UPSET(u_dut.u_rs_a.u_parity, copy, bit_index, @(posedge clk))
+      5: `TB_COPY_UPSET(u_dut.u_rs_b.u_parity, copy, bit_index, @(posedge clk))
+      6: `TB_COPY_UPSET(u_dut.u_step.u_reg, copy, bit_index, @(posedge clk))
+      default: `TB_COPY_UPSET(u_timer.u_phase.u_reg, copy, bit_index, @(posedge clk))
     endcase
     // verilator lint_on WIDTHTRUNC
   endtask

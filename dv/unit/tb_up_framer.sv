@@ -1,30 +1,4 @@
-// upset one copy of a voted cell for one cycle
-`define TB_FRAMER_UPSET(PATH, K, BIT) \
-  begin \
-    case (K) \
-      0: begin \
-        upset_value = 512'(PATH.u_copy0.q); \
-        upset_value[(BIT) % PATH.u_copy0.WIDTH] ^= 1'b1; \
-        force PATH.u_copy0.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy0.q; \
-      end \
-      1: begin \
-        upset_value = 512'(PATH.u_copy1.q); \
-        upset_value[(BIT) % PATH.u_copy1.WIDTH] ^= 1'b1; \
-        force PATH.u_copy1.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy1.q; \
-      end \
-      default: begin \
-        upset_value = 512'(PATH.u_copy2.q); \
-        upset_value[(BIT) % PATH.u_copy2.WIDTH] ^= 1'b1; \
-        force PATH.u_copy2.q = upset_value; \
-        @(posedge clk); \
-        release PATH.u_copy2.q; \
-      end \
-    endcase \
-  end
+`include "tb_common.svh"
 
 // the model's classes live with the testbench, and Verilator reports their members as unused
 // verilator lint_off DECLFILENAME
@@ -43,6 +17,7 @@ module tb_up_framer;
   localparam int unsigned MESSAGE_BYTES = KK_PRIO_MAX_BYTES;
   localparam int unsigned MAX_FRAMES = 8192;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned UpsetBits = 512;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned COUNT_W = $clog2(KK_PRIO_DEPTH + 1);
   localparam int unsigned NUM_CELLS = 7;
@@ -89,77 +64,77 @@ module tb_up_framer;
     int unsigned cycle;
   endclass
 
-  logic                       clk;
-  kk_rst_t                    rst_n;
-  logic                       frame_en;
-  kk_up_mode_e                up_mode;
-  logic                       core_clear;
-  kk_rec_head_t               rec_head;
-  kk_rec_pull_t               rec_pull;
-  kk_chm_t                    chm;
-  logic                       chm_pop;
-  logic                       prio_valid;
-  logic         [COUNT_W-1:0] prio_count;
-  kk_prio_msg_t               prio_msg;
-  logic                       prio_pop;
-  logic         [       47:0] loop_data;
-  kk_payload_t                payload;
-  logic                       payload_valid;
-  kk_saved_t                  saved;
-  logic                       boundary;
-  logic                       mismatch;
+  logic                         clk;
+  kk_rst_t                      rst_n;
+  logic                         frame_en;
+  kk_up_mode_e                  up_mode;
+  logic                         core_clear;
+  kk_rec_head_t                 rec_head;
+  kk_rec_pull_t                 rec_pull;
+  kk_chm_t                      chm;
+  logic                         chm_pop;
+  logic                         prio_valid;
+  logic         [  COUNT_W-1:0] prio_count;
+  kk_prio_msg_t                 prio_msg;
+  logic                         prio_pop;
+  logic         [         47:0] loop_data;
+  kk_payload_t                  payload;
+  logic                         payload_valid;
+  kk_saved_t                    saved;
+  logic                         boundary;
+  logic                         mismatch;
 
   // bus models of the staging slots, the marker list and the priority queue
-  staged_record               stage_list           [         $];
-  int unsigned                stage_taken;
-  bit                         mark_pending         [  CHANNELS];
-  logic         [       15:0] mark_dropped         [  CHANNELS];
-  prio_message                queue                [         $];
+  staged_record                 stage_list           [         $];
+  int unsigned                  stage_taken;
+  bit                           mark_pending         [  CHANNELS];
+  logic         [         15:0] mark_dropped         [  CHANNELS];
+  prio_message                  queue                [         $];
 
   // reference model of the record stream
-  staged_record               model_stage          [         $];
-  prio_message                model_prio           [         $];
-  bit                         model_mark           [  CHANNELS];
-  logic         [       15:0] model_dropped        [  CHANNELS];
-  byte_t                      flight_byte          [         $];
-  bit                         flight_payload       [         $];
-  byte_t                      flight_kind;
-  int unsigned                core_next;
-  kk_saved_t                  model_saved;
-  bit                         prbs_running;
-  bit                         prbs_history         [         $];
+  staged_record                 model_stage          [         $];
+  prio_message                  model_prio           [         $];
+  bit                           model_mark           [  CHANNELS];
+  logic         [         15:0] model_dropped        [  CHANNELS];
+  byte_t                        flight_byte          [         $];
+  bit                           flight_payload       [         $];
+  byte_t                        flight_kind;
+  int unsigned                  core_next;
+  kk_saved_t                    model_saved;
+  bit                           prbs_running;
+  bit                           prbs_history         [         $];
 
-  kk_payload_t                expected             [MAX_FRAMES];
-  kk_saved_t                  expected_saved       [MAX_FRAMES];
-  bit                         expected_bound       [MAX_FRAMES];
-  bit                         record_frame         [MAX_FRAMES];
-  int unsigned                pulses               [MAX_FRAMES];
+  kk_payload_t                  expected             [MAX_FRAMES];
+  kk_saved_t                    expected_saved       [MAX_FRAMES];
+  bit                           expected_bound       [MAX_FRAMES];
+  bit                           record_frame         [MAX_FRAMES];
+  int unsigned                  pulses               [MAX_FRAMES];
 
-  int unsigned                passed;
-  int unsigned                failed;
-  int unsigned                cycle_total;
-  int unsigned                mismatch_cycles;
-  int unsigned                upsets;
-  bit                         in_reset;
-  bit                         upsets_on;
-  logic         [      511:0] upset_value;
+  int unsigned                  passed;
+  int unsigned                  failed;
+  int unsigned                  cycle_total;
+  int unsigned                  mismatch_cycles;
+  int unsigned                  upsets;
+  bit                           in_reset;
+  bit                           upsets_on;
+  logic         [UpsetBits-1:0] upset_value;
 
   // coverage of the stimulus, checked at the end
-  int unsigned                seen_payloads;
-  int unsigned                seen_data;
-  int unsigned                seen_flags;
-  int unsigned                seen_ded;
-  int unsigned                seen_prio;
-  int unsigned                seen_double_prio;
-  int unsigned                seen_channel_markers;
-  int unsigned                seen_core_markers;
-  int unsigned                seen_clear_in_data;
-  int unsigned                seen_clear_in_prio;
-  int unsigned                seen_saved;
-  int unsigned                seen_prbs;
-  int unsigned                seen_loopback;
-  int unsigned                seen_no_boundary;
-  int unsigned                seen_resets;
+  int unsigned                  seen_payloads;
+  int unsigned                  seen_data;
+  int unsigned                  seen_flags;
+  int unsigned                  seen_ded;
+  int unsigned                  seen_prio;
+  int unsigned                  seen_double_prio;
+  int unsigned                  seen_channel_markers;
+  int unsigned                  seen_core_markers;
+  int unsigned                  seen_clear_in_data;
+  int unsigned                  seen_clear_in_prio;
+  int unsigned                  seen_saved;
+  int unsigned                  seen_prbs;
+  int unsigned                  seen_loopback;
+  int unsigned                  seen_no_boundary;
+  int unsigned                  seen_resets;
 
   // clock and watchdog
   initial begin
@@ -626,13 +601,13 @@ module tb_up_framer;
     // the upset value is held at the widest cell's width and cut to each copy by the force
     // verilator lint_off WIDTHTRUNC
     case (target)
-      0: `TB_FRAMER_UPSET(u_dut.u_state, copy, bit_index)
-      1: `TB_FRAMER_UPSET(u_dut.u_payload, copy, bit_index)
-      2: `TB_FRAMER_UPSET(u_dut.u_prbs, copy, bit_index)
-      3: `TB_FRAMER_UPSET(u_dut.u_step.u_reg, copy, bit_index)
-      4: `TB_FRAMER_UPSET(u_dut.u_records.u_record, copy, bit_index)
-      5: `TB_FRAMER_UPSET(u_dut.u_records.u_inner, copy, bit_index)
-      default: `TB_FRAMER_UPSET(u_dut.u_records.u_control, copy, bit_index)
+      0: `TB_COPY_UPSET(u_dut.u_state, copy, bit_index, @(posedge clk))
+      1: `TB_COPY_UPSET(u_dut.u_payload, copy, bit_index, @(posedge clk))
+      2: `TB_COPY_UPSET(u_dut.u_prbs, copy, bit_index, @(posedge clk))
+      3: `TB_COPY_UPSET(u_dut.u_step.u_reg, copy, bit_index, @(posedge clk))
+      4: `TB_COPY_UPSET(u_dut.u_records.u_record, copy, bit_index, @(posedge clk))
+      5: `TB_COPY_UPSET(u_dut.u_records.u_inner, copy, bit_index, @(posedge clk))
+      default: `TB_COPY_UPSET(u_dut.u_records.u_control, copy, bit_index, @(posedge clk))
     endcase
     // verilator lint_on WIDTHTRUNC
   endtask
