@@ -175,10 +175,8 @@ module kk_prio_queue
 
   assign valid_o = pointers_q.count != '0;
   assign count_o = pointers_q.count;
-  assign mismatch_o = pointers_mismatch || pending_mismatch;
-
-  logic unused_sbe;
-  assign unused_sbe = ^entry_sbe;
+  // a corrected entry is an upset like a disagreeing copy
+  assign mismatch_o = pointers_mismatch || pending_mismatch || (|entry_sbe) || (|entry_ded);
 
 `ifndef SYNTHESIS
   logic rst_vote_n;

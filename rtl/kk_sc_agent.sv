@@ -396,7 +396,8 @@ module kk_sc_agent
   );
 
   assign mismatch_o = state_mismatch || request_mismatch || exec_mismatch || events_mismatch ||
-      timer_mismatch || frame_mismatch || seq_mismatch || queue_mismatch;
+      timer_mismatch || frame_mismatch || seq_mismatch || queue_mismatch || stored_sbe ||
+      stored_ded;
 
   logic unused_agent;
   assign unused_agent = state_illegal ^ stored_sbe ^ reg_rsp_i.valid ^ (^stored.pad) ^
