@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/kk_pkg.sv
 rtl/kk_secded_pkg.sv
 rtl/kk_tmr_copy.sv

@@ -1,3 +1,5 @@
+`include "tb_common.svh"
+
 `define TB_CHECK(COND, TEXT) \
   if (!(COND)) begin \
     report(TEXT); \
@@ -58,6 +60,10 @@ module tb_control;
   localparam int unsigned CntScAbort = 3;
   localparam int unsigned CntScDuplicate = 4;
   localparam int unsigned CntScLost = 5;
+  localparam int unsigned UnitFc = 8;
+  localparam int unsigned UnitSc = 9;
+  localparam int unsigned UnitRegfile = 10;
+  localparam int unsigned UnitMonitor = 11;
 
   typedef struct packed {
     logic [15:0] word;
@@ -166,6 +172,7 @@ module tb_control;
   logic regfile_mismatch;
   logic [NumCounters-1:0] hw_counter_event = '0;
   logic [NumUnits-1:0] hw_seu_event = '0;
+  logic [NumUnits-1:0] seu_event_in;
   kk_hw2reg_t hw_status = '0;
 
   kk_sc_agent #(
@@ -202,7 +209,7 @@ module tb_control;
     hw2reg.counter_event[CntScAbort] = sc_abort;
     hw2reg.counter_event[CntScDuplicate] = sc_duplicate;
     hw2reg.counter_event[CntScLost] = sc_lost;
-    hw2reg.seu_event = hw_seu_event;
+    hw2reg.seu_event = seu_event_in;
   end
 
   kk_regfile #(
@@ -226,6 +233,9 @@ module tb_control;
   logic mon_boundary = 1'b0;
   logic mon_record = 1'b1;
   logic mon_clear = 1'b0;
+  logic [NumUnits-1:0] loop_mismatch;
+  logic [NumUnits-1:0] mon_mismatch_in;
+  logic mon_clear_in;
   logic [NumUnits-1:0] mon_seu_event;
   logic mon_watchdog;
   logic mon_alarm;
@@ -235,16 +245,30 @@ module tb_control;
 
   assign mon_reset_mismatch = rst_n[0] != rst_n[1] || rst_n[1] != rst_n[2];
 
+  // in loop mode the monitor watches the units here and feeds their counters, as at the top
+  bit seu_loop = 1'b0;
+
+  always_comb begin
+    loop_mismatch = '0;
+    loop_mismatch[UnitFc] = fc_mismatch;
+    loop_mismatch[UnitSc] = sc_mismatch;
+    loop_mismatch[UnitRegfile] = regfile_mismatch;
+    loop_mismatch[UnitMonitor] = monitor_mismatch;
+  end
+
+  assign mon_mismatch_in = seu_loop ? loop_mismatch : mon_mismatch;
+  assign mon_clear_in = mon_clear || seu_loop && reg2hw.alarm_clear;
+
   kk_seu_monitor #(
       .CFG(Cfg)
   ) u_monitor (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .frame_en_i   (frame_en),
-      .mismatch_i   (mon_mismatch),
+      .mismatch_i   (mon_mismatch_in),
       .boundary_i   (mon_boundary),
       .record_mode_i(mon_record),
-      .alarm_clear_i   (mon_clear),
+      .alarm_clear_i   (mon_clear_in),
       .reset_mismatch_i(mon_reset_mismatch),
       .seu_event_o     (mon_seu_event),
       .watchdog_o      (mon_watchdog),
@@ -252,6 +276,8 @@ module tb_control;
       .reset_window_o  (mon_reset_window),
       .mismatch_o      (monitor_mismatch)
   );
+
+  assign seu_event_in = seu_loop ? mon_seu_event : hw_seu_event;
 
   // random source, the same on every simulator
   int unsigned rng_state = 32'h1;
@@ -365,10 +391,13 @@ module tb_control;
   bit boundary_request = 1'b0;
   bit clear_request = 1'b0;
   int glitch_recent = 0;
+  bit upset_active = 1'b0;
 
   msg_t popped[$];
   longint unsigned popped_cycle[$];
   longint unsigned access_cycle[$];
+  bit alarm_trace[longint unsigned];
+  longint unsigned reset_split_cycle[$];
   msg_t none[$];
 
   // reference model of the agent, queue, register file, fast commands and monitor
@@ -619,7 +648,7 @@ module tb_control;
 
     // copies disagree only around a single reset net pulse
     `TB_CHECK(
-        glitch_recent > 0 || !(fc_mismatch || fc_short_mismatch || sc_mismatch || regfile_mismatch || monitor_mismatch),
+        glitch_recent > 0 || upset_active || !(fc_mismatch || fc_short_mismatch || sc_mismatch || regfile_mismatch || monitor_mismatch),
         "voted copies disagree without an injected fault")
 
     // monitor
@@ -844,7 +873,7 @@ module tb_control;
     for (int u = 0; u < NumUnits; u++) begin
       if (seu_clear[u]) begin
         m_seu[u] = 0;
-      end else if (hw_seu_event[u] && m_seu[u] < 65535) begin
+      end else if (seu_event_in[u] && m_seu[u] < 65535) begin
         m_seu[u]++;
       end
     end
@@ -923,8 +952,8 @@ module tb_control;
     end
 
     // monitor
-    m_mon_alarm = (m_mon_alarm && !mon_clear) || (|m_mon_event) || m_mon_watchdog;
-    seu_now = mon_mismatch;
+    m_mon_alarm = (m_mon_alarm && !mon_clear_in) || (|m_mon_event) || m_mon_watchdog;
+    seu_now = mon_mismatch_in;
     if (mon_reset_mismatch || m_mon_reset_after) begin
       seu_now = NumUnits'(1) << (NumUnits - 1);
     end
@@ -960,6 +989,12 @@ module tb_control;
     end
     if (mon_watchdog) begin
       dut_watchdogs++;
+    end
+    if (seu_loop) begin
+      alarm_trace[cycle] = mon_alarm;
+    end
+    if (mon_reset_mismatch) begin
+      reset_split_cycle.push_back(cycle);
     end
   endtask
 
@@ -1736,6 +1771,210 @@ module tb_control;
     end_test();
   endtask
 
+  // upsets for the loop tests, forced in mid-cycle and released before the edge that ends it
+  localparam int unsigned UpsetBits = 16;
+  logic [UpsetBits-1:0] upset_value;
+
+  // returns at the falling edge that starts cycle target, ahead of that cycle's checks
+  task automatic at_cycle(longint unsigned target);
+    @(negedge clk);
+    #2;
+    while (cycle + 1 < target) begin
+      @(negedge clk);
+      #2;
+    end
+    expect_true(cycle + 1 == target, $sformatf("upset planned for cycle %0d is late", target));
+    upset_active = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic upset_cell(int site, int copy, int bit_index, longint unsigned target);
+    at_cycle(target);
+    case (site)
+      0: `TB_COPY_UPSET(u_monitor.u_idle.u_reg, copy, bit_index, #2)
+      1: `TB_COPY_UPSET(u_monitor.u_events, copy, bit_index, #2)
+      2: `TB_COPY_UPSET(u_monitor.u_flags, copy, bit_index, #2)
+      default: `TB_COPY_UPSET(u_regs.u_config, copy, bit_index, #2)
+    endcase
+    upset_active = 1'b0;
+  endtask
+
+  // one flipped bit in a SEC-DED word of the agent, which rewrites it at the next edge
+  kk_code_t word_value;
+
+  task automatic upset_word(int word, int bit_index, longint unsigned target);
+    at_cycle(target);
+    case (word)
+      0: begin
+        word_value = u_agent.u_queue.code_q[0];
+        word_value[bit_index] ^= 1'b1;
+        force u_agent.u_queue.code_q[0] = word_value;
+        #2 release u_agent.u_queue.code_q[0];
+      end
+      1: begin
+        word_value = u_agent.u_queue.code_q[1];
+        word_value[bit_index] ^= 1'b1;
+        force u_agent.u_queue.code_q[1] = word_value;
+        #2 release u_agent.u_queue.code_q[1];
+      end
+      2: begin
+        word_value = u_agent.u_queue.code_q[2];
+        word_value[bit_index] ^= 1'b1;
+        force u_agent.u_queue.code_q[2] = word_value;
+        #2 release u_agent.u_queue.code_q[2];
+      end
+      3: begin
+        word_value = u_agent.u_queue.code_q[3];
+        word_value[bit_index] ^= 1'b1;
+        force u_agent.u_queue.code_q[3] = word_value;
+        #2 release u_agent.u_queue.code_q[3];
+      end
+      default: begin
+        word_value = u_agent.stored_code_q;
+        word_value[bit_index] ^= 1'b1;
+        force u_agent.stored_code_q = word_value;
+        #2 release u_agent.stored_code_q;
+      end
+    endcase
+    upset_active = 1'b0;
+  endtask
+
+  // expected alarm values from cycle from on, one character per cycle
+  task automatic expect_alarm(longint unsigned from, string expected, string what);
+    bit value;
+    for (int i = 0; i < expected.len(); i++) begin
+      value = expected[i] == "1";
+      expect_true(alarm_trace.exists(from + i) && alarm_trace[from+i] == value, $sformatf(
+                  "%s: alarm in cycle %0d, expected %b", what, from + i, value));
+    end
+  endtask
+
+  task automatic expect_unit_counts(int unsigned expected[4], string what);
+    for (int u = 0; u < 4; u++) begin
+      expect_read(AddrSeu + 16'(UnitFc + u), 16'(expected[u]), $sformatf(
+                  "%s: SEU counter of unit %0d", what, UnitFc + u));
+    end
+  endtask
+
+  // the monitor counts the units here, its own cells and the agent's SEC-DED words
+  task automatic test_upset_counting();
+    longint unsigned t;
+    longint unsigned w;
+    longint unsigned r;
+    int unsigned head;
+    begin_test("upset_counting_loop");
+    hw_random = 1'b0;
+    monitor_random = 1'b0;
+    pop_enable = 1'b1;
+    drain();
+    seu_loop = 1'b1;
+    for (int u = UnitFc; u <= UnitMonitor; u++) write_register(AddrSeu + 16'(u), 16'h0000);
+    write_register(AddrControl, 16'h0004);
+    wait_cycles(4);
+    expect_true(!mon_alarm, "alarm cleared through CONTROL");
+
+    // monitor cells, where the alarm rises two cycles after the upset
+    t = cycle + 3;
+    upset_cell(0, 1, 2, t);
+    wait_cycles(4);
+    expect_alarm(t, "0011", "idle counter copy");
+    expect_unit_counts('{0, 0, 0, 1}, "idle counter copy");
+    upset_cell(1, 0, 3, cycle + 3);
+    upset_cell(2, 2, 1, cycle + 5);
+    upset_cell(2, 1, 0, cycle + 5);
+    wait_cycles(4);
+    expect_unit_counts('{0, 0, 0, 4}, "event and flag copies");
+
+    // clear alone, low from the second cycle after the access
+    write_register(AddrControl, 16'h0004);
+    w = access_cycle[$];
+    expect_alarm(w, "1100", "clear");
+
+    // an upset in the access cycle keeps the alarm, one cycle later raises it again
+    for (int offset = 0; offset < 2; offset++) begin
+      upset_cell(3, offset, 0, cycle + 3);
+      wait_cycles(4);
+      expect_true(mon_alarm, "alarm set before the clear");
+      mark_log();
+      send_request(4'h1, next_seq, AddrControl, 16'h0004);
+      next_seq++;
+      while (!m_exec_valid) @(posedge clk);
+      w = m_exec_cycle;
+      upset_cell(3, 2 - offset, 1, w + longint'(offset));
+      drain();
+      expect_alarm(w, offset == 0 ? "1111" : "1101", $sformatf(
+                   "upset %0d cycles after a clear", offset));
+    end
+    expect_unit_counts('{0, 0, 4, 4}, "register file copies");
+
+    // a flipped bit in a queued reply and in the stored request
+    pop_enable = 1'b0;
+    send_request(4'h2, next_seq, AddrVersion, 16'h0000);
+    next_seq++;
+    drain();
+    expect_true(prio_valid, "reply held in the queue");
+    head = int'(u_agent.u_queue.pointers_q.head);
+    upset_word(head, 21, cycle + 3);
+    upset_word(4, 5, cycle + 3);
+    upset_word(4, 70, cycle + 3);
+    pop_enable = 1'b1;
+    wait_cycles(4 * FrameCycles);
+    expect_true(popped.size() != 0 && popped[$].bytes[0] == 8'h01 && {
+                popped[$].bytes[5], popped[$].bytes[6]} == 16'h0100, "corrected reply delivered");
+    expect_unit_counts('{0, 3, 4, 4}, "SEC-DED words of the agent");
+    send_request(4'h2, next_seq - 8'd1, AddrSeu + 16'(UnitSc), 16'h0000);
+    drain();
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'(m_counter[CntScDuplicate]), "duplicates");
+
+    // one reset net split, counted twice for the monitor and nowhere else
+    write_register(AddrControl, 16'h0004);
+    wait_cycles(4);
+    glitch_net = 1;
+    wait_cycles(8);
+    r = reset_split_cycle[$];
+    expect_alarm(r, "0011", "reset net split");
+    expect_unit_counts('{0, 3, 4, 6}, "reset net split");
+
+    seu_loop = 1'b0;
+    end_test();
+  endtask
+
+  // status sequence and frame numbers wrap, over more than 65536 frames of short intervals
+  task automatic test_status_wrap();
+    int unsigned seqs[$];
+    int unsigned frames[$];
+    int unsigned seq_wraps;
+    int unsigned frame_wraps;
+    begin_test("status_number_wrap");
+    pop_enable = 1'b1;
+    write_register(AddrInterval, 16'd64);
+    mark_log();
+    wait_cycles(66000 * FrameCycles);
+    for (int i = log_mark; i < popped.size(); i++) begin
+      if (popped[i].bytes[0] == 8'h02) begin
+        seqs.push_back(popped[i].bytes[1]);
+        frames.push_back({popped[i].bytes[2], popped[i].bytes[3]});
+      end
+    end
+    expect_true(seqs.size() >= 1000, $sformatf("%0d status messages", seqs.size()));
+    seq_wraps   = 0;
+    frame_wraps = 0;
+    for (int i = 1; i < seqs.size(); i++) begin
+      expect_true((seqs[i] - seqs[i-1]) % 256 == 1, $sformatf(
+                  "status sequence %0d after %0d", seqs[i], seqs[i-1]));
+      if (seqs[i] < seqs[i-1]) seq_wraps++;
+      if (i >= 2) begin
+        expect_true((frames[i] - frames[i-1]) % 65536 == 64, $sformatf(
+                    "status frame %0d after %0d", frames[i], frames[i-1]));
+      end
+      if (frames[i] < frames[i-1]) frame_wraps++;
+    end
+    expect_true(seq_wraps != 0, "status sequence wrapped from 255 to 0");
+    expect_true(frame_wraps != 0, "frame number wrapped past 65535");
+    write_register(AddrInterval, 16'd1024);
+    end_test();
+  endtask
+
   // random traffic
   function automatic logic [15:0] random_address();
     int unsigned pick;
@@ -1857,6 +2096,8 @@ module tb_control;
     test_fast_commands();
     test_monitor();
     test_reset_net_glitch();
+    test_upset_counting();
+    test_status_wrap();
     test_random(1500);
 
     $display(
