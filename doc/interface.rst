@@ -1151,7 +1151,9 @@ The units are connected by the packed structs of ``kk_pkg``, passed as type
 parameters where a unit is generic. Every unit takes ``clk_i``, the three
 reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
 the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
-its voted cells' disagreement bits, to the monitor.
+its voted cells' disagreement bits, to the monitor. The slow-control agent adds
+the error flags of its SEC-DED words, and the reset tree reports the
+disagreement of the three synchronized resets separately.
 
 .. list-table::
    :header-rows: 1
