@@ -1862,10 +1862,16 @@ module tb_control;
     longint unsigned w;
     longint unsigned r;
     int unsigned head;
+    msg_t got[$];
+    logic [15:0] value;
+    logic [15:0] duplicates;
+    logic [7:0] status;
     begin_test("upset_counting_loop");
     hw_random = 1'b0;
     monitor_random = 1'b0;
     pop_enable = 1'b1;
+    // no record boundaries come here, so the watchdog is kept out of the alarm checks
+    record_mode = 1'b0;
     drain();
     seu_loop = 1'b1;
     for (int u = UnitFc; u <= UnitMonitor; u++) write_register(AddrSeu + 16'(u), 16'h0000);
@@ -1907,24 +1913,35 @@ module tb_control;
     end
     expect_unit_counts('{0, 0, 4, 4}, "register file copies");
 
-    // a flipped bit in a queued reply and in the stored request
+    // a flipped bit in a queued reply
     pop_enable = 1'b0;
+    mark_log();
     send_request(4'h2, next_seq, AddrVersion, 16'h0000);
     next_seq++;
     drain();
     expect_true(prio_valid, "reply held in the queue");
     head = int'(u_agent.u_queue.pointers_q.head);
     upset_word(head, 21, cycle + 3);
-    upset_word(4, 5, cycle + 3);
-    upset_word(4, 70, cycle + 3);
     pop_enable = 1'b1;
     wait_cycles(4 * FrameCycles);
-    expect_true(popped.size() != 0 && popped[$].bytes[0] == 8'h01 && {
-                popped[$].bytes[5], popped[$].bytes[6]} == 16'h0100, "corrected reply delivered");
-    expect_unit_counts('{0, 3, 4, 4}, "SEC-DED words of the agent");
+    take_replies(got);
+    expect_true(got.size() == 1 && got[0] == reply_bytes(next_seq - 8'd1, 4'h2, AddrVersion,
+                                                         16'h0100, 8'h00), "corrected reply");
+
+    // flipped bits in the stored request, which still answers a retry
+    read_register(AddrCounters + 16'(CntScDuplicate), duplicates, status);
+    read_register(AddrSeu + 16'(UnitSc), value, status);
+    expect_true(value == 16'd1, $sformatf("SEU counter of unit 9 is %0d, expected 1", value));
+    upset_word(4, 5, cycle + 3);
+    upset_word(4, 70, cycle + 3);
+    mark_log();
     send_request(4'h2, next_seq - 8'd1, AddrSeu + 16'(UnitSc), 16'h0000);
     drain();
-    expect_read(AddrCounters + 16'(CntScDuplicate), 16'(m_counter[CntScDuplicate]), "duplicates");
+    take_replies(got);
+    expect_true(got.size() == 1 && got[0] == reply_bytes(next_seq - 8'd1, 4'h2, AddrSeu + 16'(
+                UnitSc), 16'd1, 8'h00), "retry answered from the corrected stored reply");
+    expect_read(AddrCounters + 16'(CntScDuplicate), duplicates + 16'd1, "retry counted");
+    expect_unit_counts('{0, 3, 4, 4}, "SEC-DED words of the agent");
 
     // one reset net split, counted twice for the monitor and nowhere else
     write_register(AddrControl, 16'h0004);
@@ -1936,6 +1953,7 @@ module tb_control;
     expect_unit_counts('{0, 3, 4, 6}, "reset net split");
 
     seu_loop = 1'b0;
+    record_mode = 1'b1;
     end_test();
   endtask
 
