@@ -64,8 +64,14 @@ module kk_ch_ingest
   localparam skip_t SkipReset = '{lfsr: KK_SKIP_LFSR_SEED, count: 3'd0, hunted: 1'b1};
 
   typedef struct packed {
+    logic       valid;
+    logic [7:0] data;
+    kk_bptr_t   read_ptr;
+  } input_stage_t;
+
+  typedef struct packed {
     kk_bptr_t   visible;
-    logic [2:0] pipe;
+    logic [1:0] pipe;
     logic       changed;
   } visibility_t;
 
@@ -74,40 +80,55 @@ module kk_ch_ingest
     count_t count;
   } queue_t;
 
-  typedef struct packed {
-    logic bad_packet;
-    logic drop;
-    logic bypass_hit;
-  } event_t;
+  input_stage_t       input_q;
+  input_stage_t       input_d;
+  rx_state_e          state_q;
+  rx_state_e          state_d;
+  kk_bptr_t           write_ptr;
+  kk_bptr_t           commit_q;
+  kk_bptr_t           commit_d;
+  kk_bptr_t           read_ptr_q;
+  kk_bptr_t           read_ptr_d;
+  packet_t            packet_q;
+  packet_t            packet_d;
+  skip_t              skip_q;
+  skip_t              skip_d;
+  visibility_t        visibility_q;
+  visibility_t        visibility_d;
+  queue_t             queue_q;
+  queue_t             queue_d;
+  logic               bad_packet;
+  logic               drop;
 
-  rx_state_e         state_q;
-  rx_state_e         state_d;
-  kk_bptr_t          write_ptr;
-  kk_bptr_t          commit_q;
-  kk_bptr_t          commit_d;
-  kk_bptr_t          read_ptr_q;
-  kk_bptr_t          read_ptr_d;
-  packet_t           packet_q;
-  packet_t           packet_d;
-  skip_t             skip_q;
-  skip_t             skip_d;
-  visibility_t       visibility_q;
-  visibility_t       visibility_d;
-  queue_t            queue_q;
-  queue_t            queue_d;
-  event_t            event_q;
-  event_t            event_d;
+  logic         [8:0] mismatch;
+  logic               state_illegal;
 
-  logic        [7:0] mismatch;
-  logic              state_illegal;
+  // input stage
+  // Front-end bytes are registered before any ingest logic. The stage keeps the read pointer of
+  // the byte's own cycle for the fit test, and the commit pipeline and the events are one cycle
+  // shorter, so the timing at the ports is unchanged.
+  assign input_d = '{
+          valid: fe_valid_i && !ctrl_i.discard && !ctrl_i.clear,
+          data: fe_data_i,
+          read_ptr: read_ptr_q
+      };
 
-  // input byte
-  logic              byte_valid;
-  logic              byte_idle;
-  logic        [7:0] byte_data;
+  kk_tmr_reg #(
+      .T(input_stage_t)
+  ) u_input (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (input_d),
+      .q_o       (input_q),
+      .mismatch_o(mismatch[8])
+  );
 
-  assign byte_valid = fe_valid_i && !ctrl_i.discard && !ctrl_i.clear;
-  assign byte_data  = fe_data_i;
+  logic       byte_valid;
+  logic       byte_idle;
+  logic [7:0] byte_data;
+
+  assign byte_valid = input_q.valid;
+  assign byte_data  = input_q.data;
   assign byte_idle  = byte_data == KK_IDLE_BYTE;
 
   // crc over length, payload and the received crc
@@ -122,7 +143,7 @@ module kk_ch_ingest
   logic     [KK_BPTR_W:0] needed_bytes;
   logic                   packet_fits;
 
-  assign used_bytes   = write_ptr - read_ptr_q;
+  assign used_bytes   = write_ptr - input_q.read_ptr;
   assign needed_bytes = {1'b0, used_bytes} + (KK_BPTR_W + 1)'(byte_data);
   assign packet_fits  = needed_bytes < RegionBytes;
 
@@ -138,8 +159,8 @@ module kk_ch_ingest
     store = 1'b0;
     commit = 1'b0;
     rollback = 1'b0;
-    event_d.bad_packet = 1'b0;
-    event_d.drop = 1'b0;
+    bad_packet = 1'b0;
+    drop = 1'b0;
 
     case (state_q)
       RxHunt: begin
@@ -160,7 +181,7 @@ module kk_ch_ingest
             packet_d.remaining = LengthW'(byte_data);
             state_d = RxPayload;
           end else begin
-            event_d.drop = 1'b1;
+            drop = 1'b1;
             packet_d.remaining = LengthW'(byte_data) + LengthW'(2);
             state_d = RxDrop;
           end
@@ -193,8 +214,8 @@ module kk_ch_ingest
             skip_d.hunted = 1'b0;
             state_d = RxSync;
           end else begin
-            rollback = 1'b1;
-            event_d.bad_packet = 1'b1;
+            rollback   = 1'b1;
+            bad_packet = 1'b1;
             if (skip_q.hunted) begin
               skip_d.lfsr = {
                 skip_q.lfsr[6:0], skip_q.lfsr[7] ^ skip_q.lfsr[5] ^ skip_q.lfsr[4] ^ skip_q.lfsr[3]
@@ -301,9 +322,9 @@ module kk_ch_ingest
 
   // commits are at least four bytes apart, so one delayed copy of the pointer is enough
   always_comb begin
-    visibility_d.pipe = {visibility_q.pipe[1:0], commit};
-    visibility_d.visible = visibility_q.pipe[2] ? commit_q : visibility_q.visible;
-    visibility_d.changed = visibility_q.pipe[2] || (visibility_q.changed && !frame_en_i);
+    visibility_d.pipe = {visibility_q.pipe[0], commit};
+    visibility_d.visible = visibility_q.pipe[1] ? commit_q : visibility_q.visible;
+    visibility_d.changed = visibility_q.pipe[1] || (visibility_q.changed && !frame_en_i);
     if (ctrl_i.clear) begin
       visibility_d = '0;
     end
@@ -489,23 +510,24 @@ module kk_ch_ingest
     end
   end
 
-  // one-cycle events
-  assign event_d.bypass_hit = request_here && (hit_open || hit_queue);
+  logic bypass_hit_q;
 
   kk_tmr_reg #(
-      .T(event_t)
-  ) u_event (
+      .T(logic)
+  ) u_bypass_hit (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       (event_d),
-      .q_o       (event_q),
+      .d_i       (request_here && (hit_open || hit_queue)),
+      .q_o       (bypass_hit_q),
       .mismatch_o(mismatch[7])
   );
 
-  assign byp_o.hit = event_q.bypass_hit;
+  assign byp_o.hit = bypass_hit_q;
   assign byp_o.code = bypass_code_q;
-  assign bad_packet_o = event_q.bad_packet;
-  assign drop_o = event_q.drop;
+
+  // the input stage stands in for the event register
+  assign bad_packet_o = bad_packet;
+  assign drop_o = drop;
 
   assign mismatch_o = |mismatch;
 
