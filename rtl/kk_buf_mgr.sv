@@ -107,6 +107,7 @@ module kk_buf_mgr
   endfunction
 
   logic [14:0] mismatch;
+  logic [KK_BANKS-1:0] sram_mismatch;
 
   // staging read
   bank_t read_bank;
@@ -214,12 +215,14 @@ module kk_buf_mgr
         .WIDTH(KK_CODE_W),
         .DEPTH(Rows)
     ) u_sram (
-        .clk_i  (clk_i),
-        .req_i  (cmd_q[b].req),
-        .we_i   (cmd_q[b].we),
-        .addr_i (cmd_q[b].row),
-        .wdata_i(cmd_q[b].scrub ? scrub_code_q : write_code_q[b]),
-        .rdata_o(bank_rdata[b])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .req_i     (cmd_q[b].req),
+        .we_i      (cmd_q[b].we),
+        .addr_i    (cmd_q[b].row),
+        .wdata_i   (cmd_q[b].scrub ? scrub_code_q : write_code_q[b]),
+        .rdata_o   (bank_rdata[b]),
+        .mismatch_o(sram_mismatch[b])
     );
   end
 
@@ -549,7 +552,7 @@ module kk_buf_mgr
   assign sbe_o = flags_q.sbe || pending_q.sbe;
   assign ded_o = flags_q.ded || pending_q.ded;
 
-  assign mismatch_o = |mismatch || |filled_mismatch;
+  assign mismatch_o = |mismatch || |filled_mismatch || |sram_mismatch;
 
 `ifndef SYNTHESIS
   logic check_rst_n;

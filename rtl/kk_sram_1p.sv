@@ -3,12 +3,14 @@ module kk_sram_1p #(
     parameter  int unsigned DEPTH  = 768,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
-    input  logic              clk_i,
-    input  logic              req_i,
-    input  logic              we_i,
-    input  logic [ADDR_W-1:0] addr_i,
-    input  logic [ WIDTH-1:0] wdata_i,
-    output logic [ WIDTH-1:0] rdata_o
+    input  logic                         clk_i,
+    input  kk_pkg::kk_rst_t              rst_ni,
+    input  logic                         req_i,
+    input  logic                         we_i,
+    input  logic            [ADDR_W-1:0] addr_i,
+    input  logic            [ WIDTH-1:0] wdata_i,
+    output logic            [ WIDTH-1:0] rdata_o,
+    output logic                         mismatch_o
 );
 
 `ifdef KK_SRAM_MACRO
@@ -33,7 +35,6 @@ module kk_sram_1p #(
 
   if (ROWS > 1) begin : g_rows
     row_t read_row_q;
-    logic unused_mismatch;
 
     assign row = row_t'(addr_i >> MACRO_ADDR_W);
     assign macro_addr = addr_i[MACRO_ADDR_W-1:0];
@@ -44,17 +45,21 @@ module kk_sram_1p #(
         .T(row_t)
     ) u_read_row (
         .clk_i     (clk_i),
-        .rst_ni    ('1),
+        .rst_ni    (rst_ni),
         .d_i       ((req_i && !we_i) ? row : read_row_q),
         .q_o       (read_row_q),
-        .mismatch_o(unused_mismatch)
+        .mismatch_o(mismatch_o)
     );
 
     assign rdata_o = macro_rdata[read_row_q][WIDTH-1:0];
   end else begin : g_one_row
+    kk_pkg::kk_rst_t unused_reset;
+
+    assign unused_reset = rst_ni;
     assign row = '0;
     assign macro_addr = MACRO_ADDR_W'(addr_i);
     assign rdata_o = macro_rdata[0][WIDTH-1:0];
+    assign mismatch_o = 1'b0;
   end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -73,6 +78,10 @@ module kk_sram_1p #(
 `else
 
   logic [WIDTH-1:0] mem[DEPTH];
+  kk_pkg::kk_rst_t unused_reset;
+
+  assign unused_reset = rst_ni;
+  assign mismatch_o   = 1'b0;
 
   // testbenches flip bits of mem by hierarchical access, which Verilator takes for a second driver
   /* verilator lint_off MULTIDRIVEN */

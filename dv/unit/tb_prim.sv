@@ -133,6 +133,7 @@ module tb_prim;
   kk_word_t                     ram_data;
   logic                         ram_sbe;
   logic                         ram_ded;
+  logic                         ram_unused;
 
   int unsigned                  passed;
   int unsigned                  failed;
@@ -283,12 +284,14 @@ module tb_prim;
       .WIDTH(KK_CODE_W),
       .DEPTH(RAM_DEPTH)
   ) u_sram (
-      .clk_i  (clk),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk),
+      .rst_ni    (rst_tmr_n),
+      .req_i     (ram_req),
+      .we_i      (ram_we),
+      .addr_i    (ram_addr),
+      .wdata_i   (ram_wdata),
+      .rdata_o   (ram_rdata),
+      .mismatch_o(ram_unused)
   );
 
   kk_secded_dec u_ram_dec (
