@@ -30,22 +30,37 @@ UNIT_TOP_dl_decoder  := tb_dl_decoder
 UNIT_TOP_control     := tb_control
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
-.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean help unit-tests
+.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean help unit-tests \
+        upset-sites check-upset-sites
 
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab model formal mutants synth pnr coverage clean"
+	@echo "targets: lint test elab model formal mutants synth pnr coverage upset-sites clean"
 	@echo "make test TEST=name SEED=n [SIM=verilator|team] [UPSETS=n]"
 
-# lint: Verilator -Wall and slang on every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# lint: Verilator -Wall and slang on every shipped build, and the upset site list
+lint: $(addprefix lint-,$(BUILDS)) check-upset-sites
 
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
 	$(VERILATOR) --lint-only -Wall --assert -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
 	  --Mdir $(BUILD_DIR)/lint/$*
 	$(SLANG) -f rtl/build_$*.f --top $(TOP) -Wextra --error-limit=50
+
+# upset campaign sites, generated from the elaborated default build
+UPSET_SITES     := dv/tb/tb_upset_sites.svh
+UPSET_SITES_GEN := $(PYTHON) dv/tb/gen_upset_list.py --file-list rtl/build_default.f
+
+upset-sites:
+	$(UPSET_SITES_GEN) --out $(UPSET_SITES)
+
+check-upset-sites:
+	@mkdir -p $(BUILD_DIR)/upset_sites
+	$(UPSET_SITES_GEN) --out $(BUILD_DIR)/upset_sites/tb_upset_sites.svh
+	@cmp -s $(UPSET_SITES) $(BUILD_DIR)/upset_sites/tb_upset_sites.svh || \
+	  { diff $(UPSET_SITES) $(BUILD_DIR)/upset_sites/tb_upset_sites.svh | head -20; \
+	    echo "$(UPSET_SITES) differs from the design; regenerate it with make upset-sites" >&2; exit 1; }
 
 # elab: the synthesis tool reads the whole design, refusing latches, loops and bad drivers
 elab:

@@ -110,7 +110,7 @@ def check_upset_list(folder):
     with open(os.path.join(TB_DIR, "tb_upset_sites.svh")) as handle:
         old = handle.read()
     if new != old:
-        return "dv/tb/tb_upset_sites.svh is out of date with the design; regenerate it with gen_upset_list.py"
+        return "dv/tb/tb_upset_sites.svh is out of date with the design; regenerate it with make upset-sites"
     return None
 
 
