@@ -21,6 +21,7 @@ module tb_ingest_buf_env
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned MAX_BURST = 128;
+  localparam int unsigned OPEN_HISTORY = 4;
 
   // plans
   localparam int unsigned PLAN_DEFAULT = 0;
@@ -225,6 +226,10 @@ module tb_ingest_buf_env
   int unsigned        sbe_found;
   int unsigned        ded_found;
 
+  // each channel's partly filled word from the reference, as a flat word or -1, newest first
+  int                 open_history       [   CHANNELS] [OPEN_HISTORY];
+  int unsigned        cov_open_met;
+
   // per-bank round-robin: the channel after the last one granted goes first
   int unsigned        rr_pointer         [          4];
 
@@ -244,6 +249,7 @@ module tb_ingest_buf_env
     read_ptr_end2[c] = '0;
     visible_at_enable[c] = '0;
     advance_on[c] = 1'b0;
+    for (int unsigned k = 0; k < OPEN_HISTORY; k++) open_history[c][k] = -1;
   endfunction
 
   // expected bytes of one word: those between the read pointer and the visible commit pointer
@@ -480,6 +486,46 @@ module tb_ingest_buf_env
     check(wr_ready == expected, $sformatf("write grants %h, expected %h", wr_ready, expected));
   endfunction
 
+  // The flat word that channel c has held partly filled in each of the last cycles, or -1. The
+  // window spans the ingest's pipeline, so only a word open for all of it must be skipped.
+  function automatic int steady_open_word(int unsigned c);
+    for (int unsigned k = 1; k < OPEN_HISTORY; k++) begin
+      if (open_history[c][k] != open_history[c][0]) return -1;
+    end
+    return open_history[c][0];
+  endfunction
+
+  function automatic bit row_open(int unsigned bank, int unsigned row);
+    int word;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      word = steady_open_word(c);
+      if (word >= 0 && bank_of(c, word) == bank && word / 4 == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a scrub read reaching a bank never takes a row with an open word
+  function automatic void check_scrub_rows();
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (u_buf.cmd_q[b].req && u_buf.cmd_q[b].scrub && !u_buf.cmd_q[b].we) begin
+        check(!row_open(b, int'(u_buf.cmd_q[b].row)), $sformatf(
+              "scrub read of bank %0d row %0d, which holds an open word", b, u_buf.cmd_q[b].row));
+      end
+    end
+    if (view_scrub_state == 2'd0 && row_open(view_scrub_index % 4, view_scrub_index / 4)) begin
+      cov_open_met++;
+    end
+  endfunction
+
+  function automatic void update_open_history();
+    logic [15:0] position;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      for (int unsigned k = OPEN_HISTORY - 1; k > 0; k--) open_history[c][k] = open_history[c][k-1];
+      position = refs[c].write_pointer();
+      open_history[c][0] = position[2:0] != 3'd0 ? int'(flat_address(c, position)) : -1;
+    end
+  endfunction
+
   function automatic void check_cycle();
     bit expect_request;
 
@@ -523,6 +569,7 @@ module tb_ingest_buf_env
     if (rd_rsp.valid && rd_rsp.sbe) sbe_found++;
     if (rd_rsp.valid && rd_rsp.ded) ded_found++;
     check(ingest_mismatch == '0 && !buffer_mismatch, "voted copies disagree");
+    check_scrub_rows();
   endfunction
 
   function automatic void model_cycle();
@@ -537,6 +584,7 @@ module tb_ingest_buf_env
         read_ptr_end1[c] = read_ptr[c];
       end
     end
+    update_open_history();
   endfunction
 
   // the cycle engine; scenarios wait for cycle_done and change its state in between
@@ -1078,11 +1126,12 @@ module tb_ingest_buf_env
     check(cov_queued_head != 0, "no read of a word waiting for its bank");
     check(cov_scrub_write != 0 || PLAN == PLAN_CONGESTION, "no scrub write-back");
     check(cov_scrub_skip != 0, "scrubber never skipped an open word");
+    check(cov_open_met != 0, "scrubber never reached a row with an open word");
     $display(
-        "plan %0d, %0d channels of %0d bytes: bypass %0d, bank %0d, written before %0d, queued %0d, shared row %0d, drops %0d, scrub write-backs %0d, cancels %0d, skips %0d, deepest queue %0d, corrected %0d, double %0d",
+        "plan %0d, %0d channels of %0d bytes: bypass %0d, bank %0d, written before %0d, queued %0d, shared row %0d, drops %0d, scrub write-backs %0d, cancels %0d, skips %0d, open rows met %0d, deepest queue %0d, corrected %0d, double %0d",
         PLAN, CHANNELS, REGION_BYTES, cov_bypass, cov_bank, cov_written_before, cov_queued_head,
-        cov_lap_alias, drops, cov_scrub_write, cov_scrub_cancel, cov_scrub_skip, cov_queue_max,
-        sbe_count, ded_count);
+        cov_lap_alias, drops, cov_scrub_write, cov_scrub_cancel, cov_scrub_skip, cov_open_met,
+        cov_queue_max, sbe_count, ded_count);
   endtask
 
   int unsigned seed_arg;
@@ -1102,6 +1151,7 @@ module tb_ingest_buf_env
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       refs[c] = new(REGION_BYTES);
       sources[c] = new(rng);
+      for (int unsigned k = 0; k < OPEN_HISTORY; k++) open_history[c][k] = -1;
     end
     passed = 0;
     failed = 0;

@@ -100,6 +100,16 @@ package tb_ingest_buf_pkg;
       drop_events.delete();
     endfunction
 
+    // position of the next byte to store: the length byte and payload of a packet in progress
+    // count, its crc bytes do not
+    function logic [15:0] write_pointer();
+      int unsigned stored;
+      if (state != RX_BODY) return commit;
+      stored = packet.size();
+      if (stored > int'(packet[0]) + 1) stored = int'(packet[0]) + 1;
+      return commit + 16'(stored);
+    endfunction
+
     // packets whose last byte came at least four cycles ago
     function void update_visible(int unsigned cycle);
       while (commit_cycles.size() != 0 && commit_cycles[0] + COMMIT_DELAY <= cycle) begin
