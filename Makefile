@@ -19,7 +19,7 @@ JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 
 # unit testbenches: name, file list, top
-UNIT_TESTS := prim up_encoder up_framer ingest_buf readout dl_aligner dl_decoder control
+UNIT_TESTS := prim up_encoder up_framer ingest_buf readout dl_aligner dl_decoder control sram_rows
 UNIT_TOP_prim        := tb_prim
 UNIT_TOP_up_encoder  := tb_up_encoder
 UNIT_TOP_up_framer   := tb_up_framer
@@ -28,6 +28,7 @@ UNIT_TOP_readout     := tb_readout
 UNIT_TOP_dl_aligner  := tb_dl_aligner
 UNIT_TOP_dl_decoder  := tb_dl_decoder
 UNIT_TOP_control     := tb_control
+UNIT_TOP_sram_rows   := tb_sram_rows
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
 .PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean help unit-tests \
