@@ -11,7 +11,7 @@ PYTHON    ?= python3
 
 include tools/tools.mk
 
-BUILDS     := default small large thresholds
+BUILDS     := default small large thresholds odd
 TOP        := kk_fel_top
 VERILATOR  := verilator
 SLANG      := slang

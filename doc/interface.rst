@@ -52,8 +52,9 @@ The top, ``kk_fel_top``, takes one parameter ``CFG`` of type ``kk_cfg_t``
      - largest burst, in bytes
 
 The builds that ship and are linted and tested are 24 channels with 1 KiB
-regions (default), 8 channels with 512 B, 32 channels with 4 KiB, and the
-default with a lock count of 4, an unlock threshold of 4 and a window of 16.
+regions (default), 8 channels with 512 B, 32 channels with 4 KiB, 13 channels
+with 2 KiB, and the default with a lock count of 4, an unlock threshold of 4
+and a window of 16.
 
 Ports
 -----
