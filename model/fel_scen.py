@@ -708,6 +708,7 @@ class Ber(Scenario):
 class Burst32(Scenario):
     name = "burst32"
     frames = 3000
+    burst = 32
 
     def profile(self, run, channel):
         return "backlogged"
@@ -715,7 +716,7 @@ class Burst32(Scenario):
     def setup(self, run):
         frame = 30
         for channel in range(run.build.channels):
-            run.write(frame, channel_address(channel, CH_BURST_SHADOW), 32)
+            run.write(frame, channel_address(channel, CH_BURST_SHADOW), self.burst)
             frame += 6
             run.write(frame, channel_address(channel, CH_COUNT_SHADOW), 8)
             frame += 6
@@ -726,6 +727,11 @@ class Burst32(Scenario):
                              "idle_share": round(run.idle_share(self.configured), 5),
                              "from_frame": self.configured,
                              "fill_bursts": run.uplink.fill_bursts}}
+
+
+class Burst64(Burst32):
+    name = "burst64"
+    burst = 64
 
 
 class FalseResync(Scenario):
@@ -766,4 +772,4 @@ class SeuCampaign(AllChannels):
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    FalseResync, SeuCampaign)}
+    Burst64, FalseResync, SeuCampaign)}
