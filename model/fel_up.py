@@ -13,7 +13,10 @@ PAYLOAD_BYTES = 26
 UP_HEADER = (0xF6, 0x28)
 COMMIT_CYCLES = 4
 STAGE_FRAMES = 5
-STAGE_SLOTS = 3
+RING_WORDS = 64
+QUEUE_ENTRIES = 8
+GRANT_WORDS = 17
+BACKLOG_LIMIT = 16
 MAX_BURST = 128
 SKIP_SEED = 0xA5
 FLAG_PERIOD = 8
@@ -71,29 +74,36 @@ def follow_packets(payload, packet_left):
 
 
 class Record:
-    __slots__ = ("data", "kind", "header", "position", "slot", "last", "channel")
+    __slots__ = ("data", "kind", "header", "position", "burst", "last", "channel")
 
-    def __init__(self, data, kind, header, channel=0, slot=None, last=False):
+    def __init__(self, data, kind, header, channel=0, burst=None, last=False):
         self.data = data
         self.kind = kind
         self.header = header
         self.position = 0
-        self.slot = slot
+        self.burst = burst
         self.last = last
         self.channel = channel
 
 
-class Slot:
-    __slots__ = ("channel", "grant", "start", "length", "commit", "payload", "ready", "records",
-                 "free_at")
+def burst_words(start, length):
+    return (start % 8 + length + 7) // 8
 
-    def __init__(self, channel, grant, start, length, commit, payload):
+
+class Burst:
+    __slots__ = ("channel", "grant", "start", "length", "commit", "payload", "words", "entry",
+                 "first_word", "ready", "records", "free_at")
+
+    def __init__(self, channel, grant, start, length, commit, payload, entry=0, first_word=0):
         self.channel = channel
         self.grant = grant
         self.start = start
         self.length = length
         self.commit = commit
         self.payload = payload
+        self.words = burst_words(start, length)
+        self.entry = entry
+        self.first_word = first_word
         self.ready = False
         self.records = []
         self.free_at = None
@@ -166,8 +176,11 @@ class Uplink:
         self.corrupted = {}
         self.queue = PriorityQueue()
         self.registers = None
-        self.slots = [None] * STAGE_SLOTS
+        self.held = deque()
         self.ready = deque()
+        self.next_entry = 0
+        self.next_word = 0
+        self.backlog = 0
         self.current = None
         self.active = None
         self.round_robin = 0
@@ -184,6 +197,7 @@ class Uplink:
         self.payloads = []
         self.frame_bytes = []
         self.grants = []
+        self.allocations = []
         self.records = []
         self.preemptions = 0
         self.spanning_preemptions = 0
@@ -397,9 +411,7 @@ class Uplink:
         for channel in states:
             channel.read_before = channel.read
         self.last_enable = cycle
-        for index, slot in enumerate(self.slots):
-            if slot is not None and slot.free_at is not None and slot.free_at <= n:
-                self.slots[index] = None
+        self._release(n)
 
         if self.core_cycle is not None and self.core_cycle < cycle:
             self._core_reset(n)
@@ -413,21 +425,21 @@ class Uplink:
                 channel.request = True
                 self._touch(channel, "visible", cycle)
 
-        for slot in self.slots:
-            if slot is not None and not slot.ready and slot.grant + STAGE_FRAMES == n:
-                self._complete(slot, n)
+        for burst in self.held:
+            if not burst.ready and burst.grant + STAGE_FRAMES == n:
+                self._complete(burst, n)
 
         for channel in states:
             if channel.reset_cycle is not None and channel.reset_cycle < cycle:
                 if not channel.reset_pending:
                     channel.reset_pending = True
                     self._touch(channel, "reset", cycle)
-                if not any(slot is not None and slot.channel == channel.index for slot in self.slots):
+                if not any(burst.channel == channel.index for burst in self.held):
                     self._clear_channel(channel, n)
 
         if self.priority_cycle is not None and self.priority_cycle < cycle:
             self.priority_pending = True
-            if not any(slot is not None and not slot.ready for slot in self.slots):
+            if not any(not burst.ready for burst in self.held):
                 if self.active is not None:
                     self._touch(states[self.active], "status", cycle)
                 self.active = None
@@ -441,6 +453,8 @@ class Uplink:
                 self._load(channel, cycle)
 
         granted = self._grant(n)
+        granted_words = self.held[-1].words if granted is not None else 0
+        self.backlog = max(0, self.backlog + granted_words - FRAME_CYCLES)
 
         for channel in states:
             if channel.request or channel.pending:
@@ -452,6 +466,19 @@ class Uplink:
                 self._touch(channel, "status", cycle)
 
         self.payloads.append(self._build(n))
+
+    def _release(self, n):
+        while self.held and self.held[0].free_at is not None and self.held[0].free_at <= n:
+            self.held.popleft()
+        if any(burst.free_at is not None and burst.free_at <= n for burst in self.held):
+            raise ModelError("a burst was released ahead of an older one")
+
+    def free_words(self):
+        return RING_WORDS - sum(burst.words for burst in self.held)
+
+    def room(self):
+        return (len(self.held) < QUEUE_ENTRIES and self.free_words() >= GRANT_WORDS
+                and self.backlog <= BACKLOG_LIMIT)
 
     def _load(self, channel, cycle):
         if channel.burst_active != channel.burst_shadow or channel.count_active != channel.count_shadow:
@@ -471,19 +498,14 @@ class Uplink:
         if active is not None and states[active].staging is None and not self._eligible(active):
             self._end_transfer(cycle)
             active = None
-        free = None
-        for index, slot in enumerate(self.slots):
-            if slot is None:
-                free = index
-                break
-        if free is None:
+        if not self.room():
             return None
         if active is not None and self._eligible(active):
             channel = states[active]
             channel.bursts_left -= 1
             if channel.bursts_left == 0:
                 self._end_transfer(cycle)
-            self._issue(free, active, n, False)
+            self._issue(active, n, False)
             return active
         chosen = None
         for step in range(self.channels):
@@ -504,7 +526,7 @@ class Uplink:
                 self._touch(channel, "status", cycle)
         else:
             self.fill_bursts += 1
-        self._issue(free, chosen, n, fill)
+        self._issue(chosen, n, fill)
         return chosen
 
     def _end_transfer(self, cycle):
@@ -513,7 +535,7 @@ class Uplink:
         self.round_robin = (index + 1) % self.channels
         self._touch(self.channel_states[index], "status", cycle)
 
-    def _issue(self, free, index, n, fill):
+    def _issue(self, index, n, fill):
         channel = self.channel_states[index]
         length = min(channel.burst_active, channel.visible - channel.read)
         start = channel.read
@@ -523,57 +545,63 @@ class Uplink:
             payload = bytes(region[offset:offset + length])
         else:
             payload = bytes(region[offset:]) + bytes(region[:offset + length - self.region_bytes])
-        slot = Slot(index, n, start, length, channel.visible, payload)
-        self.slots[free] = slot
-        channel.staging = slot
+        burst = Burst(index, n, start, length, channel.visible, payload, self.next_entry,
+                      self.next_word)
+        if burst.words > self.free_words():
+            raise ModelError(f"burst of {burst.words} words granted with {self.free_words()} free")
+        self.held.append(burst)
+        self.next_entry = (self.next_entry + 1) % QUEUE_ENTRIES
+        self.next_word = (self.next_word + burst.words) % RING_WORDS
+        self.allocations.append((n, index, burst.entry, burst.first_word, burst.words))
+        channel.staging = burst
         stores = [channel.word_store[word % self.region_words]
                   for word in range(start // 8, (start + length - 1) // 8 + 1)]
         self.grants.append((n, index, start, length, fill, stores))
 
-    def _cut(self, slot):
+    def _cut(self, burst):
         if not self.corrupted:
             return None
-        grant_cycle = FRAME_CYCLES * slot.grant
-        done_cycle = FRAME_CYCLES * (slot.grant + STAGE_FRAMES)
-        first = slot.start // 8
-        last = (slot.start + slot.length - 1) // 8
+        grant_cycle = FRAME_CYCLES * burst.grant
+        done_cycle = FRAME_CYCLES * (burst.grant + STAGE_FRAMES)
+        first = burst.start // 8
+        last = (burst.start + burst.length - 1) // 8
         for word in range(first, last + 1):
-            flat = slot.channel * self.region_words + word % self.region_words
+            flat = burst.channel * self.region_words + word % self.region_words
             entry = self.corrupted.get(flat)
             if entry is None:
                 continue
             if grant_cycle <= entry[0] <= done_cycle:
                 raise ModelError(f"word {flat} flipped while its burst was staging")
             if entry[0] < grant_cycle and len(entry[1]) >= 2:
-                return max(0, word * 8 - slot.start)
+                return max(0, word * 8 - burst.start)
         return None
 
-    def _complete(self, slot, n):
-        channel = self.channel_states[slot.channel]
-        cut = self._cut(slot)
-        payload = slot.payload if cut is None else slot.payload[:cut]
+    def _complete(self, burst, n):
+        channel = self.channel_states[burst.channel]
+        cut = self._cut(burst)
+        payload = burst.payload if cut is None else burst.payload[:cut]
         records = []
         if payload:
             flag = channel.packet_left < len(payload) and channel.since_flag == FLAG_PERIOD - 1
-            header = record_header(KIND_DATA, slot.channel, len(payload),
+            header = record_header(KIND_DATA, burst.channel, len(payload),
                                    channel.packet_left if flag else None)
             channel.packet_left = follow_packets(payload, channel.packet_left)
             channel.since_flag = 0 if flag else min(channel.since_flag + 1, FLAG_PERIOD - 1)
             records.append((header + payload, KIND_DATA, len(header)))
         if cut is None:
-            channel.read += slot.length
+            channel.read += burst.length
         else:
-            dropped = slot.commit - (slot.start + cut)
-            records.append((marker_record(slot.channel, MARK_DED, dropped), KIND_MARKER, 3))
-            channel.read = slot.commit
+            dropped = burst.commit - (burst.start + cut)
+            records.append((marker_record(burst.channel, MARK_DED, dropped), KIND_MARKER, 3))
+            channel.read = burst.commit
             channel.packet_left = 0
             channel.since_flag = FLAG_PERIOD - 1
-            self.ded_cuts.append((n, slot.channel, cut, dropped))
+            self.ded_cuts.append((n, burst.channel, cut, dropped))
         self._touch(channel, "read", FRAME_CYCLES * n)
-        slot.records = records
-        slot.ready = True
+        burst.records = records
+        burst.ready = True
         channel.staging = None
-        self.ready.append(slot)
+        self.ready.append(burst)
 
     def _clear_channel(self, channel, n):
         dropped = (channel.visible - channel.read) & 0xFFFF
@@ -588,12 +616,13 @@ class Uplink:
         cycle = FRAME_CYCLES * n
         current = self.current
         if current is not None:
-            current.slot = None
+            current.burst = None
             if current.kind in (KIND_DATA, KIND_MARKER):
                 keep = max(current.position, current.header)
                 current.data = current.data[:keep] + bytes(len(current.data) - keep)
-        self.slots = [None] * STAGE_SLOTS
+        self.held.clear()
         self.ready.clear()
+        self.backlog = 0
         self.channel_markers.clear()
         for channel in self.channel_states:
             channel.reset_ingest()
@@ -626,12 +655,12 @@ class Uplink:
             dropped = self.channel_markers.pop(index)
             return Record(marker_record(index, MARK_CHANNEL_RESET, dropped), KIND_MARKER, 3, index)
         if self.ready:
-            slot = self.ready[0]
-            data, kind, header = slot.records.pop(0)
-            last = not slot.records
+            burst = self.ready[0]
+            data, kind, header = burst.records.pop(0)
+            last = not burst.records
             if last:
                 self.ready.popleft()
-            return Record(data, kind, header, slot.channel, slot, last)
+            return Record(data, kind, header, burst.channel, burst, last)
         return None
 
     def _build(self, n):
@@ -665,8 +694,8 @@ class Uplink:
             counts[current.kind] += take
             if current.position == len(current.data):
                 spans_from_data = opening and start > 0 and current.kind == KIND_DATA
-                if current.slot is not None and current.last:
-                    current.slot.free_at = n + 1
+                if current.burst is not None and current.last:
+                    current.burst.free_at = n + 1
                 current = None
         self.current = current
         self.frame_bytes.append(counts)

@@ -14,8 +14,9 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
-from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
-                    encode_uplink, record_header, skip_step)
+from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
+                    RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
+                    skip_step)
 
 
 def crc8_bitwise(data):
@@ -396,10 +397,10 @@ def eligible_uplink(channels=4, data=None):
 
 
 def staging(uplink, channel, grant):
-    slot = Slot(channel, grant, 0, 8, 8, bytes(8))
-    uplink.slots[uplink.slots.index(None)] = slot
-    uplink.channel_states[channel].staging = slot
-    return slot
+    burst = Burst(channel, grant, 0, 8, 8, bytes(8))
+    uplink.held.append(burst)
+    uplink.channel_states[channel].staging = burst
+    return burst
 
 
 def test_fill_burst_while_active_channel_stages():
@@ -432,12 +433,47 @@ def test_transfer_ends_when_active_channel_runs_dry():
     assert uplink.round_robin == 3
 
 
-def test_no_grant_without_free_slot():
-    uplink = eligible_uplink(data={1: 100, 2: 100, 3: 100})
-    for channel in (1, 2, 3):
-        staging(uplink, channel, 5)
-    uplink.channel_states[0].visible = 10
-    assert uplink._grant(6) is None
+def held_burst(uplink, channel, grant, words, ready=True):
+    burst = Burst(channel, grant, 0, 8 * words, 8 * words, bytes(8 * words))
+    burst.ready = ready
+    uplink.held.append(burst)
+    return burst
+
+
+def fill_ring(uplink, used):
+    grant = 0
+    while used:
+        held_burst(uplink, 1 + grant % 3, grant, min(used, 16))
+        used -= min(used, 16)
+        grant += 1
+
+
+@pytest.mark.parametrize("case, granted", [
+    ("entries 7", 0), ("entries 8", None), ("free 17", 0), ("free 16", None),
+    ("backlog 16", 0), ("backlog 17", None)])
+def test_room_at_a_grant(case, granted):
+    uplink = eligible_uplink(data={0: 10})
+    kind, value = case.split()
+    if kind == "entries":
+        for index in range(int(value)):
+            held_burst(uplink, 1 + index % 3, index, 1)
+    elif kind == "free":
+        fill_ring(uplink, RING_WORDS - int(value))
+        assert uplink.free_words() == int(value)
+    else:
+        uplink.backlog = int(value)
+    assert uplink._grant(9) == granted
+
+
+def test_room_does_not_depend_on_the_burst():
+    uplink = eligible_uplink(data={0: 3})
+    fill_ring(uplink, RING_WORDS - 16)
+    assert uplink._grant(9) is None
+    held = uplink.held.pop()
+    assert held.words == 16 and uplink.free_words() == 32
+    assert uplink._grant(10) == 0 and uplink.held[-1].words == 1
+    assert burst_words(7, 128) == 17 and burst_words(0, 128) == 16 and burst_words(5, 3) == 1
+    assert burst_words(6, 3) == 2
 
 
 def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
@@ -575,7 +611,7 @@ def test_double_bit_error_cuts_the_record():
     channel.visible = 60
     payload = bytes([39] + list(range(1, 40)))
     uplink.corrupted = {2: [100, {3, 9}]}
-    slot = Slot(0, 20, 4, 40, 60, payload)
+    slot = Burst(0, 20, 4, 40, 60, payload)
     uplink._complete(slot, 25)
     data, marker = slot.records
     header = bytes([0x60, 12, 0, crc8_bitwise([0x60, 12, 0])])
@@ -584,7 +620,7 @@ def test_double_bit_error_cuts_the_record():
     assert channel.read == 60 and channel.packet_left == 0 and channel.since_flag == 7
 
     uplink.corrupted = {0: [100, {1, 70}]}
-    slot = Slot(0, 40, 4, 40, 60, payload)
+    slot = Burst(0, 40, 4, 40, 60, payload)
     uplink._complete(slot, 45)
     assert [record[1] for record in slot.records] == [2]
     assert slot.records[0][0][3:] == bytes([0x01, 0, 56])
@@ -595,7 +631,7 @@ def test_start_flag_every_eighth_record_with_a_packet_start():
     channel = uplink.channel_states[0]
     flags = []
     for index in range(10):
-        slot = Slot(0, index, 4 * index, 4, 1000, bytes([3, 1, 2, 3]))
+        slot = Burst(0, index, 4 * index, 4, 1000, bytes([3, 1, 2, 3]))
         uplink._complete(slot, index + 5)
         flags.append(slot.records[0][0][0] >> 5 & 1)
     assert flags == [1, 0, 0, 0, 0, 0, 0, 0, 1, 0]
@@ -606,7 +642,7 @@ def test_record_selection_order():
     uplink = quiet_uplink()
     uplink.queue.push(80, b"\x02\x00\x00\x09\x01")
     uplink.channel_markers = {2: 17, 1: 5}
-    slot = Slot(3, 0, 0, 2, 2, b"\x01\x07")
+    slot = Burst(3, 0, 0, 2, 2, b"\x01\x07")
     slot.records = [(b"\x43\x02\x00\x01\x07", 1, 3)]
     uplink.ready.append(slot)
     uplink.core_markers = deque([0, 1])
