@@ -14,7 +14,8 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
-from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
+from fel_stim import Segment, channel_stimulus
+from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
                     RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
                     skip_step)
 
@@ -474,6 +475,122 @@ def test_room_does_not_depend_on_the_burst():
     assert uplink._grant(10) == 0 and uplink.held[-1].words == 1
     assert burst_words(7, 128) == 17 and burst_words(0, 128) == 16 and burst_words(5, 3) == 1
     assert burst_words(6, 3) == 2
+
+
+def watch_grants(uplink):
+    seen = []
+    grant = uplink._grant
+
+    def spy(n):
+        state = {"n": n, "held": [(burst.channel, burst.ready) for burst in uplink.held],
+                 "free": uplink.free_words(), "backlog": uplink.backlog, "room": uplink.room()}
+        state["granted"] = grant(n)
+        seen.append(state)
+        return state["granted"]
+
+    uplink._grant = spy
+    return seen
+
+
+def test_ring_admission_at_128_byte_bursts():
+    uplink = eligible_uplink(data={0: 1007, 1: 1007, 2: 1007, 3: 1007})
+    for channel in uplink.channel_states:
+        channel.read = channel.read_before = 7
+    seen = watch_grants(uplink)
+    for n in range(40):
+        uplink._enable(n)
+    assert [state["backlog"] for state in seen[:5]] == [0, 8, 16, 24, 15]
+    assert [state["granted"] for state in seen[:5]] == [0, 1, 2, None, None]
+    assert seen[4]["free"] == RING_WORDS - 3 * 17
+    assert all(words == 17 for *_, words in uplink.allocations)
+    for state in seen:
+        assert (state["granted"] is not None) == state["room"]
+        assert len(state["held"]) <= 3 and state["free"] >= 0
+    released = [state["n"] for state in seen if state["n"] > 4 and state["room"]]
+    assert released and seen[released[0] - 1]["free"] == 13
+
+
+def backlogged_uplink(channels, burst, frames, seed=3):
+    stimulus = []
+    for channel in range(channels):
+        cycles, data = channel_stimulus(seed, channel, FRAME_CYCLES * frames, channel % FRAME_CYCLES,
+                                        [Segment(0, "backlogged")])
+        stimulus.append((cycles.tolist(), data.tolist()))
+    uplink = quiet_uplink(channels, stimulus=dict(enumerate(stimulus)))
+    for channel in uplink.channel_states:
+        channel.burst_shadow = channel.burst_active = burst
+    return uplink
+
+
+def test_queue_entries_and_ring_words_wrap():
+    uplink = backlogged_uplink(10, 32, 400)
+    seen = watch_grants(uplink)
+    uplink.run(400)
+    allocations = uplink.allocations
+    assert len(allocations) > 200
+    wraps = 0
+    for before, after in zip(allocations, allocations[1:]):
+        assert after[2] == (before[2] + 1) % QUEUE_ENTRIES
+        assert after[3] == (before[3] + before[4]) % RING_WORDS
+        wraps += after[3] < before[3]
+    assert wraps > 10
+    assert max(len(state["held"]) for state in seen) == QUEUE_ENTRIES
+    for state in seen:
+        assert state["free"] >= RING_WORDS - 5 * len(state["held"])
+    sent = [channel for _, kind, channel, _ in uplink.records if kind == KIND_DATA]
+    assert sent == [channel for _, channel, *_ in allocations][:len(sent)]
+    late = uplink.frame_bytes[100:]
+    assert sum(row[KIND_IDLE] for row in late) == 0
+
+
+def test_cut_in_the_middle_of_the_ring():
+    uplink = eligible_uplink(data={0: 1000, 1: 1000, 2: 1000})
+    uplink.next_word = 40
+    uplink.corrupted = {uplink.region_words + 5: [0, {3, 40}]}
+    uplink.queue.push(95, b"\x01\x07\x02\x00\x00\x12\x34\x00")
+    seen = watch_grants(uplink)
+    for n in range(24):
+        uplink._enable(n)
+    assert uplink.allocations[:3] == [(0, 0, 0, 40, 16), (1, 1, 1, 56, 16), (2, 2, 2, 8, 16)]
+    assert uplink.ded_cuts == [(6, 1, 40, 960)]
+    order = [(kind, channel, length) for _, kind, channel, length in uplink.records if kind != KIND_IDLE]
+    assert order[:5] == [(KIND_DATA, 0, 132), (KIND_DATA, 1, 44), (KIND_PRIORITY, 0, 11),
+                         (KIND_MARKER, 1, 6), (KIND_DATA, 2, 132)]
+    marker = next(n for n, kind, _, _ in uplink.records if kind == KIND_MARKER)
+    for state in seen:
+        if 6 <= state["n"] <= marker:
+            assert (1, True) in state["held"] and state["free"] <= RING_WORDS - 32
+    assert all(channel != 1 for channel, _ in seen[marker + 1]["held"])
+
+
+def test_channel_reset_waits_for_every_queued_burst():
+    uplink = eligible_uplink(channels=3, data={0: 3000, 1: 3000})
+    seen = watch_grants(uplink)
+    n = 0
+    while True:
+        uplink._enable(n)
+        n += 1
+        queued = [burst for burst in uplink.held if burst.channel == 1 and burst.free_at is None]
+        if n > 10 and len(queued) == 2 and queued[0].ready and not queued[1].ready:
+            break
+    uplink.request_channel_reset(1, FRAME_CYCLES * n - 5)
+    written = n
+    while True:
+        holding = any(burst.channel == 1 for burst in uplink.held
+                      if burst.free_at is None or burst.free_at > n)
+        uplink._enable(n)
+        assert seen[-1]["granted"] != 1
+        if not holding:
+            break
+        assert not uplink.channel_resets and n < written + 40
+        n += 1
+    cleared = n
+    assert cleared == max(burst.free_at for burst in queued)
+    granted = [grant for grant in uplink.grants if grant[1] == 1]
+    assert granted[-1][0] < written
+    assert uplink.channel_resets == [(cleared, 1, 3000 - sum(grant[3] for grant in granted))]
+    assert [grant[1] for grant in uplink.grants if written <= grant[0] < cleared].count(0) >= 1
+    assert uplink.channel_states[1].read == 0 and uplink.channel_states[1].visible == 0
 
 
 def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
