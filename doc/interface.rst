@@ -280,12 +280,14 @@ At 4 bytes per front-end frame, 32 further byte arrivals take at least 67
 cycles (28 bytes in seven whole frames plus four in the eighth, counted from
 the last arrival of the first frame). In that time the word waits at most for
 31 writes of other channels, because the round-robin serves each of them once
-before it, for at most 17 staging reads on its bank, because the staging
-engine reads one word per cycle and consecutive words of a burst rotate over
-four banks (three bursts of 17 words give at most 13 reads on one bank in 51
-cycles, and a burst started later adds at most 4), and for two cycles of
-pipeline. The total, 50 cycles, is below 67 at 32 channels, so no queued word
-is ever overwritten. Roll-back keeps the bound because discarded words leave
+before it, for at most 25 staging reads on its bank, and for two cycles of
+pipeline. The staging engine reads at most one word per cycle, and consecutive
+words of a burst rotate over the four banks, so a burst of w words read in the
+window puts at most ``(w + 3) / 4`` reads on one bank. A burst granted at enable
+n is read in cycles 9n + 5 to 9n + 37, so at most 11 bursts have reads in a
+window of 67 cycles, and their at most 67 words give at most
+``(67 + 3 * 11) / 4 = 25`` reads on one bank. The total, 58 cycles, is below 67
+at 32 channels, so no queued word is ever overwritten. Roll-back keeps the bound because discarded words leave
 the queue and a word completed again needs eight new byte arrivals.
 
 Readout scheduler
@@ -322,12 +324,12 @@ uplink core reset is pending.
 Grant rule
 ~~~~~~~~~~
 
-At every frame enable the scheduler first completes the bursts granted five
+At every frame enable the scheduler first completes the burst granted five
 enables earlier, then applies the following steps with the state that results.
 
 1. If the active channel has a transfer, is not staging and is not eligible,
    its transfer ends and the round-robin pointer moves to the channel after it.
-2. If no staging slot is free, nothing is granted.
+2. If the staging engine has no room (see Staging engine), nothing is granted.
 3. If the active channel has a transfer and is eligible, it is granted and its
    bursts left decrease by one. When they reach zero the transfer ends and the
    round-robin pointer moves to the channel after it.
@@ -364,17 +366,101 @@ granted complete and are emitted first.
 Staging engine
 --------------
 
-A granted burst is read, one word per cycle for the whole engine, from the
-banks or from the ingest's queued and partly filled words, into one of three
-staging slots. A slot holds up to 17 words as SEC-DED codewords, corrected on
-entry and re-encoded. A burst is ready exactly five frame enables after its
-grant. At that enable its staging completes and its channel's read pointer
-advances by the burst length. The record it carries is then ready for the
-frame builder.
+A granted burst is read from the banks, or from the ingest's queued and partly
+filled words, into a ring of staging words, and is described by one entry of a
+staging queue. Every ring word holds a (72,64) SEC-DED codeword: the engine
+encodes the corrected word that it receives and corrects it again when the
+frame builder reads it.
 
-A slot is occupied from the grant until the frame builder has taken the last
-byte of its record, including a marker that follows it. A slot is free at a
-frame enable if it was released in an earlier cycle.
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - ring words
+     - 64
+   * - queue entries
+     - 8
+   * - words of a burst, w
+     - ``((S mod 8) + L + 7) / 8`` for a burst of L bytes from pointer S, 1 to 17
+   * - completion
+     - fifth frame enable after the grant
+   * - free ring words needed for a grant
+     - 17
+   * - read backlog allowed at a grant
+     - 16 words
+
+Allocation and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+A burst is held from its grant until it is released. At the grant it takes the
+next queue entry and the w ring words that follow the last word of the burst
+granted before it, wrapping from word 63 to word 0. The queue and the ring are
+therefore first in, first out, in grant order.
+
+A burst is released in the cycle in which the frame builder takes the last
+byte of its record, or of the marker that follows a cut record. Its queue entry
+and its w ring words are then free. A resource released in a cycle before a
+frame enable is free at that enable. The frame builder takes no bytes in the
+cycle of a frame enable, so a burst released while the payload of enable n is
+built is free at enable n + 1.
+
+Room
+~~~~
+
+The engine has room at a frame enable if, in the state at that enable, fewer
+than 8 bursts are held, at least 17 ring words are free and the read backlog is
+at most 16 words. The grant rule grants nothing at an enable without room.
+Because 17 words is the largest burst (128 bytes from byte 7 of a word), room
+does not depend on which channel the grant rule picks, and a grant never waits
+for the ring to fit one particular burst.
+
+Reads and the read backlog
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine requests one word per cycle, in grant order and, within a burst, in
+address order. The first word of a burst granted at enable n is requested in
+cycle 9n + 5, or, if words of earlier bursts are still to be requested then,
+in the cycle after the last of them. The engine requests a word in every cycle
+in which one is waiting.
+
+The read backlog ``B_n`` at enable n is the number of words of bursts granted
+before enable n that are requested in cycle 9n + 5 or later. With ``w_n`` the
+words of the burst granted at enable n (0 if none),
+``B_(n+1) = max(0, B_n + w_n - 9)``. B is 0 at the first enable after
+``rst_ni`` and at the first enable after an uplink core reset. A burst granted
+at enable n therefore has its last word requested by cycle 9n + 37, which
+leaves time for the three-cycle read, the packet-start scan and loading the
+record head before its completion at cycle 9n + 45.
+
+Completion
+~~~~~~~~~~
+
+A burst granted at enable n completes at enable n + 5, before the grant
+decision at that enable. Its channel's read pointer advances by the burst
+length, or is set by a cut as below, and ``pkt_left`` and ``since_flag`` take
+their values after the burst. Its records are ready for the frame builder from
+that enable, so the payload of enable n + 5 can carry them. Record selection
+takes the records of the oldest held burst, and only once it has completed.
+
+Sizes
+~~~~~
+
+At 32-byte bursts with every channel backlogged, a record of 35 or 36 bytes
+fills 1.35 frames, so about 0.74 bursts leave per frame. A burst is held for
+the five frames of staging, the frames in which its record is sent and up to
+one frame until its release is seen, about 7.4 frames in all. The link keeps
+sending channel data if enough bursts are held to cover that time, about 5.5
+bursts, and eight entries leave two to spare. A 32-byte burst takes at most 5
+words, so the entries bind before the ring.
+
+At 128-byte bursts a record fills about 5 frames and three bursts of 17 words
+cover the 11 frames of holding one burst, with one being sent, one ready and
+one staging. 64 words hold three of them, and the fourth waits for 17 free
+words. At 64 bytes up to six bursts of 9 words are held, where four are needed.
+The read backlog binds only for bursts of more than 9 words granted at
+consecutive enables, which happens after the link has been idle, so at 128
+bytes it allows three grants in a row and then one at every second enable.
 
 Packet starts
 ~~~~~~~~~~~~~
@@ -389,15 +475,28 @@ the length bytes through the burst.
 Double-bit error cut
 ~~~~~~~~~~~~~~~~~~~~
 
-If a word of the burst has a double-bit error, the record is cut before that
-word: its length becomes the number of burst bytes in the words before it (a
-cut to zero bytes sends no data record). A marker record with reason
-``0x01`` follows the cut record from the same slot, and carries the number of
-bytes dropped, ``K_g - (start + cut length)``, where ``K_g`` is the commit
-pointer seen at the grant. At completion the channel's read pointer is set to
-``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start flag of a cut
-record is decided with its cut length. The back end discards the channel's
-packet in progress on a marker.
+If a word of the burst has a double-bit error, the record is cut before the
+first such word: its length becomes the number of burst bytes in the words
+before it (a cut to zero bytes sends no data record). Every word of the burst
+is still read and counted. A marker record with reason ``0x01`` follows the
+cut record from the same burst, and carries the number of bytes dropped,
+``K_g - (start + cut length)``, where ``K_g`` is the commit pointer seen at the
+grant. Records of other sources may be selected between the cut record and its
+marker, but no record of a later burst. At completion the channel's read
+pointer is set to ``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start
+flag of a cut record is decided with its cut length. The cut burst keeps its
+entry and all w of its ring words until its marker has been taken. The back end
+discards the channel's packet in progress on a marker.
+
+Resets of held bursts
+~~~~~~~~~~~~~~~~~~~~~
+
+An uplink core reset at enable T discards every held burst, staging or ready:
+the queue and the ring are empty and the read backlog is 0 from T on, and no
+burst granted before T completes. A channel reset never removes a held burst.
+It waits until the channel holds none, as described under Resets, and other
+channels' bursts go on meanwhile. A priority reset waits only for the bursts
+staging, and bursts already ready stay queued and are sent in order.
 
 Uplink record stream
 --------------------
@@ -462,8 +561,8 @@ took. At each record boundary the next record is, in this order:
 1. a pending core-reset marker, lowest channel first;
 2. the oldest queued priority message;
 3. a pending channel-reset marker, lowest channel first;
-4. the oldest ready record of a staging slot (a data record, or the double-bit
-   marker that follows a cut record);
+4. the next record of the oldest held burst, once that burst has completed (a
+   data record, or the double-bit marker that follows a cut record);
 5. an idle record.
 
 A priority message queued in cycle t is available from the first enable after
@@ -968,13 +1067,13 @@ Resets
      -
    * - uplink core reset
      - first frame enable T after the write
-     - ingest state and queued words, pointers, scheduler contexts, staging
-       slots, frame builder records
+     - ingest state and queued words, pointers, scheduler contexts, held
+       bursts, staging ring and queue, frame builder records
      - downlink, slow-control agent, register file, priority queue, encoder
        state and frame phase
    * - channel reset
-     - first frame enable T' after the write at which the channel has no burst
-       staging or ready
+     - first frame enable T' after the write at which the channel holds no
+       burst
      - that channel's ingest, queued words, pointers and context
      - everything else
    * - priority reset
@@ -998,13 +1097,13 @@ Channel reset
 ~~~~~~~~~~~~~
 
 Written in cycle t_w, it discards channel c's input from cycle t_w + 1 and stops
-new grants to it from the next frame enable. Its burst staging completes and
-its ready records are emitted. At the first frame enable T' at which it has
-neither, the channel is cleared: its pointers are set to zero, its region is
+new grants to it from the next frame enable. Its held bursts complete and
+their records are emitted. At the first frame enable T' at which it holds no
+burst, the channel is cleared: its pointers are set to zero, its region is
 empty, the bytes it held (``K - P``) are reported in a marker with reason
 ``0x02``, and it hunts for idle from cycle T' + 1. If the previous
 channel-reset marker of the channel has not been sent by T', the new bytes are
-added to it. A channel that holds no slot is cleared at the first frame enable
+added to it. A channel that holds no burst is cleared at the first frame enable
 after the write.
 
 First access after a reset
@@ -1049,6 +1148,11 @@ Concurrent requests
      - the grant clears the pending flag and the request sets it again
    * - several records ready at one boundary
      - the order of record selection above
+   * - grant and release of another burst in one cycle
+     - both take effect; the released entry and words count as free from the
+       next frame enable
+   * - double-bit errors in several words of one burst
+     - the first one in address order sets the cut
    * - reply and status message queued in one cycle
      - the reply first
    * - pop and a new message meeting a full queue in one cycle
@@ -1104,6 +1208,20 @@ its voted cells' disagreement bits, to the monitor.
      - buffer manager
      - ``kk_open_word_t``
      - row that the scrubber must skip
+   * - scheduler
+     - staging
+     - grant: valid, channel, start P, commit ``K_g``, active burst size,
+       ``pkt_left``, ``since_flag``
+     - in cycle 9n + 3 for a grant at enable n, for one cycle
+   * - staging
+     - scheduler
+     - room, and per channel staging and holding bits
+     - sampled at each enable; staging excludes the burst completing at that
+       enable, holding includes it and every burst not yet released
+   * - staging
+     - scheduler
+     - done: valid, channel, read pointer, ``pkt_left``, ``since_flag``
+     - in the cycle of the completion enable n + 5, the values after the burst
    * - staging
      - buffer manager, every ingest
      - ``kk_rd_req_t``
