@@ -191,3 +191,81 @@ Found while writing the specification
        matches, and the scrambler makes a false match at shift seven a random
        event.
      - ``model/test_fel.py`` (distance property); top-level ``ber``
+
+Staging engine review
+---------------------
+
+The staging engine was changed from three whole slots to a ring of words with a
+queue of bursts, and the new specification was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A 128-byte burst from byte 4 of a channel's last region word, with
+       double-bit errors in that word and in a word after the region wrap, was
+       cut at a different word depending on whether "address order" meant
+       flat addresses or the stream.
+     - medium
+     - Words of a burst are read, and the first double-bit error is found, in
+       stream order, wrapping at the end of the region.
+     - ``make test TEST=readout`` (random cuts in ``ded_cut`` and
+       ``ring_cut``); top-level ``ded``
+   * - 19
+     - Two upsets in one ring word of a burst that waits about eleven frames
+       gave a double-bit error after its header had gone out, with no stated
+       outcome.
+     - medium
+     - None in the design: two upsets in one word while it is held lie outside
+       the single-upset model. The specification states that the data is sent
+       as decoded with no marker and that ring corrections are not counted.
+     - not covered; upset campaigns inject single upsets
+   * - 20
+     - An uplink core reset with only the tag of a record header sent left it
+       open whether the length and header CRC were sent or zeroed, while the
+       staging queue that held the record was emptied.
+     - medium
+     - Header bytes not yet taken are sent as stated and only the remaining
+       payload is zero. The frame builder holds the header of the record in
+       flight.
+     - top-level ``core_reset``; the split header is not forced by a test
+   * - 21
+     - A second channel reset whose T' fell while the first marker's record
+       had begun but not ended could be merged into it or sent apart.
+     - medium
+     - The new bytes are added only to a marker whose record has not begun.
+       Otherwise a new marker is sent.
+     - ``make test TEST=readout`` (two resets before the first marker is
+       taken); the begun case is not forced by a test
+   * - 22
+     - The sizing text claimed that at 128 bytes the read backlog allows a
+       grant at every second enable, which the ring never lets happen.
+     - low
+     - Replaced by the case where only the backlog binds: bursts of 17, 17 and
+       13 words at consecutive enables.
+     - ``make test TEST=readout`` (``full_ring``)
+   * - 23
+     - The concurrent case of a grant and a release named no cycle, and a
+       grant is decided at an enable, where no release occurs.
+     - low
+     - The row names the grant hand-off in cycle 9n + 3.
+     - ``make test TEST=readout`` (random)
+   * - 24
+     - With double-bit errors before and after the cut, the text did not say
+       whether ``SRAM_DED`` counts one or both.
+     - low
+     - Every word of a cut burst is read and each error in it is counted.
+     - not covered; the bank error counters are not modelled at the top level
+   * - 25
+     - Read responses in flight at an uplink core reset had no rule, and the
+       staging engine's core clear was missing from the interface table.
+     - low
+     - No request after T, data of every earlier request dropped, backlog 0 at
+       T, and the core clear listed as an input of the staging engine.
+     - ``make test TEST=readout`` (``core_reset``)

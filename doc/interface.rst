@@ -370,7 +370,10 @@ A granted burst is read from the banks, or from the ingest's queued and partly
 filled words, into a ring of staging words, and is described by one entry of a
 staging queue. Every ring word holds a (72,64) SEC-DED codeword: the engine
 encodes the corrected word that it receives and corrects it again when the
-frame builder reads it.
+frame builder reads it. Ring corrections are not counted. A double-bit error in
+a ring word needs two upsets in one word while its burst is held, which is
+outside the single-upset model of the block, and its data is sent as decoded,
+with no marker.
 
 .. list-table::
    :header-rows: 1
@@ -419,7 +422,8 @@ Reads and the read backlog
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine requests one word per cycle, in grant order and, within a burst, in
-address order. The first word of a burst granted at enable n is requested in
+stream order: from the word holding the burst's first byte, wrapping at the end
+of the channel's region. The first word of a burst granted at enable n is requested in
 cycle 9n + 5, or, if words of earlier bursts are still to be requested then,
 in the cycle after the last of them. The engine requests a word in every cycle
 in which one is waiting.
@@ -428,7 +432,7 @@ The read backlog ``B_n`` at enable n is the number of words of bursts granted
 before enable n that are requested in cycle 9n + 5 or later. With ``w_n`` the
 words of the burst granted at enable n (0 if none),
 ``B_(n+1) = max(0, B_n + w_n - 9)``. B is 0 at the first enable after
-``rst_ni`` and at the first enable after an uplink core reset. A burst granted
+``rst_ni`` and at the enable T of an uplink core reset. A burst granted
 at enable n therefore has its last word requested by cycle 9n + 37, which
 leaves time for the three-cycle read, the packet-start scan and loading the
 record head before its completion at cycle 9n + 45.
@@ -459,8 +463,11 @@ cover the 11 frames of holding one burst, with one being sent, one ready and
 one staging. 64 words hold three of them, and the fourth waits for 17 free
 words. At 64 bytes up to six bursts of 9 words are held, where four are needed.
 The read backlog binds only for bursts of more than 9 words granted at
-consecutive enables, which happens after the link has been idle, so at 128
-bytes it allows three grants in a row and then one at every second enable.
+consecutive enables. At 128 bytes the ring binds first, but bursts of 17, 17 and
+13 words granted at enables n, n + 1 and n + 2 leave 17 ring words free and
+``B = 20``, so only the backlog stops a grant at n + 3. A 17-word burst granted
+there would have its last word requested in cycle 9(n + 3) + 41, too late for
+the scan and the record head before its completion.
 
 Packet starts
 ~~~~~~~~~~~~~
@@ -478,7 +485,8 @@ Double-bit error cut
 If a word of the burst has a double-bit error, the record is cut before the
 first such word: its length becomes the number of burst bytes in the words
 before it (a cut to zero bytes sends no data record). Every word of the burst
-is still read and counted. A marker record with reason ``0x01`` follows the
+is still read, and each error in it, before or after the cut, is counted in
+``SRAM_SBE`` or ``SRAM_DED``. A marker record with reason ``0x01`` follows the
 cut record from the same burst, and carries the number of bytes dropped,
 ``K_g - (start + cut length)``, where ``K_g`` is the commit pointer seen at the
 grant. Records of other sources may be selected between the cut record and its
@@ -493,7 +501,9 @@ Resets of held bursts
 
 An uplink core reset at enable T discards every held burst, staging or ready:
 the queue and the ring are empty and the read backlog is 0 from T on, and no
-burst granted before T completes. A channel reset never removes a held burst.
+burst granted before T completes. The engine makes no request after cycle T
+and drops the data of every request made up to T, whose errors are still
+counted. A channel reset never removes a held burst.
 It waits until the channel holds none, as described under Resets, and other
 channels' bursts go on meanwhile. A priority reset waits only for the bursts
 staging, and bursts already ready stay queued and are sent in order.
@@ -1086,8 +1096,11 @@ Uplink core reset
 
 Written in cycle t_w, it takes effect at the first frame enable T after t_w.
 Every channel discards its input in cycles t_w + 1 to T and hunts for idle from
-cycle T + 1. At T, the data or marker record in flight is completed with zero
-bytes up to its stated length. A priority record in flight completes normally.
+cycle T + 1. At T, the data or marker record in flight is completed: the header
+bytes not yet taken are sent as stated, and its remaining payload bytes are
+zero. The frame builder holds the header of the record it is sending, so
+emptying the staging queue at T does not change it. A priority record in flight
+completes normally.
 Next, one marker with reason ``0x03`` and zero bytes dropped is sent for every
 channel, channel 0 first, ahead of every other record. The scrambler and the
 frame phase keep running, so the back end never loses the frame or the record
@@ -1102,8 +1115,8 @@ their records are emitted. At the first frame enable T' at which it holds no
 burst, the channel is cleared: its pointers are set to zero, its region is
 empty, the bytes it held (``K - P``) are reported in a marker with reason
 ``0x02``, and it hunts for idle from cycle T' + 1. If the previous
-channel-reset marker of the channel has not been sent by T', the new bytes are
-added to it. A channel that holds no burst is cleared at the first frame enable
+channel-reset marker of the channel is still pending at T' (its record has not
+begun), the new bytes are added to it. Otherwise a new marker is sent. A channel that holds no burst is cleared at the first frame enable
 after the write.
 
 First access after a reset
@@ -1148,11 +1161,13 @@ Concurrent requests
      - the grant clears the pending flag and the request sets it again
    * - several records ready at one boundary
      - the order of record selection above
-   * - grant and release of another burst in one cycle
+   * - grant handed to the staging engine in cycle 9n + 3 and release of an
+       older burst in the same cycle
      - both take effect; the released entry and words count as free from the
        next frame enable
    * - double-bit errors in several words of one burst
-     - the first one in address order sets the cut
+     - the first one in stream order, from the word holding P and wrapping at
+       the end of the channel's region, sets the cut
    * - reply and status message queued in one cycle
      - the reply first
    * - pop and a new message meeting a full queue in one cycle
@@ -1246,7 +1261,7 @@ its voted cells' disagreement bits, to the monitor.
      - ``kk_chm_t`` and a pop
      - lowest pending channel-reset marker
    * - scheduler
-     - frame builder
+     - frame builder, staging
      - core clear
      - one cycle at the enable T of an uplink core reset
    * - slow-control agent
