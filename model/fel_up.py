@@ -605,7 +605,8 @@ class Uplink:
 
     def _clear_channel(self, channel, n):
         dropped = (channel.visible - channel.read) & 0xFFFF
-        self.channel_markers[channel.index] = dropped
+        pending = self.channel_markers.get(channel.index, 0)
+        self.channel_markers[channel.index] = (pending + dropped) & 0xFFFF
         self.channel_resets.append((n, channel.index, dropped))
         channel.reset_ingest()
         channel.reset_context()

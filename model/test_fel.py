@@ -810,6 +810,29 @@ def test_channel_reset_reports_the_bytes_held():
     assert channel.read == 0 and channel.visible == 0 and channel.state == HUNT
 
 
+def test_second_channel_reset_adds_to_a_pending_marker():
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[2]
+    uplink.queue.push(0, bytes(8))
+    uplink.queue.push(1, bytes(8))
+    uplink.queue.push(2, bytes(8))
+    channel.visible, channel.read, channel.commit, channel.write = 40, 10, 40, 40
+    uplink.request_channel_reset(2, 4)
+    uplink._enable(1)
+    assert uplink.channel_resets == [(1, 2, 30)] and uplink.channel_markers == {2: 30}
+    channel.visible = channel.commit = channel.write = 12
+    uplink.request_channel_reset(2, 10)
+    uplink._enable(2)
+    assert uplink.channel_resets[-1] == (2, 2, 12) and not uplink.channel_markers
+    marker = bytes([0x82, 3, crc8_bitwise([0x82, 3]), 2, 0, 42])
+    assert marker in uplink.payloads[-1]
+    channel.visible = channel.commit = channel.write = 5
+    uplink.request_channel_reset(2, 19)
+    uplink._enable(3)
+    assert uplink.channel_resets[-1] == (3, 2, 5)
+    assert bytes([0x82, 3, crc8_bitwise([0x82, 3]), 2, 0, 5]) in uplink.payloads[-1]
+
+
 def test_overflow_on_second_request_while_pending():
     uplink = quiet_uplink()
     channel = uplink.channel_states[1]
