@@ -9,12 +9,15 @@ const
   WORD: 2;
   BURST: 2;
   MAX_WORDS: 2;
-  RING: 6;
+  -- five ring words let the queue entries bind alone; make model also runs the ring one word
+  -- smaller, where the ring words bind alone
+  RING: 5;
+  ENTRIES_BIND: true;
   ENTRIES: 3;
-  STAGE: 3;
-  BACKLOG: 1;
+  STAGE: 2;
+  BACKLOG: 0;
   FRAMER_GAP: 2;
-  SERVICE_BOUND: 12;
+  SERVICE_BOUND: 9;
   DED_FAULTS: 1;
   CHANNEL_RESETS: 1;
   PRIO_MESSAGES: 1;
@@ -558,3 +561,35 @@ invariant "back end never ahead of the commit pointer"
 
 invariant "bounded service"
   forall c: ch_t do waiting[c] <= SERVICE_BOUND endforall;
+
+-- each limit of the room rule stops a grant on its own, and the resets meet held bursts
+cover "queue entries alone stop a grant"
+  !ENTRIES_BIND
+  | (held = ENTRIES & RING - used_words() >= MAX_WORDS & backlog <= BACKLOG
+     & exists c: ch_t do eligible(c) endexists);
+
+cover "ring words alone stop a grant"
+  ENTRIES_BIND
+  | (held < ENTRIES & RING - used_words() < MAX_WORDS & backlog <= BACKLOG
+     & exists c: ch_t do eligible(c) endexists);
+
+cover "read backlog alone stops a grant"
+  held < ENTRIES & RING - used_words() >= MAX_WORDS & backlog > BACKLOG
+  & exists c: ch_t do eligible(c) endexists;
+
+cover "held burst wraps the ring"
+  exists i: 0..ENTRIES-1 do i < held & queue[entry_at(i)].first + queue[entry_at(i)].words > RING
+  endexists;
+
+cover "cut burst with a later burst queued behind it"
+  exists i: 0..ENTRIES-2 do i + 1 < held & queue[entry_at(i)].marker_due endexists;
+
+cover "channel reset waits for a ready burst and a staging burst"
+  exists c: ch_t do reset_pending[c]
+    & exists i: 0..ENTRIES-1 do i < held & queue[entry_at(i)].channel = c & queue[entry_at(i)].ready
+      endexists
+    & staging(c)
+  endexists;
+
+cover "core reset with bursts held and a read in flight"
+  core_pending & held >= 2 & flight.valid;
