@@ -14,6 +14,8 @@ rtl/kk_ch_ingest.sv
 rtl/kk_buf_mgr.sv
 rtl/kk_rd_scan.sv
 rtl/kk_rd_sched.sv
+rtl/kk_rd_ring.sv
+rtl/kk_rd_head.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv
 rtl/kk_up_records.sv

@@ -109,9 +109,13 @@ package kk_pkg;
   localparam logic [7:0] KK_SKIP_LFSR_SEED = 8'hA5;
 
   // readout
-  localparam int unsigned KK_STAGE_SLOTS = 3;
   localparam int unsigned KK_STAGE_FRAMES = 5;
-  localparam int unsigned KK_SLOT_WORDS = 17;
+  localparam int unsigned KK_STAGE_BURSTS = 8;
+  localparam int unsigned KK_QUEUE_W = 3;
+  localparam int unsigned KK_RING_WORDS = 64;
+  localparam int unsigned KK_RING_W = 6;
+  localparam int unsigned KK_BURST_WORDS_MAX = 17;
+  localparam int unsigned KK_READ_BACKLOG_MAX = 16;
   localparam int unsigned KK_RD_LATENCY = 3;
   localparam int unsigned KK_FLAG_PERIOD = 8;
 
@@ -356,6 +360,34 @@ package kk_pkg;
     logic      open_valid;
     kk_waddr_t open_addr;
   } kk_open_word_t;
+
+  // staging queue entry, one held burst
+  typedef logic [KK_QUEUE_W-1:0] kk_queue_index_t;
+  typedef logic [KK_RING_W-1:0] kk_ring_index_t;
+  typedef logic [KK_RING_W:0] kk_ring_ptr_t;
+
+  typedef struct packed {
+    logic           held;
+    logic           issued;
+    logic           staged;
+    logic           ready;
+    logic           cut;
+    logic           flag;
+    logic [2:0]     age;
+    kk_ch_t         channel;
+    kk_bptr_t       start;
+    kk_bptr_t       commit;
+    kk_bptr_t       finish;
+    kk_bptr_t       dropped;
+    logic [7:0]     length;
+    logic [7:0]     cut_length;
+    logic [7:0]     pkt_left;
+    logic [2:0]     since_flag;
+    logic [8:0]     entry;
+    logic [7:0]     pkt_after;
+    kk_ring_index_t first;
+    logic [4:0]     words;
+  } kk_rd_burst_t;
 
   // staging to framer
   typedef struct packed {

@@ -1,21 +1,21 @@
 module kk_rd_scan
   import kk_pkg::*;
 (
-    input  logic           clk_i,
-    input  kk_rst_t        rst_ni,
-    input  logic           clear_i,
-    input  logic           word_valid_i,
-    input  logic     [1:0] word_slot_i,
-    input  logic           word_first_i,
-    input  logic           word_last_i,
-    input  logic     [2:0] word_end_i,
-    input  kk_word_t       word_data_i,
-    input  logic     [8:0] entry_i,
-    input  logic           cut_i,
-    output logic     [1:0] scan_slot_o,
-    output logic           done_o,
-    output logic     [7:0] pkt_left_o,
-    output logic           mismatch_o
+    input  logic                  clk_i,
+    input  kk_rst_t               rst_ni,
+    input  logic                  clear_i,
+    input  logic                  word_valid_i,
+    input  kk_queue_index_t       word_burst_i,
+    input  logic                  word_first_i,
+    input  logic                  word_last_i,
+    input  logic            [2:0] word_end_i,
+    input  kk_word_t              word_data_i,
+    input  logic            [8:0] entry_i,
+    input  logic                  cut_i,
+    output kk_queue_index_t       scan_burst_o,
+    output logic                  done_o,
+    output logic            [7:0] pkt_left_o,
+    output logic                  mismatch_o
 );
 
   localparam int unsigned POS_W = 9;
@@ -25,7 +25,7 @@ module kk_rd_scan
   // one burst word on its way through the scan
   typedef struct packed {
     logic                          valid;
-    logic [1:0]                    slot;
+    kk_queue_index_t               burst;
     logic                          first;
     logic                          last;
     logic [2:0]                    end_pos;
@@ -76,7 +76,7 @@ module kk_rd_scan
   always_comb begin
     hops_d = '0;
     hops_d.valid = word_valid_i && !clear_i;
-    hops_d.slot = word_slot_i;
+    hops_d.burst = word_burst_i;
     hops_d.first = word_first_i;
     hops_d.last = word_last_i;
     hops_d.end_pos = word_end_i;
@@ -113,7 +113,7 @@ module kk_rd_scan
   assign leave = follow(jumps_q.hop, entry);
   assign run_d = (jumps_q.valid && !jumps_q.last) ? leave - position_t'(KK_WORD_BYTES) : run_q;
 
-  assign scan_slot_o = jumps_q.slot;
+  assign scan_burst_o = jumps_q.burst;
   assign done_o = jumps_q.valid && jumps_q.last;
   assign pkt_left_o = 8'(leave - position_t'(jumps_q.end_pos) - position_t'(1));
 

@@ -12,7 +12,7 @@ module kk_rd_sched
     output kk_ch_hw2reg_t     [CFG.channels-1:0] ch_hw2reg_o,
     input  logic                                 core_reset_i,
     input  logic                                 prio_reset_i,
-    input  logic                                 slot_free_i,
+    input  logic                                 room_i,
     input  logic              [CFG.channels-1:0] staging_i,
     input  logic              [CFG.channels-1:0] holding_i,
     input  logic                                 done_valid_i,
@@ -75,7 +75,7 @@ module kk_rd_sched
   // enable samples for the decision in the next cycle
   typedef struct packed {
     logic  decide;
-    logic  slot_free;
+    logic  room;
     logic  active_staging;
     mask_t eligible;
     mask_t request;
@@ -295,12 +295,12 @@ module kk_rd_sched
   assign drop = control_q.in_transfer && !sample_q.active_staging &&
       !(|(sample_q.eligible & active_bit));
   assign keep = control_q.in_transfer && !drop;
-  assign resume = sample_q.slot_free && keep && |(sample_q.eligible & active_bit);
+  assign resume = sample_q.room && keep && |(sample_q.eligible & active_bit);
 
   // a kept transfer is either resumed or staging, so its channel needs no mask here
   assign upper = sample_q.eligible & (drop ? after_active : after_rr);
   assign pick = (|upper) ? lowest(upper) : lowest(sample_q.eligible);
-  assign fresh = sample_q.slot_free && !resume && |sample_q.eligible;
+  assign fresh = sample_q.room && !resume && |sample_q.eligible;
   assign granted = !sample_q.decide ? '0 : resume ? active_bit : fresh ? pick : '0;
 
   always_comb begin
@@ -434,7 +434,7 @@ module kk_rd_sched
 
       sample_d = '{
           decide: !core_now,
-          slot_free: slot_free_i,
+          room: room_i,
           active_staging: |(staging_i & active_bit),
           eligible: eligible,
           request: '0
@@ -492,13 +492,13 @@ module kk_rd_sched
   logic rst_vote_n;
   assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
-  // one grant per frame, into a free slot, to an eligible channel
+  // one grant per frame, with room, to an eligible channel
   a_grant_once :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       grant_q.valid |=> !grant_q.valid [* 8]);
-  a_grant_free :
+  a_grant_room :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      sample_q.decide && |granted |-> sample_q.slot_free);
+      sample_q.decide && |granted |-> sample_q.room);
   a_grant_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       sample_q.decide |-> (granted & ~sample_q.eligible) == '0 && $onehot0(

@@ -27,7 +27,7 @@ module kk_readout
     output logic                                 mismatch_stage_o
 );
 
-  logic                        slot_free;
+  logic                        room;
   logic     [CFG.channels-1:0] staging;
   logic     [CFG.channels-1:0] holding;
   logic                        done_valid;
@@ -55,7 +55,7 @@ module kk_readout
       .ch_hw2reg_o         (ch_hw2reg_o),
       .core_reset_i        (core_reset_i),
       .prio_reset_i        (prio_reset_i),
-      .slot_free_i         (slot_free),
+      .room_i              (room),
       .staging_i           (staging),
       .holding_i           (holding),
       .done_valid_i        (done_valid),
@@ -94,7 +94,7 @@ module kk_readout
       .grant_burst_i     (grant_burst),
       .grant_pkt_left_i  (grant_pkt_left),
       .grant_since_flag_i(grant_since_flag),
-      .slot_free_o       (slot_free),
+      .room_o            (room),
       .staging_o         (staging),
       .holding_o         (holding),
       .done_valid_o      (done_valid),

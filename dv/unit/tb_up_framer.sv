@@ -38,7 +38,7 @@ module tb_up_framer;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned FRAME = KK_FRAME_CYCLES;
   localparam int unsigned PAYLOAD_BYTES = KK_UP_PAYLOAD_BYTES;
-  localparam int unsigned SLOTS = KK_STAGE_SLOTS;
+  localparam int unsigned SLOTS = KK_STAGE_BURSTS;
   localparam int unsigned QUEUE_DEPTH = KK_PRIO_DEPTH;
   localparam int unsigned MESSAGE_BYTES = KK_PRIO_MAX_BYTES;
   localparam int unsigned MAX_FRAMES = 8192;
