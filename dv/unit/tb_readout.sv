@@ -9,7 +9,10 @@ module tb_readout;
   localparam int R = CFG.region_bytes;
   localparam int REGION_WORDS = R / KK_WORD_BYTES;
   localparam int FRAME = KK_FRAME_CYCLES;
-  localparam int SLOTS = KK_STAGE_SLOTS;
+  localparam int BURSTS = KK_STAGE_BURSTS;
+  localparam int RING_WORDS = KK_RING_WORDS;
+  localparam int USED_MAX = KK_RING_WORDS - KK_BURST_WORDS_MAX;
+  localparam int BACKLOG_MAX = KK_READ_BACKLOG_MAX;
   localparam int STAGE_CYCLES = KK_STAGE_FRAMES * KK_FRAME_CYCLES;
   localparam int PAYLOAD_BYTES = KK_UP_PAYLOAD_BYTES;
   localparam int HALF_PERIOD = 5;
@@ -24,9 +27,11 @@ module tb_readout;
   localparam int PULL_RANDOM = 1;
   localparam int PULL_PACED = 2;
 
-  // model of one staging slot and the records it carries
+  // model of one held burst and the records it carries
   typedef struct {
     int        channel;
+    int        words;
+    int        first;
     bit [15:0] start;
     bit [15:0] commit;
     int        length;
@@ -112,46 +117,46 @@ module tb_readout;
   int unsigned         rng;
 
   // register file side
-  bit                  enable              [    N];
-  bit           [ 7:0] shadow_burst        [    N];
-  bit           [ 7:0] shadow_count        [    N];
-  bit                  pulse_reset         [    N];
-  bit                  pulse_overflow_clear[    N];
+  bit                  enable              [     N];
+  bit           [ 7:0] shadow_burst        [     N];
+  bit           [ 7:0] shadow_count        [     N];
+  bit                  pulse_reset         [     N];
+  bit                  pulse_overflow_clear[     N];
   bit                  pulse_core;
   bit                  pulse_prio;
 
   // fake ingest and buffer
-  bit           [15:0] commit              [    N];
-  bit           [15:0] shown               [    N];
-  bit           [ 7:0] stream              [    N] [       65536];
-  bit           [ 7:0] region              [    N] [           R];
-  bit                  region_bad          [    N] [REGION_WORDS];
-  bit                  poisoned            [    N] [        8192];
-  bit                  poison_next         [    N];
-  kk_rd_rsp_t          response_pipe       [    3];
+  bit           [15:0] commit              [     N];
+  bit           [15:0] shown               [     N];
+  bit           [ 7:0] stream              [     N] [       65536];
+  bit           [ 7:0] region              [     N] [           R];
+  bit                  region_bad          [     N] [REGION_WORDS];
+  bit                  poisoned            [     N] [        8192];
+  bit                  poison_next         [     N];
+  kk_rd_rsp_t          response_pipe       [     3];
 
   // traffic
   bit                  traffic_on;
-  bit                  traffic_mask        [    N];
+  bit                  traffic_mask        [     N];
   int                  traffic_load;
   int                  length_min;
   int                  length_max;
   int                  poison_rate;
 
   // model
-  bit           [15:0] m_read              [    N];
-  bit           [15:0] m_commit            [    N];
-  int                  m_pkt_left          [    N];
-  int                  m_since_flag        [    N];
-  bit                  m_pending           [    N];
-  bit                  m_overflow          [    N];
-  bit                  m_reset_request     [    N];
-  bit                  m_reset_pending     [    N];
-  bit                  m_marker_valid      [    N];
-  bit           [15:0] m_marker_dropped    [    N];
-  int                  m_burst             [    N];
-  int                  m_count             [    N];
-  int                  m_events            [    N];
+  bit           [15:0] m_read              [     N];
+  bit           [15:0] m_commit            [     N];
+  int                  m_pkt_left          [     N];
+  int                  m_since_flag        [     N];
+  bit                  m_pending           [     N];
+  bit                  m_overflow          [     N];
+  bit                  m_reset_request     [     N];
+  bit                  m_reset_pending     [     N];
+  bit                  m_marker_valid      [     N];
+  bit           [15:0] m_marker_dropped    [     N];
+  int                  m_burst             [     N];
+  int                  m_count             [     N];
+  int                  m_events            [     N];
   int                  m_rr;
   int                  m_active;
   int                  m_bursts_left;
@@ -159,25 +164,38 @@ module tb_readout;
   bit                  m_prio_request;
   bit                  m_prio_pending;
   bit                  m_core_request;
-  model_slot_t         m_slots             [    $];
-  model_grant_t        m_grants            [    $];
+  int                  m_backlog;
+  int                  m_last_words;
+  int                  m_ring_tail;
+  model_slot_t         m_slots             [     $];
+  model_grant_t        m_grants            [     $];
 
   // statistics that directed cases read
-  int                  grants_to           [    N];
-  int                  dut_grants_to       [    N];
-  longint              last_grant_cycle    [    N];
+  int                  grants_to           [     N];
+  int                  dut_grants_to       [     N];
+  longint              last_grant_cycle    [     N];
   int                  markers_ded;
-  int                  markers_reset       [    N];
+  int                  markers_reset       [     N];
   int                  core_clears;
-  int                  event_pulses        [    N];
+  int                  event_pulses        [     N];
   int                  full_pauses;
+  int                  ring_holds;
+  int                  backlog_holds;
+  int                  queue_holds;
+  int                  wrapped_grants;
+  int                  wrap_cuts;
+  bit                  poison_wrap;
+  int                  max_held;
+  int                  max_used;
+  int                  m_grants_total;
+  int                  ring_laps;
   int                  moved_drops;
   int                  marker_merges;
   bit                  measure_slots;
   int                  idle_slot_enables;
-  longint              clear_cycle         [    N];
+  longint              clear_cycle         [     N];
   int                  min_stage_slack;
-  longint              staged_cycle        [SLOTS];
+  longint              staged_cycle        [BURSTS];
 
   // framer
   int                  pull_mode;
@@ -296,6 +314,18 @@ module tb_readout;
     return 1'b0;
   endfunction
 
+  function automatic int used_words();
+    int used;
+    used = 0;
+    foreach (m_slots[i]) used += m_slots[i].words;
+    return used;
+  endfunction
+
+  // room for a grant at this enable: queue entry, ring words and read backlog
+  function automatic bit room();
+    return m_slots.size() < BURSTS && used_words() <= USED_MAX && m_backlog <= BACKLOG_MAX;
+  endfunction
+
   function automatic bit staging_any();
     foreach (m_slots[i]) begin
       if (!m_slots[i].complete) return 1'b1;
@@ -329,6 +359,9 @@ module tb_readout;
     m_prio_request = 1'b0;
     m_prio_pending = 1'b0;
     m_core_request = 1'b0;
+    m_backlog = 0;
+    m_last_words = 0;
+    m_ring_tail = 0;
     m_slots.delete();
     m_grants.delete();
     in_record = 1'b0;
@@ -358,6 +391,21 @@ module tb_readout;
     slot.cut = 1'b0;
     slot.kept = slot.length;
     words = (int'(slot.start[2:0]) + slot.length + 7) / 8;
+    slot.words = words;
+    slot.first = m_ring_tail;
+
+    // a double-bit error planted in the first word past the end of the ring
+    if (slot.first + words > RING_WORDS) begin
+      wrapped_grants++;
+      if (poison_wrap) begin
+        int word;
+        word = (int'(slot.start) / 8 + RING_WORDS - slot.first) % 8192;
+        poisoned[channel][word] = 1'b1;
+        region_bad[channel][word%REGION_WORDS] = 1'b1;
+        wrap_cuts++;
+      end
+    end
+
     for (int w = 0; w < words; w++) begin
       int word;
       word = (int'(slot.start) / 8 + w) % 8192;
@@ -403,6 +451,11 @@ module tb_readout;
     bit        prio_now;
     bit        prio_done;
     int        granted;
+
+    // read backlog after the previous enable's grant
+    m_backlog = m_backlog + m_last_words - FRAME;
+    if (m_backlog < 0) m_backlog = 0;
+    m_last_words = 0;
 
     // completions
     foreach (m_slots[i]) begin
@@ -458,6 +511,8 @@ module tb_readout;
       m_in_transfer = 1'b0;
       m_prio_pending = 1'b0;
       m_core_request = 1'b0;
+      m_backlog = 0;
+      m_ring_tail = 0;
       in_record = 1'b0;
       taken = 0;
       return;
@@ -496,7 +551,7 @@ module tb_readout;
     // grant rule
     granted = -1;
     if (m_in_transfer && !staging(m_active) && !eligible[m_active]) begin
-      if (m_slots.size() < SLOTS && first_from(
+      if (room() && first_from(
               eligible, m_rr
           ) != first_from(
               eligible, next_channel(m_active)
@@ -506,7 +561,12 @@ module tb_readout;
       m_in_transfer = 1'b0;
       m_rr = next_channel(m_active);
     end
-    if (m_slots.size() < SLOTS) begin
+    if (!room() && first_from(eligible, 0) >= 0) begin
+      if (m_slots.size() == BURSTS) queue_holds++;
+      else if (used_words() > USED_MAX) ring_holds++;
+      else backlog_holds++;
+    end
+    if (room()) begin
       if (m_in_transfer && eligible[m_active]) begin
         granted = m_active;
         m_bursts_left--;
@@ -531,11 +591,19 @@ module tb_readout;
       end
     end
 
-    if (measure_slots && granted < 0 && m_slots.size() < SLOTS) idle_slot_enables++;
+    if (measure_slots && granted < 0 && room()) idle_slot_enables++;
 
     if (granted >= 0) begin
       model_grant_t grant;
-      m_slots.push_back(make_slot(granted, visible[granted]));
+      model_slot_t  slot;
+      slot = make_slot(granted, visible[granted]);
+      m_slots.push_back(slot);
+      m_last_words = slot.words;
+      if (m_ring_tail + slot.words >= RING_WORDS) ring_laps++;
+      m_ring_tail = (m_ring_tail + slot.words) % RING_WORDS;
+      if (m_slots.size() > max_held) max_held = m_slots.size();
+      if (used_words() > max_used) max_used = used_words();
+      m_grants_total++;
       grant.channel = granted;
       grant.start   = m_read[granted];
       grant.commit  = visible[granted];
@@ -652,7 +720,7 @@ module tb_readout;
       if (cycle < pause_until) return;
       if (pause_rate > 0 && chance(pause_rate)) begin
         pause_until = cycle + longint'(pick(FRAME, 10 * FRAME));
-        if (m_slots.size() == SLOTS) full_pauses++;
+        if (!room()) full_pauses++;
         return;
       end
       if (pull_mode == PULL_RANDOM && !chance(75)) return;
@@ -784,14 +852,14 @@ module tb_readout;
       fail("voter mismatch without an upset");
     end
 
-    // staging slack, seen on the slot flags
-    for (int s = 0; s < SLOTS; s++) begin
-      if (dut.u_stage.slot_q[s].occupied && dut.u_stage.slot_d[s].staged &&
-          !dut.u_stage.slot_q[s].staged) begin
-        staged_cycle[s] = cycle;
+    // staging slack, seen on the queue entries
+    for (int b = 0; b < BURSTS; b++) begin
+      if (dut.u_stage.burst_q[b].held && dut.u_stage.burst_d[b].staged &&
+          !dut.u_stage.burst_q[b].staged) begin
+        staged_cycle[b] = cycle;
       end
-      if (dut.u_stage.due[s] && int'(cycle - staged_cycle[s]) < min_stage_slack) begin
-        min_stage_slack = int'(cycle - staged_cycle[s]);
+      if (dut.u_stage.due[b] && int'(cycle - staged_cycle[b]) < min_stage_slack) begin
+        min_stage_slack = int'(cycle - staged_cycle[b]);
       end
     end
 
@@ -1020,6 +1088,16 @@ module tb_readout;
     measure_idle = 1'b0;
     idle_records = 0;
     full_pauses = 0;
+    ring_holds = 0;
+    backlog_holds = 0;
+    queue_holds = 0;
+    wrapped_grants = 0;
+    wrap_cuts = 0;
+    poison_wrap = 1'b0;
+    max_held = 0;
+    max_used = 0;
+    m_grants_total = 0;
+    ring_laps = 0;
     moved_drops = 0;
     marker_merges = 0;
     measure_slots = 1'b0;
@@ -1176,7 +1254,7 @@ module tb_readout;
     pull_mode = PULL_PACED;
     pause_rate = 15;
     run_frames(400);
-    if (full_pauses == 0) fail("no pause reached three held slots");
+    if (full_pauses == 0) fail("no pause reached a staging engine without room");
     drain();
   endtask
 
@@ -1429,6 +1507,155 @@ module tb_readout;
     drain();
   endtask
 
+  // three large bursts at consecutive enables fill the read backlog, and a fourth fills the ring
+  task automatic case_full_ring();
+    int sizes[4];
+    start_case(23);
+    sizes = '{128, 128, 96, 128};
+    for (int c = 0; c < N; c++) enable[c] = c < 4;
+    for (int c = 0; c < 4; c++) begin
+      set_config(c, sizes[c], 1);
+      add_packet(c, 6);
+    end
+    run_frames(14);
+    for (int c = 0; c < 4; c++) begin
+      if (m_read[c] != 16'd7) fail("setup did not leave the pointer at 7");
+    end
+
+    // 17, 17 and 13 words, then 17 more that wait for the backlog
+    pause_until = cycle + 40 * FRAME;
+    for (int c = 0; c < 4; c++) begin
+      add_packet(c, 250);
+      run_to_enable();
+      step();
+    end
+    run_frames(12);
+    $display("full ring: %0d backlog holds, %0d ring holds, %0d words used at most", backlog_holds,
+             ring_holds, max_used);
+    if (backlog_holds == 0) fail("no grant held back by the read backlog");
+    if (ring_holds == 0) fail("no grant held back by a full ring");
+    if (max_used != RING_WORDS) fail("the ring never filled");
+    drain();
+  endtask
+
+  // short bursts behind a paused framer fill the queue, and its indexes wrap many times
+  task automatic case_queue_wrap();
+    start_case(24);
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 12, 1);
+      traffic_mask[c] = c < 12;
+      enable[c] = c < 12;
+    end
+    traffic_on = 1'b1;
+    traffic_load = 400;
+    length_min = 5;
+    length_max = 20;
+    pull_mode = PULL_PACED;
+    for (int k = 0; k < 8; k++) begin
+      pause_until = cycle + 12 * FRAME;
+      run_frames(25);
+    end
+    $display("queue wrap: %0d grants, %0d queue holds, %0d held at most, %0d ring laps",
+             m_grants_total, queue_holds, max_held, ring_laps);
+    if (queue_holds == 0 || max_held != BURSTS) fail("the queue never filled");
+    if (m_grants_total < 4 * BURSTS) fail("too few grants to wrap the queue");
+    if (ring_laps < 2) fail("too few laps of the ring");
+    drain();
+  endtask
+
+  // double-bit errors in words that lie past the end of the ring
+  task automatic case_ring_cut();
+    start_case(25);
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 61, 1);
+      traffic_mask[c] = c == 4 || c == 9;
+      enable[c] = c == 4 || c == 9;
+    end
+    traffic_on = 1'b1;
+    traffic_load = 600;
+    length_min = 20;
+    length_max = 60;
+    pull_mode = PULL_PACED;
+    run_frames(10);
+    poison_wrap = 1'b1;
+    for (int f = 0; f < 600 && wrap_cuts < 4; f++) run_frames(1);
+    if (wrap_cuts < 4) fail("too few bursts wrapped around the ring");
+    poison_wrap = 1'b0;
+    run_frames(20);
+    $display(
+        "ring cut: %0d grants, %0d ring laps, %0d cuts past the ring end, %0d double-bit markers",
+        m_grants_total, ring_laps, wrap_cuts, markers_ded);
+    if (markers_ded < wrap_cuts) fail("a cut past the ring end sent no marker");
+    drain();
+  endtask
+
+  // a channel reset while several ready bursts of the channel wait in the queue
+  task automatic case_reset_queued();
+    int     target;
+    int     queued;
+    longint written;
+    start_case(26);
+    target = 6;
+    for (int c = 0; c < N; c++) begin
+      set_config(c, 16, 8);
+      traffic_mask[c] = c == target || c == target + 1;
+      enable[c] = c == target || c == target + 1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      repeat (20) offer_packet(target, pick(20, 40));
+      repeat (20) offer_packet(target + 1, pick(20, 40));
+      traffic_on = 1'b1;
+      traffic_load = 300;
+      length_min = 20;
+      length_max = 40;
+      pull_mode = PULL_PACED;
+      run_frames(4);
+      pause_until = cycle + 30 * FRAME;
+      run_frames(24);
+      queued = 0;
+      foreach (m_slots[i]) begin
+        if (m_slots[i].channel == target) queued++;
+      end
+      pulse_reset[target] = 1'b1;
+      written = cycle;
+      step();
+      while (clear_cycle[target] < written) step();
+      $display("reset with queued bursts: %0d held at the write, cleared %0d cycles later", queued,
+               clear_cycle[target] - written);
+      if (queued < 2) fail("fewer than two bursts of the channel held at the reset");
+      if (holding(target)) fail("channel cleared while it held a burst");
+      run_frames(10);
+    end
+    if (markers_reset[target] != 2) fail("channel reset markers missing");
+    drain();
+  endtask
+
+  // every channel backlogged: no idle record in steady state at 32, 64 and 128 bytes
+  task automatic case_link_fill();
+    int sizes[3];
+    sizes = '{32, 64, 128};
+    for (int k = 0; k < 3; k++) begin
+      start_case(27 + k);
+      for (int c = 0; c < N; c++) begin
+        set_config(c, sizes[k], sizes[k] == 128 ? 1 : 8);
+        repeat (10) offer_packet(c, pick(20, 80));
+      end
+      traffic_on = 1'b1;
+      traffic_load = 900;
+      length_min = 20;
+      length_max = 80;
+      pull_mode = PULL_PACED;
+      run_frames(60);
+      measure_idle = 1'b1;
+      run_frames(400);
+      measure_idle = 1'b0;
+      $display("link fill: %0d idle records in 400 frames at burst %0d, %0d held at most",
+               idle_records, sizes[k], max_held);
+      if (idle_records != 0) fail($sformatf("idle records at burst %0d", sizes[k]));
+      drain();
+    end
+  endtask
+
   task automatic case_random(int seed);
     start_case(seed);
     for (int c = 0; c < N; c++) set_config(c, pick(1, 128), pick(1, 6));
@@ -1481,7 +1708,7 @@ module tb_readout;
     end
   endtask
 
-  localparam int DIRECTED_CASES = 12;
+  localparam int DIRECTED_CASES = 17;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -1494,7 +1721,12 @@ module tb_readout;
       "three_grants",
       "fill_bursts",
       "core_reset",
-      "transfer_drop"
+      "transfer_drop",
+      "full_ring",
+      "queue_wrap",
+      "ring_cut",
+      "reset_queued",
+      "link_fill"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -1514,6 +1746,11 @@ module tb_readout;
       9: case_fill_bursts();
       10: case_core_reset();
       11: case_transfer_drop();
+      12: case_full_ring();
+      13: case_queue_wrap();
+      14: case_ring_cut();
+      15: case_reset_queued();
+      16: case_link_fill();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
