@@ -14,8 +14,10 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
-from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
-                    encode_uplink, record_header, skip_step)
+from fel_stim import Segment, channel_stimulus
+from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
+                    RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
+                    skip_step)
 
 
 def crc8_bitwise(data):
@@ -396,10 +398,10 @@ def eligible_uplink(channels=4, data=None):
 
 
 def staging(uplink, channel, grant):
-    slot = Slot(channel, grant, 0, 8, 8, bytes(8))
-    uplink.slots[uplink.slots.index(None)] = slot
-    uplink.channel_states[channel].staging = slot
-    return slot
+    burst = Burst(channel, grant, 0, 8, 8, bytes(8))
+    uplink.held.append(burst)
+    uplink.channel_states[channel].staging = burst
+    return burst
 
 
 def test_fill_burst_while_active_channel_stages():
@@ -432,12 +434,163 @@ def test_transfer_ends_when_active_channel_runs_dry():
     assert uplink.round_robin == 3
 
 
-def test_no_grant_without_free_slot():
-    uplink = eligible_uplink(data={1: 100, 2: 100, 3: 100})
-    for channel in (1, 2, 3):
-        staging(uplink, channel, 5)
-    uplink.channel_states[0].visible = 10
-    assert uplink._grant(6) is None
+def held_burst(uplink, channel, grant, words, ready=True):
+    burst = Burst(channel, grant, 0, 8 * words, 8 * words, bytes(8 * words))
+    burst.ready = ready
+    uplink.held.append(burst)
+    return burst
+
+
+def fill_ring(uplink, used):
+    grant = 0
+    while used:
+        held_burst(uplink, 1 + grant % 3, grant, min(used, 16))
+        used -= min(used, 16)
+        grant += 1
+
+
+@pytest.mark.parametrize("case, granted", [
+    ("entries 7", 0), ("entries 8", None), ("free 17", 0), ("free 16", None),
+    ("backlog 16", 0), ("backlog 17", None)])
+def test_room_at_a_grant(case, granted):
+    uplink = eligible_uplink(data={0: 10})
+    kind, value = case.split()
+    if kind == "entries":
+        for index in range(int(value)):
+            held_burst(uplink, 1 + index % 3, index, 1)
+    elif kind == "free":
+        fill_ring(uplink, RING_WORDS - int(value))
+        assert uplink.free_words() == int(value)
+    else:
+        uplink.backlog = int(value)
+    assert uplink._grant(9) == granted
+
+
+def test_room_does_not_depend_on_the_burst():
+    uplink = eligible_uplink(data={0: 3})
+    fill_ring(uplink, RING_WORDS - 16)
+    assert uplink._grant(9) is None
+    held = uplink.held.pop()
+    assert held.words == 16 and uplink.free_words() == 32
+    assert uplink._grant(10) == 0 and uplink.held[-1].words == 1
+    assert burst_words(7, 128) == 17 and burst_words(0, 128) == 16 and burst_words(5, 3) == 1
+    assert burst_words(6, 3) == 2
+
+
+def watch_grants(uplink):
+    seen = []
+    grant = uplink._grant
+
+    def spy(n):
+        state = {"n": n, "held": [(burst.channel, burst.ready) for burst in uplink.held],
+                 "free": uplink.free_words(), "backlog": uplink.backlog, "room": uplink.room()}
+        state["granted"] = grant(n)
+        seen.append(state)
+        return state["granted"]
+
+    uplink._grant = spy
+    return seen
+
+
+def test_ring_admission_at_128_byte_bursts():
+    uplink = eligible_uplink(data={0: 1007, 1: 1007, 2: 1007, 3: 1007})
+    for channel in uplink.channel_states:
+        channel.read = channel.read_before = 7
+    seen = watch_grants(uplink)
+    for n in range(40):
+        uplink._enable(n)
+    assert [state["backlog"] for state in seen[:5]] == [0, 8, 16, 24, 15]
+    assert [state["granted"] for state in seen[:5]] == [0, 1, 2, None, None]
+    assert seen[4]["free"] == RING_WORDS - 3 * 17
+    assert all(words == 17 for *_, words in uplink.allocations)
+    for state in seen:
+        assert (state["granted"] is not None) == state["room"]
+        assert len(state["held"]) <= 3 and state["free"] >= 0
+    released = [state["n"] for state in seen if state["n"] > 4 and state["room"]]
+    assert released and seen[released[0] - 1]["free"] == 13
+
+
+def backlogged_uplink(channels, burst, frames, seed=3):
+    stimulus = []
+    for channel in range(channels):
+        cycles, data = channel_stimulus(seed, channel, FRAME_CYCLES * frames, channel % FRAME_CYCLES,
+                                        [Segment(0, "backlogged")])
+        stimulus.append((cycles.tolist(), data.tolist()))
+    uplink = quiet_uplink(channels, stimulus=dict(enumerate(stimulus)))
+    for channel in uplink.channel_states:
+        channel.burst_shadow = channel.burst_active = burst
+    return uplink
+
+
+def test_queue_entries_and_ring_words_wrap():
+    uplink = backlogged_uplink(10, 32, 400)
+    seen = watch_grants(uplink)
+    uplink.run(400)
+    allocations = uplink.allocations
+    assert len(allocations) > 200
+    wraps = 0
+    for before, after in zip(allocations, allocations[1:]):
+        assert after[2] == (before[2] + 1) % QUEUE_ENTRIES
+        assert after[3] == (before[3] + before[4]) % RING_WORDS
+        wraps += after[3] < before[3]
+    assert wraps > 10
+    assert max(len(state["held"]) for state in seen) == QUEUE_ENTRIES
+    for state in seen:
+        assert state["free"] >= RING_WORDS - 5 * len(state["held"])
+    sent = [channel for _, kind, channel, _ in uplink.records if kind == KIND_DATA]
+    assert sent == [channel for _, channel, *_ in allocations][:len(sent)]
+    late = uplink.frame_bytes[100:]
+    assert sum(row[KIND_IDLE] for row in late) == 0
+
+
+def test_cut_in_the_middle_of_the_ring():
+    uplink = eligible_uplink(data={0: 1000, 1: 1000, 2: 1000})
+    uplink.next_word = 40
+    uplink.corrupted = {uplink.region_words + 5: [0, {3, 40}]}
+    uplink.queue.push(95, b"\x01\x07\x02\x00\x00\x12\x34\x00")
+    seen = watch_grants(uplink)
+    for n in range(24):
+        uplink._enable(n)
+    assert uplink.allocations[:3] == [(0, 0, 0, 40, 16), (1, 1, 1, 56, 16), (2, 2, 2, 8, 16)]
+    assert uplink.ded_cuts == [(6, 1, 40, 960)]
+    order = [(kind, channel, length) for _, kind, channel, length in uplink.records if kind != KIND_IDLE]
+    assert order[:5] == [(KIND_DATA, 0, 132), (KIND_DATA, 1, 44), (KIND_PRIORITY, 0, 11),
+                         (KIND_MARKER, 1, 6), (KIND_DATA, 2, 132)]
+    marker = next(n for n, kind, _, _ in uplink.records if kind == KIND_MARKER)
+    for state in seen:
+        if 6 <= state["n"] <= marker:
+            assert (1, True) in state["held"] and state["free"] <= RING_WORDS - 32
+    assert all(channel != 1 for channel, _ in seen[marker + 1]["held"])
+
+
+def test_channel_reset_waits_for_every_queued_burst():
+    uplink = eligible_uplink(channels=3, data={0: 3000, 1: 3000})
+    seen = watch_grants(uplink)
+    n = 0
+    while True:
+        uplink._enable(n)
+        n += 1
+        queued = [burst for burst in uplink.held if burst.channel == 1 and burst.free_at is None]
+        if n > 10 and len(queued) == 2 and queued[0].ready and not queued[1].ready:
+            break
+    uplink.request_channel_reset(1, FRAME_CYCLES * n - 5)
+    written = n
+    while True:
+        holding = any(burst.channel == 1 for burst in uplink.held
+                      if burst.free_at is None or burst.free_at > n)
+        uplink._enable(n)
+        assert seen[-1]["granted"] != 1
+        if not holding:
+            break
+        assert not uplink.channel_resets and n < written + 40
+        n += 1
+    cleared = n
+    assert cleared == max(burst.free_at for burst in queued)
+    granted = [grant for grant in uplink.grants if grant[1] == 1]
+    assert granted[-1][0] < written
+    assert uplink.channel_resets == [(cleared, 1, 3000 - sum(grant[3] for grant in granted))]
+    assert [grant[1] for grant in uplink.grants if written <= grant[0] < cleared].count(0) >= 1
+    assert uplink.channel_states[1].read == 0 and uplink.channel_states[1].visible == 0
 
 
 def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
@@ -575,7 +728,7 @@ def test_double_bit_error_cuts_the_record():
     channel.visible = 60
     payload = bytes([39] + list(range(1, 40)))
     uplink.corrupted = {2: [100, {3, 9}]}
-    slot = Slot(0, 20, 4, 40, 60, payload)
+    slot = Burst(0, 20, 4, 40, 60, payload)
     uplink._complete(slot, 25)
     data, marker = slot.records
     header = bytes([0x60, 12, 0, crc8_bitwise([0x60, 12, 0])])
@@ -584,7 +737,7 @@ def test_double_bit_error_cuts_the_record():
     assert channel.read == 60 and channel.packet_left == 0 and channel.since_flag == 7
 
     uplink.corrupted = {0: [100, {1, 70}]}
-    slot = Slot(0, 40, 4, 40, 60, payload)
+    slot = Burst(0, 40, 4, 40, 60, payload)
     uplink._complete(slot, 45)
     assert [record[1] for record in slot.records] == [2]
     assert slot.records[0][0][3:] == bytes([0x01, 0, 56])
@@ -595,7 +748,7 @@ def test_start_flag_every_eighth_record_with_a_packet_start():
     channel = uplink.channel_states[0]
     flags = []
     for index in range(10):
-        slot = Slot(0, index, 4 * index, 4, 1000, bytes([3, 1, 2, 3]))
+        slot = Burst(0, index, 4 * index, 4, 1000, bytes([3, 1, 2, 3]))
         uplink._complete(slot, index + 5)
         flags.append(slot.records[0][0][0] >> 5 & 1)
     assert flags == [1, 0, 0, 0, 0, 0, 0, 0, 1, 0]
@@ -606,7 +759,7 @@ def test_record_selection_order():
     uplink = quiet_uplink()
     uplink.queue.push(80, b"\x02\x00\x00\x09\x01")
     uplink.channel_markers = {2: 17, 1: 5}
-    slot = Slot(3, 0, 0, 2, 2, b"\x01\x07")
+    slot = Burst(3, 0, 0, 2, 2, b"\x01\x07")
     slot.records = [(b"\x43\x02\x00\x01\x07", 1, 3)]
     uplink.ready.append(slot)
     uplink.core_markers = deque([0, 1])
