@@ -288,8 +288,9 @@ window puts at most ``(w + 3) / 4`` reads on one bank. A burst granted at enable
 n is read in cycles 9n + 5 to 9n + 37, so at most 11 bursts have reads in a
 window of 67 cycles, and their at most 67 words give at most
 ``(67 + 3 * 11) / 4 = 25`` reads on one bank. The total, 58 cycles, is below 67
-at 32 channels, so no queued word is ever overwritten. Roll-back keeps the bound because discarded words leave
-the queue and a word completed again needs eight new byte arrivals.
+at 32 channels, so no queued word is ever overwritten. Roll-back keeps the
+bound because discarded words leave the queue and a word completed again needs
+eight new byte arrivals.
 
 Readout scheduler
 -----------------
@@ -386,7 +387,7 @@ with no marker.
    * - queue entries
      - 8
    * - words of a burst, w
-     - ``((S mod 8) + L + 7) / 8`` for a burst of L bytes from pointer S, 1 to 17
+     - ``((S mod 8) + L + 7) / 8`` for L bytes from pointer S, 1 to 17
    * - completion
      - fifth frame enable after the grant
    * - free ring words needed for a grant
@@ -424,17 +425,17 @@ Reads and the read backlog
 
 The engine requests one word per cycle, in grant order and, within a burst, in
 stream order: from the word holding the burst's first byte, wrapping at the end
-of the channel's region. The first word of a burst granted at enable n is requested in
-cycle 9n + 5, or, if words of earlier bursts are still to be requested then,
-in the cycle after the last of them. The engine requests a word in every cycle
-in which one is waiting.
+of the channel's region. The first word of a burst granted at enable n is
+requested in cycle 9n + 5, or, if words of earlier bursts are still to be
+requested then, in the cycle after the last of them. The engine requests a word
+in every cycle in which one is waiting.
 
 The read backlog ``B_n`` at enable n is the number of words of bursts granted
 before enable n that are requested in cycle 9n + 5 or later. With ``w_n`` the
 words of the burst granted at enable n (0 if none),
 ``B_(n+1) = max(0, B_n + w_n - 9)``. B is 0 at the first enable after
-``rst_ni`` and at the enable T of an uplink core reset. A burst granted
-at enable n therefore has its last word requested by cycle 9n + 37, which
+``rst_ni`` and at the enable T of an uplink core reset. A burst granted at
+enable n therefore has its last word requested by cycle 9n + 37, which
 leaves time for the three-cycle read, the packet-start scan and loading the
 record head before its completion at cycle 9n + 45.
 
@@ -504,9 +505,9 @@ An uplink core reset at enable T discards every held burst, staging or ready:
 the queue and the ring are empty and the read backlog is 0 from T on, and no
 burst granted before T completes. The engine makes no request after cycle T
 and drops the data of every request made up to T, whose errors are still
-counted. A channel reset never removes a held burst.
-It waits until the channel holds none, as described under Resets, and other
-channels' bursts go on meanwhile. A priority reset waits only for the bursts
+counted. A channel reset never removes a held burst. It waits until the channel
+holds none, as described under Resets, and other channels' bursts go on
+meanwhile. A priority reset waits only for the bursts
 staging, and bursts already ready stay queued and are sent in order.
 
 Uplink record stream
@@ -1117,8 +1118,9 @@ burst, the channel is cleared: its pointers are set to zero, its region is
 empty, the bytes it held (``K - P``) are reported in a marker with reason
 ``0x02``, and it hunts for idle from cycle T' + 1. If the previous
 channel-reset marker of the channel is still pending at T' (its record has not
-begun), the new bytes are added to it. Otherwise a new marker is sent. A channel that holds no burst is cleared at the first frame enable
-after the write.
+begun), the new bytes are added to it. Otherwise a new marker is sent. A
+channel that holds no burst is cleared at the first frame enable after the
+write.
 
 First access after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
