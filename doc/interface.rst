@@ -979,7 +979,8 @@ Global registers
 
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
-9 slow control, 10 register file, 11 monitor and reset tree.
+9 slow control, 10 register file, 11 monitor and reset tree. The frame
+timer's cells count as the frame builder's.
 
 Upset monitor
 ~~~~~~~~~~~~~
