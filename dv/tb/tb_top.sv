@@ -134,6 +134,7 @@ module tb_top;
   int unlock_target;
   int relocks_min;
   int spread_target;
+  string plan_path;
 
   logic [31:0] meta[MetaWords];
   action_t actions[];
@@ -145,6 +146,9 @@ module tb_top;
   int first_phase;
   bit running;
   bit alarm_seen;
+  logic alarm_last;
+  int alarm_changes[$];
+  logic alarm_values[$];
 
   initial begin
     clk_i = 1'b0;
@@ -254,6 +258,9 @@ module tb_top;
     u_bcnt.restart();
     u_upsets.restart();
     next_action = 0;
+    alarm_last = 1'b0;
+    alarm_changes.delete();
+    alarm_values.delete();
     power_up(traffic_from);
     checking = 1'b1;
     for (cycle = 0; cycle < last; cycle++) begin
@@ -267,6 +274,11 @@ module tb_top;
       u_fe.drive(cycle);
       u_dl.drive(cycle);
       if (u_upsets.injected > 0 && seu_alarm_o) alarm_seen = 1'b1;
+      if (seu_alarm_o !== alarm_last) begin
+        alarm_changes.push_back(cycle);
+        alarm_values.push_back(seu_alarm_o);
+      end
+      alarm_last = seu_alarm_o;
       play_actions(cycle);
       u_upsets.apply(cycle);
       @(posedge clk_i);
@@ -337,6 +349,29 @@ module tb_top;
     end
   endtask
 
+  // first pass of an upset test, which only draws the schedule for the model
+  task automatic draw_upset_plan();
+    int frames;
+    seed   = int'(plusarg_int("SEED", 1));
+    upsets = plusarg_int("UPSETS", 0);
+    frames = plusarg_int("UPSET_FRAMES", 0);
+    if (upsets <= 0 || frames <= 0) $fatal(1, "+UPSET_PLAN_ONLY needs +UPSETS=n and +UPSET_FRAMES=n");
+    if (!$value$plusargs("UPSET_PLAN=%s", plan_path)) $fatal(1, "+UPSET_PLAN_ONLY needs +UPSET_PLAN=file");
+    random_seed(seed);
+    u_upsets.plan(upsets, frames * FrameCycles);
+    u_upsets.write_plan(plan_path);
+    $finish;
+  endtask
+
+  // cycles in which seu_alarm_o changed, for comparison with the model
+  task automatic write_alarm_changes(input string dir);
+    int fd;
+    fd = $fopen({dir, "/alarm.txt"}, "w");
+    if (fd == 0) $fatal(1, "cannot write %s/alarm.txt", dir);
+    foreach (alarm_changes[i]) $fdisplay(fd, "%0d %b", alarm_changes[i], alarm_values[i]);
+    $fclose(fd);
+  endtask
+
   function automatic int plusarg_int(input string name, input int fallback);
     int value;
     if ($value$plusargs({name, "=%d"}, value)) return value;
@@ -351,6 +386,7 @@ module tb_top;
     running  = 1'b0;
     #(ResetSkew) rst_ni = 1'b0;
     cycle   = -1;
+    if ($test$plusargs("UPSET_PLAN_ONLY")) draw_upset_plan();
     if (!$value$plusargs("VEC=%s", vec_dir)) $fatal(1, "+VEC=dir is required");
     if (!$value$plusargs("OUT=%s", out_dir)) out_dir = ".";
     seed          = int'(plusarg_int("SEED", 1));
@@ -382,6 +418,7 @@ module tb_top;
     if (end_cycle < cycles) end_cycle = cycles;
     if (reset_at >= end_cycle) $fatal(1, "+RESET_AT=%0d is past the end of the vectors", reset_at);
     if (upsets > 0) u_upsets.plan(upsets, cycles);
+    if (upsets > 0 && $value$plusargs("UPSET_PLAN=%s", plan_path)) u_upsets.check_plan(plan_path);
 
     running = 1'b1;
     if (reset_at >= 0) run_pass(reset_at, -1);
@@ -389,6 +426,7 @@ module tb_top;
     running = 1'b0;
 
     u_up.write(out_dir);
+    if (upsets > 0) write_alarm_changes(out_dir);
     report_figures();
     report();
     $display("%0d passed, %0d failed", total_passed(), total_failed());

@@ -26,6 +26,8 @@ module tb_upsets;
   localparam int UpsetWidth[1] = '{1};
   localparam int UpsetGroup[1] = '{0};
   localparam int UpsetCopy[1] = '{0};
+  localparam int UpsetUnit[1] = '{0};
+  localparam int UpsetStage[1] = '{0};
 
   task automatic upset_force(input int slot, input int site, input logic [UpsetWidthMax-1:0] mask);
     $fatal(1, "upset %0d/%0d/%0b asked of a build without upset sites", slot, site, mask);
@@ -127,6 +129,58 @@ module tb_upsets;
     end
     $display("upset plan: %0d events over %0d sites, one in %0d a pair", count, UpsetSites, PairEvery);
     if (count < UpsetSites) $display("upset plan reaches %0d of the %0d sites", count, UpsetSites);
+  endtask
+
+  // plan file, one line per upset, read by the reference model
+  localparam string PlanHeader = "event cycle unit site bit copy group pair stage";
+
+  function automatic string plan_line(int index, bit second);
+    int site;
+    int bit_index;
+    bit pair;
+    pair = schedule[index].site_b >= 0;
+    site = second ? schedule[index].site_b : schedule[index].site_a;
+    bit_index = second ? schedule[index].bit_b : schedule[index].bit_a;
+    return $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d %0d", index, schedule[index].cycle, UpsetUnit[site], site,
+                     bit_index, UpsetCopy[site], UpsetGroup[site], pair, UpsetStage[site]);
+  endfunction
+
+  task automatic write_plan(input string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "cannot write the upset plan %s", path);
+    $fdisplay(fd, "%s", PlanHeader);
+    foreach (schedule[i]) begin
+      $fdisplay(fd, "%s", plan_line(i, 1'b0));
+      if (schedule[i].site_b >= 0) $fdisplay(fd, "%s", plan_line(i, 1'b1));
+    end
+    $fclose(fd);
+    $display("upset plan written to %s", path);
+  endtask
+
+  // the model predicted the run from this file, so the draw of this run must match it line by line
+  task automatic check_plan(input string path);
+    int fd;
+    int lines;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot read the upset plan %s", path);
+    if ($fgets(text, fd) == 0 || text != {PlanHeader, "\n"}) $fatal(1, "%s does not start with the plan header", path);
+    lines = 0;
+    foreach (schedule[i]) begin
+      for (int second = 0; second < 2; second++) begin
+        if (second == 1 && schedule[i].site_b < 0) continue;
+        if ($fgets(text, fd) == 0) $fatal(1, "%s ends at event %0d", path, i);
+        if (text != {plan_line(i, second[0]), "\n"}) begin
+          $fatal(1, "%s differs from this run's draw at event %0d:\n  file %s  drawn %s", path, i, text,
+                 plan_line(i, second[0]));
+        end
+        lines++;
+      end
+    end
+    if ($fgets(text, fd) != 0 && text != "") $fatal(1, "%s holds more than the %0d upsets drawn", path, lines);
+    $fclose(fd);
+    $display("upset plan matches %s, %0d upsets", path, lines);
   endtask
 
   task automatic restart();
