@@ -9,6 +9,7 @@ import numpy as np
 
 from fel_sc import CMD_READ, CMD_WRITE, request_frames, request_words
 from fel_scen import SCENARIOS, Build, Run
+from fel_seu import read_plan
 from fel_stim import fe_lines
 
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
@@ -69,6 +70,10 @@ def write_vectors(run, out):
             build.orbit, run.seed]
     write_rows(os.path.join(out, "meta.hex"), be_bytes(meta, 4))
 
+    with open(os.path.join(out, "alarm.txt"), "w") as handle:
+        for cycle, value in run.monitor.changes(run.cycles):
+            handle.write(f"{cycle} {value}\n")
+
     summary = run.summary()
     summary["uplink_frames"] = len(uplink)
     with open(os.path.join(out, "summary.json"), "w") as handle:
@@ -83,8 +88,9 @@ def command_vectors(args):
     frames = args.frames if args.frames is not None else scenario.frames
     ber = args.ber if args.ber is not None else scenario.ber
     slip = args.slip if args.slip is not None else scenario.slip
+    upsets = read_plan(args.upsets) if args.upsets else ()
     began = time.time()
-    run = Run(build, scenario, frames, args.seed, ber, slip).execute()
+    run = Run(build, scenario, frames, args.seed, ber, slip, upsets).execute()
     summary = write_vectors(run, args.out)
     print(f"{scenario.name}: {run.cycles} cycles, {summary['uplink_frames']} uplink frames, "
           f"{summary['fc_events']} fc lines, {len(run.timeline.lock_changes)} lock changes, "
@@ -158,6 +164,7 @@ def main(argv=None):
     vectors.add_argument("--unlock", type=int, default=8)
     vectors.add_argument("--window", type=int, default=64)
     vectors.add_argument("--orbit", type=int, default=3564)
+    vectors.add_argument("--upsets", help="upset plan drawn by the testbench")
     vectors.set_defaults(handler=command_vectors)
 
     decode = commands.add_parser("decode", help="decode captured uplink frames")

@@ -43,6 +43,9 @@ COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLIC
             "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
 SEU_UNITS = 12
 
+# reads closer than this to a change of the value are not predicted
+READ_MARGIN = 4
+
 CH_CONTROL = 0
 CH_STATUS = 1
 CH_BURST_ACTIVE = 2
@@ -199,6 +202,7 @@ class RegisterFile:
         self.dl_control = 0
         self.clears = {name: -1 for name in COUNTERS}
         self.last_reply = None
+        self.monitor = None
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -211,6 +215,8 @@ class RegisterFile:
             return self.uplink.queue.lost_cycles
         if name in ("SRAM_SBE", "SRAM_DED"):
             raise UnmodelledRegister(f"{name} depends on scrub timing")
+        if name.startswith("ALIGN_RESYNC") and self._upsets():
+            raise UnmodelledRegister(f"{name} under upsets")
         return []
 
     def _dl_status(self, cycle):
@@ -246,11 +252,13 @@ class RegisterFile:
         if address == ADDR_DL_STATUS:
             return self._dl_status(cycle)
         if address == ADDR_SEU_STATUS:
-            return 0
+            return self._seu_status(cycle)
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
             name = COUNTERS[address - ADDR_COUNTER_BASE]
             return _count(self._counter_events(name), self.clears[name], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
+            if self._upsets():
+                raise UnmodelledRegister("SEU_* counters under upsets")
             return 0
         channel, offset = self._channel(address)
         if channel is not None:
@@ -263,6 +271,8 @@ class RegisterFile:
                 self.uplink.request_core_reset(cycle)
             if data & 2:
                 self.uplink.request_priority_reset(cycle)
+            if data & 4 and self.monitor is not None:
+                self.monitor.clear(cycle)
             return True
         if address == ADDR_UP_MODE:
             if data & 3 in (1, 2):
@@ -291,6 +301,16 @@ class RegisterFile:
             self.uplink.write_channel_register(channel, offset, data, cycle)
             return True
         return False
+
+    def _upsets(self):
+        return self.monitor is not None and bool(self.monitor.upsets)
+
+    def _seu_status(self, cycle):
+        if self.monitor is None:
+            return 0
+        if not self.monitor.settled(cycle, READ_MARGIN):
+            raise AmbiguousRead("SEU_STATUS read near an alarm change", cycle)
+        return int(self.monitor.alarm(cycle))
 
     def _channel(self, address):
         if address < ADDR_CHANNEL_BASE:

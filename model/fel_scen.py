@@ -11,6 +11,8 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     CH_COMMIT_POINTER, CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW,
                     CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
                     AmbiguousRead, RegisterFile, request_words, start_word)
+from fel_sc import ADDR_SEU_STATUS
+from fel_seu import ALARM_LATENCY, AlarmMonitor
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, Uplink, encode_uplink)
@@ -41,7 +43,7 @@ def channel_address(channel, offset):
 
 
 class Run:
-    def __init__(self, build, scenario, frames, seed, ber, slip):
+    def __init__(self, build, scenario, frames, seed, ber, slip, upsets=()):
         self.build = build
         self.scenario = scenario
         self.frames = frames
@@ -56,6 +58,10 @@ class Run:
         self.flips = []
         self.restarts = {}
         self.delays = {}
+        self.upsets = list(upsets)
+        late = [upset for upset in self.upsets if upset.cycle >= self.cycles]
+        if late:
+            raise ValueError(f"upset in cycle {late[0].cycle} is past the {self.cycles} cycles of the run")
         rng = np.random.default_rng([seed, 1])
         self.drop = int(rng.integers(0, FRAME_BITS))
         self.scrambler_state = int(rng.integers(0, 1 << 23))
@@ -150,6 +156,9 @@ class Run:
         self.registers = RegisterFile(self.build.channels, self.build.region, self.uplink,
                                       self.timeline, self.agent, self.receiver.periods)
         self.uplink.registers = self.registers
+        self.monitor = AlarmMonitor(self.upsets)
+        self.uplink.monitor = self.monitor
+        self.registers.monitor = self.monitor
         self.uplink.run(self.frames)
 
     def execute(self, attempts=40):

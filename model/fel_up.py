@@ -181,6 +181,8 @@ class Uplink:
         self.status_sequence = 0
         self.status_interval = STATUS_INTERVAL_RESET
         self.status_write = None
+        self.monitor = None
+        self.statuses = []
         self.payloads = []
         self.frame_bytes = []
         self.grants = []
@@ -675,7 +677,9 @@ class Uplink:
     def _status(self, n):
         cycle = FRAME_CYCLES * n
         if self.status_timer >= self.status_interval - 1:
-            message = status_message(self.status_sequence, n, self.timeline.locked(cycle))
+            alarm = self.monitor.alarm(cycle) if self.monitor is not None else False
+            message = status_message(self.status_sequence, n, self.timeline.locked(cycle), alarm)
+            self.statuses.append((n, message))
             self.queue.push(cycle, message)
             self.status_sequence += 1
             self.status_timer = 0

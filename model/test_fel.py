@@ -14,6 +14,8 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
+from fel_seu import (PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_OTHER, STAGE_SYNC_SECOND, AlarmMonitor,
+                     Upset, read_plan)
 from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
                     encode_uplink, record_header, skip_step)
 
@@ -698,3 +700,49 @@ def test_decode_exit_status(tmp_path):
     fel.write_rows(path, frames)
     assert fel.main(["decode", str(path)]) == 1
     assert fel.main(["decode", str(path), "--allow-errors"]) == 0
+
+
+def upset(cycle, stage=0, unit=4):
+    return Upset(0, cycle, unit, 20, 0, 0 if stage == 0 else 3, 7 if stage == 0 else -1, False, stage)
+
+
+def test_alarm_follows_each_kind_of_upset():
+    copy = AlarmMonitor([upset(100)])
+    assert [copy.alarm(cycle) for cycle in (100, 101, 102)] == [False, False, True]
+    second = AlarmMonitor([upset(100, STAGE_SYNC_SECOND)])
+    assert second.events == [100, 101] and not second.alarm(101) and second.alarm(102)
+    first = AlarmMonitor([upset(100, STAGE_SYNC_FIRST)])
+    assert first.events == [101, 102] and not first.alarm(102) and first.alarm(103)
+    assert not AlarmMonitor([upset(100, STAGE_SYNC_OTHER)]).alarm(200)
+
+
+def test_alarm_clear_and_disagreement_in_one_cycle():
+    monitor = AlarmMonitor([upset(100), upset(150)])
+    monitor.clear(150)
+    assert monitor.alarm(152) and monitor.changes(300) == [(102, 1)]
+    monitor = AlarmMonitor([upset(100), upset(151)])
+    monitor.clear(150)
+    assert monitor.alarm(151) and not monitor.alarm(152) and monitor.alarm(153)
+    assert monitor.changes(300) == [(102, 1), (152, 0), (153, 1)]
+
+
+def test_upset_plan_round_trip(tmp_path):
+    path = tmp_path / "upsets.txt"
+    path.write_text(PLAN_HEADER + "\n0 64 11 0 0 3 -1 0 1\n1 80 4 300 5 2 90 1 0\n1 80 9 700 1 0 210 1 0\n")
+    plan = read_plan(str(path))
+    assert [item.cycle for item in plan] == [64, 80, 80] and plan[1].pair and not plan[0].pair
+    assert AlarmMonitor(plan).events == [65, 66, 80]
+    path.write_text("cycle site\n64 0\n")
+    with pytest.raises(ValueError):
+        read_plan(str(path))
+
+
+def test_status_message_carries_the_alarm():
+    uplink = quiet_uplink()
+    uplink.monitor = AlarmMonitor([upset(9 * 1023 - 2)])
+    uplink.run(1024)
+    assert uplink.statuses[0] == (1023, status_message(0, 1023, True, True))
+    uplink = quiet_uplink()
+    uplink.monitor = AlarmMonitor([upset(9 * 1023 - 1)])
+    uplink.run(1024)
+    assert uplink.statuses[0] == (1023, status_message(0, 1023, True, False))

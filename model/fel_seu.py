@@ -1,0 +1,100 @@
+import bisect
+from dataclasses import dataclass
+
+PLAN_HEADER = "event cycle unit site bit copy group pair stage"
+
+# stage of a site: a voted copy, the first or second flop of a reset
+# synchronizer, or a synchronizer flop outside the reset path
+STAGE_COPY = 0
+STAGE_SYNC_FIRST = 1
+STAGE_SYNC_SECOND = 2
+STAGE_SYNC_OTHER = 3
+
+ALARM_LATENCY = 2
+MONITOR_UNIT = 11
+
+
+@dataclass(frozen=True)
+class Upset:
+    event: int
+    cycle: int
+    unit: int
+    site: int
+    bit: int
+    copy: int
+    group: int
+    pair: bool
+    stage: int
+
+
+def read_plan(path):
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0].strip() != PLAN_HEADER:
+        raise ValueError(f"{path}: the first line must be '{PLAN_HEADER}'")
+    upsets = []
+    for number, line in enumerate(lines[1:], 2):
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != len(PLAN_HEADER.split()):
+            raise ValueError(f"{path}:{number}: {len(fields)} fields")
+        event, cycle, unit, site, bit, copy, group, pair, stage = (int(field) for field in fields)
+        if stage not in (STAGE_COPY, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, STAGE_SYNC_OTHER):
+            raise ValueError(f"{path}:{number}: unknown stage {stage}")
+        if upsets and cycle < upsets[-1].cycle:
+            raise ValueError(f"{path}:{number}: not in cycle order")
+        upsets.append(Upset(event, cycle, unit, site, bit, copy, group, bool(pair), stage))
+    return upsets
+
+
+def disagreement_cycles(upset):
+    """Cycles in which the upset makes some unit disagree."""
+    if upset.stage == STAGE_COPY:
+        return [upset.cycle]
+    if upset.stage == STAGE_SYNC_SECOND:
+        return [upset.cycle, upset.cycle + 1]
+    if upset.stage == STAGE_SYNC_FIRST:
+        return [upset.cycle + 1, upset.cycle + 2]
+    return []
+
+
+class AlarmMonitor:
+    """seu_alarm_o from the disagreements of an upset plan and the alarm clears."""
+
+    def __init__(self, upsets=()):
+        self.upsets = list(upsets)
+        self.events = sorted({cycle for upset in self.upsets for cycle in disagreement_cycles(upset)})
+        self.clears = []
+
+    def clear(self, cycle):
+        if self.clears and cycle < self.clears[-1]:
+            raise ValueError("alarm clears out of order")
+        self.clears.append(cycle)
+
+    def alarm(self, cycle):
+        # high in cycle c when the last disagreement up to c - 2 has no clear after it up to c - 2
+        horizon = cycle - ALARM_LATENCY
+        index = bisect.bisect_right(self.events, horizon)
+        if index == 0:
+            return False
+        last = self.events[index - 1]
+        return bisect.bisect_right(self.clears, horizon) == bisect.bisect_right(self.clears, last)
+
+    def changes(self, end):
+        """(cycle, value) of every change of seu_alarm_o before cycle end."""
+        points = sorted({cycle + ALARM_LATENCY for cycle in self.events + self.clears})
+        out = []
+        value = False
+        for cycle in points:
+            if cycle >= end:
+                break
+            now = self.alarm(cycle)
+            if now != value:
+                out.append((cycle, int(now)))
+                value = now
+        return out
+
+    def settled(self, cycle, margin):
+        """True when seu_alarm_o does not change within margin cycles of cycle."""
+        return len({self.alarm(probe) for probe in range(cycle - margin, cycle + margin + 1)}) == 1
