@@ -23,6 +23,7 @@ UP_HEADER = bytes([0xF6, 0x28])
 PAYLOAD_BYTES = 26
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
+FRAME_CYCLES = 9
 
 
 class Test:
@@ -237,6 +238,62 @@ def channel_share(up_hex, from_frame=None):
     return 100.0 * sum(window) / len(window)
 
 
+# simulator command line of one run; None and a reason when it cannot be built
+
+def simulation(test, args, binaries, folder, plusargs):
+    if args.sim == "verilator":
+        binary, problem = binaries[(test.build, test.upsets)]
+        if problem:
+            return None, None, problem
+        command = [binary, "+verilator+seed+%d" % args.seed, "+verilator+rand+reset+2"] + plusargs
+        return command, folder, None
+    runner = os.environ.get("SIM_RUN")
+    random_start = os.environ.get("SIM_RANDOM")
+    if not runner or random_start is None:
+        return None, None, "SIM_RUN and SIM_RANDOM must come from the make include"
+    command = shlex.split(runner) + ["-f", team_file_list(args.build_dir, test.build, test.upsets),
+                                     "--top", "tb_top", "--seed", str(args.seed)]
+    command += shlex.split(random_start) + plusargs
+    return command, ROOT, None
+
+
+def draw_upsets(test, args, binaries, folder, model_options, plusargs):
+    """First pass of an upset test: the testbench draws its schedule and writes it for the model."""
+    if "--frames" not in model_options:
+        return None, "an upset test needs --frames in its model options"
+    frames = int(model_options[model_options.index("--frames") + 1])
+    count = [item for item in plusargs if item.startswith("+UPSETS=")]
+    plan = os.path.join(folder, "upsets.txt")
+    command, cwd, problem = simulation(test, args, binaries, folder, [
+        "+UPSET_PLAN_ONLY", "+UPSET_PLAN=" + plan, "+UPSET_FRAMES=%d" % frames, "+SEED=%d" % args.seed] + count)
+    if problem:
+        return None, problem
+    with open(os.path.join(folder, "plan.log"), "w") as output:
+        result = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, timeout=args.timeout)
+    if result.returncode != 0 or not os.path.exists(plan):
+        return None, "upset plan not drawn (exit %d), see %s" % (result.returncode,
+                                                               os.path.join(folder, "plan.log"))
+    return plan, None
+
+
+def alarm_changes(path):
+    with open(path) as handle:
+        return [tuple(int(field) for field in line.split()) for line in handle if line.strip()]
+
+
+def compare_alarm(expected_file, seen_file, cycles):
+    """First difference between the predicted and the seen changes of seu_alarm_o, or None."""
+    expected = alarm_changes(expected_file)
+    seen = [change for change in alarm_changes(seen_file) if change[0] < cycles]
+    for index in range(max(len(expected), len(seen))):
+        want = expected[index] if index < len(expected) else None
+        got = seen[index] if index < len(seen) else None
+        if want != got:
+            return "change %d of seu_alarm_o: expected %s, seen %s" % (
+                index, "cycle %d to %d" % want if want else "none", "cycle %d to %d" % got if got else "none")
+    return None
+
+
 # one test
 
 def run_one(test, args, binaries, log):
@@ -264,6 +321,13 @@ def run_one(test, args, binaries, log):
             index = model_options.index("--frames") + 1
             needed = (args.upsets * 16 + 256) // 9
             model_options[index] = str(max(int(model_options[index]), needed))
+    plan = None
+    if test.upsets:
+        plan, problem = draw_upsets(test, args, binaries, folder, model_options, plusargs)
+        if problem:
+            return finish(False, problem)
+        model_options += ["--upsets", plan]
+        plusargs.append("+UPSET_PLAN=" + plan)
     command = [sys.executable, MODEL, "vectors"] + model_options + ["--seed", str(seed), "--out", vec]
     with open(os.path.join(folder, "model.log"), "w") as output:
         result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
@@ -271,26 +335,16 @@ def run_one(test, args, binaries, log):
         return finish(False, "model failed, see %s" % os.path.join(folder, "model.log"))
 
     plusargs = ["+VEC=" + vec, "+OUT=" + out, "+SEED=%d" % seed] + plusargs
-    if args.sim == "verilator":
-        binary, problem = binaries[(test.build, test.upsets)]
-        if problem:
-            return finish(False, problem)
-        command = [binary, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + plusargs
-        if args.coverage:
-            os.makedirs(args.coverage, exist_ok=True)
-            command.append("+verilator+coverage+file+" + os.path.join(
-                os.path.abspath(args.coverage), "%s_%d.dat" % (test.name, seed)))
-    else:
-        runner = os.environ.get("SIM_RUN")
-        random_start = os.environ.get("SIM_RANDOM")
-        if not runner or random_start is None:
-            return finish(False, "SIM_RUN and SIM_RANDOM must come from the make include")
-        command = shlex.split(runner) + ["-f", team_file_list(args.build_dir, test.build, test.upsets),
-                                         "--top", "tb_top", "--seed", str(seed)]
-        command += shlex.split(random_start) + plusargs
+    command, cwd, problem = simulation(test, args, binaries, folder, plusargs)
+    if problem:
+        return finish(False, problem)
+    if args.sim == "verilator" and args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
+        command.append("+verilator+coverage+file+" + os.path.join(
+            os.path.abspath(args.coverage), "%s_%d.dat" % (test.name, seed)))
     try:
         with open(os.path.join(folder, "sim.log"), "w") as output:
-            result = subprocess.run(command, cwd=ROOT if args.sim == "team" else folder, stdout=output,
+            result = subprocess.run(command, cwd=cwd, stdout=output,
                                     stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return finish(False, "no result after %d s" % args.timeout)
@@ -318,6 +372,18 @@ def run_one(test, args, binaries, log):
             share_ok = False
             lines.append("FIGURE channel_data_share none >=%s%% (%s)" % (target, error))
 
+    alarm_ok = True
+    if plan is not None and result.returncode == 0:
+        try:
+            with open(os.path.join(vec, "meta.hex")) as handle:
+                cycles = int(handle.readline(), 16)
+            difference = compare_alarm(os.path.join(vec, "alarm.txt"), os.path.join(out, "alarm.txt"), cycles)
+        except (OSError, ValueError) as error:
+            difference = "alarm changes not compared: %s" % error
+        if difference:
+            alarm_ok = False
+            lines.append("FAIL " + difference)
+
     if result.returncode != 0 or summary is None:
         tail = [line for line in text[-6:] if line not in lines]
         return finish(False, "simulation failed (exit %d), see %s\n%s"
@@ -326,6 +392,8 @@ def run_one(test, args, binaries, log):
         return finish(False, "%d checks failed" % summary[1] if summary[1] else "no checks ran")
     if not share_ok:
         return finish(False, "channel-data share below target")
+    if not alarm_ok:
+        return finish(False, "seu_alarm_o differs from the model")
     return finish(True)
 
 
