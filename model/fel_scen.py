@@ -772,7 +772,81 @@ class SeuCampaign(AllChannels):
             frame += 150
 
 
+class SeuAlarm(AllChannels):
+    name = "seu_alarm"
+    frames = 3000
+    fc_rate = 0.1
+    interval_frame = 40
+    status_at_least = 2
+
+    def __init__(self):
+        self.clean_clear = None
+        self.coincident_clear = None
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the seu_alarm scenario needs an upset plan")
+        run.write(self.interval_frame, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        if self.clean_clear is None:
+            return
+        run.write(self.clean_clear[0], ADDR_CONTROL, 0x0004, "alarm clear after the last upset")
+        run.write(self.coincident_clear[0], ADDR_CONTROL, 0x0004, "alarm clear with a disagreement")
+        run.read(self.clean_clear[0] + 8, ADDR_SEU_STATUS)
+
+    def _frame_at(self, run, cycle):
+        """Last frame whose request has its register access in cycle or before, if one is free."""
+        frame = (cycle - run.access_cycle(0)) // FRAME_CYCLES - 2
+        while run.access_cycle(frame + 1) <= cycle:
+            frame += 1
+        if frame < self.interval_frame + 8 or frame > run.frames - 20:
+            return None
+        return frame
+
+    def _place(self, run):
+        # A clear with its access after the last disagreement before a status
+        # enable shows there as a clear flag. A second clear with its access in
+        # the cycle of such a last disagreement must leave the flag set.
+        events = run.monitor.events
+        for n, _ in run.uplink.statuses:
+            horizon = FRAME_CYCLES * n - ALARM_LATENCY
+            before = [cycle for cycle in events if cycle <= horizon]
+            if not before:
+                continue
+            last = before[-1]
+            if self.clean_clear is None:
+                frame = self._frame_at(run, horizon)
+                if frame is not None and run.access_cycle(frame) > last:
+                    self.clean_clear = (frame, n)
+                    continue
+            if self.coincident_clear is None:
+                frame = self._frame_at(run, last)
+                if (frame is not None and run.access_cycle(frame) == last
+                        and (self.clean_clear is None or frame > self.clean_clear[0] + 16)):
+                    self.coincident_clear = (frame, n)
+            if self.clean_clear and self.coincident_clear:
+                return
+        raise RuntimeError("no status enables leave room for both alarm clears")
+
+    def retry(self, run):
+        if self.clean_clear is None:
+            self._place(run)
+            return REPLAN
+        flags = {n: message[4] for n, message in run.uplink.statuses}
+        raised = sum(1 for value in flags.values() if value & 2)
+        clears = sorted(access.cycle for access in run.accesses if access.address == ADDR_CONTROL)
+        if (raised < self.status_at_least or flags[self.clean_clear[1]] & 2
+                or not flags[self.coincident_clear[1]] & 2 or len(clears) != 2):
+            raise RuntimeError("the alarm clears did not land as placed")
+        return None
+
+    def summary(self, run):
+        flags = [message[4] for _, message in run.uplink.statuses]
+        return {"measured": {"status_messages": len(flags),
+                             "status_alarm_set": sum(1 for value in flags if value & 2),
+                             "clean_clear": self.clean_clear, "coincident_clear": self.coincident_clear}}
+
+
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    FalseResync, SeuCampaign)}
+    FalseResync, SeuCampaign, SeuAlarm)}
