@@ -3,12 +3,10 @@ from dataclasses import dataclass
 
 PLAN_HEADER = "event cycle unit site bit copy group pair stage"
 
-# stage of a site: a voted copy, the first or second flop of a reset
-# synchronizer, or a synchronizer flop outside the reset path
+# stage of a site: a voted copy, or the first or second flop of a reset synchronizer
 STAGE_COPY = 0
 STAGE_SYNC_FIRST = 1
 STAGE_SYNC_SECOND = 2
-STAGE_SYNC_OTHER = 3
 
 ALARM_LATENCY = 2
 MONITOR_UNIT = 11
@@ -40,7 +38,7 @@ def read_plan(path):
         if len(fields) != len(PLAN_HEADER.split()):
             raise ValueError(f"{path}:{number}: {len(fields)} fields")
         event, cycle, unit, site, bit, copy, group, pair, stage = (int(field) for field in fields)
-        if stage not in (STAGE_COPY, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, STAGE_SYNC_OTHER):
+        if stage not in (STAGE_COPY, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND):
             raise ValueError(f"{path}:{number}: unknown stage {stage}")
         if upsets and cycle < upsets[-1].cycle:
             raise ValueError(f"{path}:{number}: not in cycle order")
@@ -54,9 +52,7 @@ def disagreement_cycles(upset):
         return [upset.cycle]
     if upset.stage == STAGE_SYNC_SECOND:
         return [upset.cycle, upset.cycle + 1]
-    if upset.stage == STAGE_SYNC_FIRST:
-        return [upset.cycle + 1, upset.cycle + 2]
-    return []
+    return [upset.cycle + 1, upset.cycle + 2]
 
 
 class AlarmMonitor:

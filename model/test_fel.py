@@ -14,8 +14,7 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
-from fel_seu import (PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_OTHER, STAGE_SYNC_SECOND, AlarmMonitor,
-                     Upset, read_plan)
+from fel_seu import PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, AlarmMonitor, Upset, read_plan
 from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
                     encode_uplink, record_header, skip_step)
 
@@ -713,7 +712,6 @@ def test_alarm_follows_each_kind_of_upset():
     assert second.events == [100, 101] and not second.alarm(101) and second.alarm(102)
     first = AlarmMonitor([upset(100, STAGE_SYNC_FIRST)])
     assert first.events == [101, 102] and not first.alarm(102) and first.alarm(103)
-    assert not AlarmMonitor([upset(100, STAGE_SYNC_OTHER)]).alarm(200)
 
 
 def test_alarm_clear_and_disagreement_in_one_cycle():
