@@ -203,6 +203,7 @@ class RegisterFile:
         self.clears = {name: -1 for name in COUNTERS}
         self.last_reply = None
         self.monitor = None
+        self.seu_clears = [-1] * SEU_UNITS
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -257,9 +258,10 @@ class RegisterFile:
             name = COUNTERS[address - ADDR_COUNTER_BASE]
             return _count(self._counter_events(name), self.clears[name], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
-            if self._upsets():
-                raise UnmodelledRegister("SEU_* counters under upsets")
-            return 0
+            if self.monitor is None:
+                return 0
+            unit = address - ADDR_SEU_BASE
+            return self.monitor.count(unit, self.seu_clears[unit], cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             return self.uplink.channel_register(channel, offset, cycle)
@@ -295,6 +297,7 @@ class RegisterFile:
             self.clears[COUNTERS[address - ADDR_COUNTER_BASE]] = cycle
             return True
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
+            self.seu_clears[address - ADDR_SEU_BASE] = cycle
             return True
         channel, offset = self._channel(address)
         if channel is not None:

@@ -10,6 +10,7 @@ STAGE_SYNC_SECOND = 2
 
 ALARM_LATENCY = 2
 MONITOR_UNIT = 11
+COUNTER_MAX = 0xFFFF
 
 
 @dataclass(frozen=True)
@@ -63,6 +64,15 @@ class AlarmMonitor:
         self.events = sorted({cycle for upset in self.upsets for cycle in disagreement_cycles(upset)})
         self.clears = []
 
+        # while the synchronized resets differ, and in the cycle after, only the reset tree counts
+        held = {cycle for upset in self.upsets if upset.stage != STAGE_COPY
+                for cycle in disagreement_cycles(upset)}
+        units = {MONITOR_UNIT: set(held)}
+        for upset in self.upsets:
+            if upset.stage == STAGE_COPY and upset.cycle not in held:
+                units.setdefault(upset.unit, set()).add(upset.cycle)
+        self.unit_cycles = {unit: sorted(cycles) for unit, cycles in units.items()}
+
     def clear(self, cycle):
         if self.clears and cycle < self.clears[-1]:
             raise ValueError("alarm clears out of order")
@@ -76,6 +86,12 @@ class AlarmMonitor:
             return False
         last = self.events[index - 1]
         return bisect.bisect_right(self.clears, horizon) == bisect.bisect_right(self.clears, last)
+
+    def count(self, unit, cleared, cycle):
+        """SEU_* counter of a unit read in cycle, written last in cycle cleared (-1 for none)."""
+        cycles = self.unit_cycles.get(unit, [])
+        total = bisect.bisect_right(cycles, cycle - ALARM_LATENCY) - bisect.bisect_left(cycles, cleared)
+        return min(COUNTER_MAX, max(0, total))
 
     def changes(self, end):
         """(cycle, value) of every change of seu_alarm_o before cycle end."""

@@ -744,3 +744,12 @@ def test_status_message_carries_the_alarm():
     uplink.monitor = AlarmMonitor([upset(9 * 1023 - 1)])
     uplink.run(1024)
     assert uplink.statuses[0] == (1023, status_message(0, 1023, True, False))
+
+
+def test_disagreement_counters():
+    monitor = AlarmMonitor([upset(100), upset(100, unit=4), upset(100, unit=9), upset(200, STAGE_SYNC_SECOND),
+                            upset(201, unit=4), upset(300)])
+    assert [monitor.count(4, -1, cycle) for cycle in (101, 102, 302)] == [0, 1, 2]
+    assert monitor.count(9, -1, 102) == 1
+    assert [monitor.count(11, -1, cycle) for cycle in (201, 202, 203)] == [0, 1, 2]
+    assert monitor.count(4, 300, 302) == 1 and monitor.count(4, 301, 302) == 0
