@@ -11,8 +11,8 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     CH_COMMIT_POINTER, CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW,
                     CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
                     AmbiguousRead, RegisterFile, request_words, start_word)
-from fel_sc import ADDR_SEU_STATUS
-from fel_seu import ALARM_LATENCY, AlarmMonitor
+from fel_sc import ADDR_SEU_BASE, ADDR_SEU_STATUS
+from fel_seu import ALARM_LATENCY, STAGE_COPY, AlarmMonitor
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, Uplink, encode_uplink)
@@ -846,7 +846,46 @@ class SeuAlarm(AllChannels):
                              "clean_clear": self.clean_clear, "coincident_clear": self.coincident_clear}}
 
 
+class SeuCounters(AllChannels):
+    name = "seu_counters"
+    frames = 2000
+    units = (0, 6, 9, 11)
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the seu_counters scenario needs an upset plan")
+        # the counters are cleared after the synchronizer upsets, which come first
+        settled = max((upset.cycle for upset in run.upsets if upset.stage != STAGE_COPY), default=0) + 16
+        frame = 40
+        while run.access_cycle(frame) < settled:
+            frame += 1
+        for unit in self.units:
+            run.write(frame, ADDR_SEU_BASE + unit, 0, f"clear SEU counter {unit}")
+            frame += 6
+        frame = run.frames - 20 - 6 * len(self.units)
+        for unit in self.units:
+            run.read(frame, ADDR_SEU_BASE + unit, f"read SEU counter {unit}")
+            frame += 6
+
+    def _counts(self, run):
+        counts = {}
+        for _, reply in run.uplink.replies:
+            address = (reply[3] << 8) | reply[4]
+            if reply[2] == CMD_READ and ADDR_SEU_BASE <= address < ADDR_CHANNEL_BASE:
+                counts[address - ADDR_SEU_BASE] = (reply[5] << 8) | reply[6]
+        return counts
+
+    def retry(self, run):
+        counts = self._counts(run)
+        if len(counts) != len(self.units) or not all(counts.values()):
+            raise RuntimeError(f"the SEU counter reads would not show every unit counting: {counts}")
+        return None
+
+    def summary(self, run):
+        return {"measured": {"seu_counters": self._counts(run)}}
+
+
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    FalseResync, SeuCampaign, SeuAlarm)}
+    FalseResync, SeuCampaign, SeuAlarm, SeuCounters)}
