@@ -43,9 +43,6 @@ COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLIC
             "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
 SEU_UNITS = 12
 
-# reads closer than this to a change of the value are not predicted
-READ_MARGIN = 4
-
 CH_CONTROL = 0
 CH_STATUS = 1
 CH_BURST_ACTIVE = 2
@@ -309,11 +306,7 @@ class RegisterFile:
         return self.monitor is not None and bool(self.monitor.upsets)
 
     def _seu_status(self, cycle):
-        if self.monitor is None:
-            return 0
-        if not self.monitor.settled(cycle, READ_MARGIN):
-            raise AmbiguousRead("SEU_STATUS read near an alarm change", cycle)
-        return int(self.monitor.alarm(cycle))
+        return int(self.monitor.alarm(cycle)) if self.monitor is not None else 0
 
     def _channel(self, address):
         if address < ADDR_CHANNEL_BASE:

@@ -12,7 +12,7 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
                     AmbiguousRead, RegisterFile, request_words, start_word)
 from fel_sc import ADDR_SEU_BASE, ADDR_SEU_STATUS
-from fel_seu import ALARM_LATENCY, STAGE_COPY, AlarmMonitor
+from fel_seu import ALARM_LATENCY, STAGE_COPY, UpsetMonitor
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, Uplink, encode_uplink)
@@ -156,7 +156,7 @@ class Run:
         self.registers = RegisterFile(self.build.channels, self.build.region, self.uplink,
                                       self.timeline, self.agent, self.receiver.periods)
         self.uplink.registers = self.registers
-        self.monitor = AlarmMonitor(self.upsets)
+        self.monitor = UpsetMonitor(self.upsets)
         self.uplink.monitor = self.monitor
         self.registers.monitor = self.monitor
         self.uplink.run(self.frames)

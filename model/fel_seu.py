@@ -56,8 +56,8 @@ def disagreement_cycles(upset):
     return [upset.cycle + 1, upset.cycle + 2]
 
 
-class AlarmMonitor:
-    """seu_alarm_o from the disagreements of an upset plan and the alarm clears."""
+class UpsetMonitor:
+    """seu_alarm_o and the SEU_* counters under the upsets of a plan."""
 
     def __init__(self, upsets=()):
         self.upsets = list(upsets)
@@ -106,7 +106,3 @@ class AlarmMonitor:
                 out.append((cycle, int(now)))
                 value = now
         return out
-
-    def settled(self, cycle, margin):
-        """True when seu_alarm_o does not change within margin cycles of cycle."""
-        return len({self.alarm(probe) for probe in range(cycle - margin, cycle + margin + 1)}) == 1

@@ -14,7 +14,7 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
-from fel_seu import PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, AlarmMonitor, Upset, read_plan
+from fel_seu import PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, UpsetMonitor, Upset, read_plan
 from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
                     encode_uplink, record_header, skip_step)
 
@@ -706,19 +706,19 @@ def upset(cycle, stage=0, unit=4):
 
 
 def test_alarm_follows_each_kind_of_upset():
-    copy = AlarmMonitor([upset(100)])
+    copy = UpsetMonitor([upset(100)])
     assert [copy.alarm(cycle) for cycle in (100, 101, 102)] == [False, False, True]
-    second = AlarmMonitor([upset(100, STAGE_SYNC_SECOND)])
+    second = UpsetMonitor([upset(100, STAGE_SYNC_SECOND)])
     assert second.events == [100, 101] and not second.alarm(101) and second.alarm(102)
-    first = AlarmMonitor([upset(100, STAGE_SYNC_FIRST)])
+    first = UpsetMonitor([upset(100, STAGE_SYNC_FIRST)])
     assert first.events == [101, 102] and not first.alarm(102) and first.alarm(103)
 
 
 def test_alarm_clear_and_disagreement_in_one_cycle():
-    monitor = AlarmMonitor([upset(100), upset(150)])
+    monitor = UpsetMonitor([upset(100), upset(150)])
     monitor.clear(150)
     assert monitor.alarm(152) and monitor.changes(300) == [(102, 1)]
-    monitor = AlarmMonitor([upset(100), upset(151)])
+    monitor = UpsetMonitor([upset(100), upset(151)])
     monitor.clear(150)
     assert monitor.alarm(151) and not monitor.alarm(152) and monitor.alarm(153)
     assert monitor.changes(300) == [(102, 1), (152, 0), (153, 1)]
@@ -729,7 +729,7 @@ def test_upset_plan_round_trip(tmp_path):
     path.write_text(PLAN_HEADER + "\n0 64 11 0 0 3 -1 0 1\n1 80 4 300 5 2 90 1 0\n1 80 9 700 1 0 210 1 0\n")
     plan = read_plan(str(path))
     assert [item.cycle for item in plan] == [64, 80, 80] and plan[1].pair and not plan[0].pair
-    assert AlarmMonitor(plan).events == [65, 66, 80]
+    assert UpsetMonitor(plan).events == [65, 66, 80]
     path.write_text("cycle site\n64 0\n")
     with pytest.raises(ValueError):
         read_plan(str(path))
@@ -737,17 +737,17 @@ def test_upset_plan_round_trip(tmp_path):
 
 def test_status_message_carries_the_alarm():
     uplink = quiet_uplink()
-    uplink.monitor = AlarmMonitor([upset(9 * 1023 - 2)])
+    uplink.monitor = UpsetMonitor([upset(9 * 1023 - 2)])
     uplink.run(1024)
     assert uplink.statuses[0] == (1023, status_message(0, 1023, True, True))
     uplink = quiet_uplink()
-    uplink.monitor = AlarmMonitor([upset(9 * 1023 - 1)])
+    uplink.monitor = UpsetMonitor([upset(9 * 1023 - 1)])
     uplink.run(1024)
     assert uplink.statuses[0] == (1023, status_message(0, 1023, True, False))
 
 
 def test_disagreement_counters():
-    monitor = AlarmMonitor([upset(100), upset(100, unit=4), upset(100, unit=9), upset(200, STAGE_SYNC_SECOND),
+    monitor = UpsetMonitor([upset(100), upset(100, unit=4), upset(100, unit=9), upset(200, STAGE_SYNC_SECOND),
                             upset(201, unit=4), upset(300)])
     assert [monitor.count(4, -1, cycle) for cycle in (101, 102, 302)] == [0, 1, 2]
     assert monitor.count(9, -1, 102) == 1
