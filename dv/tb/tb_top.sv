@@ -386,7 +386,12 @@ module tb_top;
     running  = 1'b0;
     #(ResetSkew) rst_ni = 1'b0;
     cycle   = -1;
-    if ($test$plusargs("UPSET_PLAN_ONLY")) draw_upset_plan();
+    // In Verilator $finish takes effect at the end of the time step, so the
+    // process stops here rather than go on without vectors.
+    if ($test$plusargs("UPSET_PLAN_ONLY")) begin
+      draw_upset_plan();
+      wait (1'b0);
+    end
     if (!$value$plusargs("VEC=%s", vec_dir)) $fatal(1, "+VEC=dir is required");
     if (!$value$plusargs("OUT=%s", out_dir)) out_dir = ".";
     seed          = int'(plusarg_int("SEED", 1));

@@ -24,6 +24,7 @@ PAYLOAD_BYTES = 26
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
 FRAME_CYCLES = 9
+PLAN_TIMEOUT = 600
 
 
 class Test:
@@ -269,7 +270,11 @@ def draw_upsets(test, args, binaries, folder, model_options, plusargs):
     if problem:
         return None, problem
     with open(os.path.join(folder, "plan.log"), "w") as output:
-        result = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, timeout=args.timeout)
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                                    timeout=min(args.timeout, PLAN_TIMEOUT))
+        except subprocess.TimeoutExpired:
+            return None, "upset plan not drawn after %d s" % min(args.timeout, PLAN_TIMEOUT)
     if result.returncode != 0 or not os.path.exists(plan):
         return None, "upset plan not drawn (exit %d), see %s" % (result.returncode,
                                                                os.path.join(folder, "plan.log"))
