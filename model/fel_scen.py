@@ -13,7 +13,7 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     AmbiguousRead, RegisterFile, request_words, start_word)
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
-                    PAYLOAD_BYTES, Uplink, encode_uplink)
+                    PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
 
 REPLAN = "replan"
 
@@ -734,6 +734,60 @@ class Burst64(Burst32):
     burst = 64
 
 
+def configure_bursts(run, burst, frame=30):
+    for channel in range(run.build.channels):
+        run.write(frame, channel_address(channel, CH_BURST_SHADOW), burst)
+        frame += 6
+    return frame
+
+
+class DedBurst32(Ded):
+    name = "ded_burst32"
+
+    def setup(self, run):
+        configure_bursts(run, 32)
+
+
+class CoreResetBurst32(CoreReset):
+    name = "core_reset_burst32"
+
+    def setup(self, run):
+        configure_bursts(run, 32)
+        self.reset = run.write(600, ADDR_CONTROL, 0x0001, "uplink core reset")
+        run.read(606, ADDR_ID)
+
+
+class ChannelResetQueued(ChannelReset):
+    name = "channel_reset_queued"
+    others_until = 300
+
+    # the others fill the link while the target's region fills, then stop, so the target
+    # drains alone with one burst sending and the next one staging
+    def profile(self, run, channel):
+        return "backlogged" if channel == self.target else "quiet"
+
+    def segments(self, run, channel):
+        if channel == self.target:
+            return super().segments(run, channel)
+        if channel < self.target + 8:
+            return [Segment(0, "backlogged"), Segment(FRAME_CYCLES * self.others_until, "quiet")]
+        return [Segment(0, "quiet")]
+
+    def retry(self, run):
+        if self.reset is not None:
+            return None
+        # write just after a grant that follows the target's previous grant by the staging time,
+        # so that the previous burst is still being sent
+        grants = [n for n, index, *_ in run.uplink.grants if index == self.target]
+        grant = next(n for before, n in zip(grants, grants[1:])
+                     if n >= self.others_until + 100 and n - before == STAGE_FRAMES)
+        frame = self.others_until
+        while run.access_cycle(frame) < FRAME_CYCLES * grant + 3:
+            frame += 1
+        self.reset_frame = frame
+        return REPLAN
+
+
 class FalseResync(Scenario):
     name = "false_resync"
     frames = 2000
@@ -772,4 +826,4 @@ class SeuCampaign(AllChannels):
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    Burst64, FalseResync, SeuCampaign)}
+    Burst64, DedBurst32, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign)}
