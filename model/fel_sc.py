@@ -3,6 +3,7 @@ from dataclasses import dataclass
 
 from fel_codes import crc8
 from fel_dl import FIELDS_LATENCY, Transmitter
+from fel_prbs import EVENT_GUARD, DownlinkPrbsCheck
 
 SC_LATENCY = 16
 
@@ -197,6 +198,8 @@ class RegisterFile:
         self.up_mode = 0
         self.status_interval = STATUS_INTERVAL_RESET
         self.dl_control = 0
+        self.dl_writes = []
+        self.prbs_check = None
         self.clears = {name: -1 for name in COUNTERS}
         self.last_reply = None
 
@@ -209,9 +212,21 @@ class RegisterFile:
             return self.agent.events[name]
         if name == "SC_LOST":
             return self.uplink.queue.lost_cycles
-        if name in ("SRAM_SBE", "SRAM_DED"):
-            raise UnmodelledRegister(f"{name} depends on scrub timing")
         return []
+
+    def _counter(self, name, cycle):
+        clear = self.clears[name]
+        if name in ("SRAM_SBE", "SRAM_DED"):
+            return min(0xFFFF, self.uplink.bank_count(name == "SRAM_DED", cycle, clear))
+        if name == "DL_PRBS":
+            if self.prbs_check is None:
+                self.prbs_check = DownlinkPrbsCheck(self.timeline.frames)
+            events = self.prbs_check.events(self.dl_writes, cycle)
+            if any(abs(event - cycle) <= EVENT_GUARD or abs(event - clear) <= EVENT_GUARD
+                   for event in events):
+                raise AmbiguousRead("DL_PRBS event near the read or clear", cycle)
+            return _count(events, clear, cycle)
+        return _count(self._counter_events(name), clear, cycle)
 
     def _dl_status(self, cycle):
         states = set()
@@ -242,14 +257,13 @@ class RegisterFile:
         if address == ADDR_DL_CONTROL:
             return self.dl_control
         if address == ADDR_SCHED_STATUS:
-            raise UnmodelledRegister("SCHED_STATUS")
+            return self.uplink.sched_status(cycle)
         if address == ADDR_DL_STATUS:
             return self._dl_status(cycle)
         if address == ADDR_SEU_STATUS:
             return 0
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
-            name = COUNTERS[address - ADDR_COUNTER_BASE]
-            return _count(self._counter_events(name), self.clears[name], cycle)
+            return self._counter(COUNTERS[address - ADDR_COUNTER_BASE], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
             return 0
         channel, offset = self._channel(address)
@@ -265,18 +279,16 @@ class RegisterFile:
                 self.uplink.request_priority_reset(cycle)
             return True
         if address == ADDR_UP_MODE:
-            if data & 3 in (1, 2):
-                raise UnmodelledRegister("PRBS and loopback payload modes")
             self.up_mode = data & 3
+            self.uplink.write_up_mode(data, cycle)
             return True
         if address == ADDR_STATUS_INTERVAL:
             self.status_interval = max(STATUS_INTERVAL_MIN, data)
             self.uplink.write_status_interval(self.status_interval, cycle)
             return True
         if address == ADDR_DL_CONTROL:
-            if data & 1:
-                raise UnmodelledRegister("downlink PRBS check")
-            self.dl_control = 0
+            self.dl_control = data & 1
+            self.dl_writes.append((cycle, data & 1))
             return True
         if address in (ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_SCHED_STATUS, ADDR_DL_STATUS,
                        ADDR_SEU_STATUS):

@@ -3,10 +3,11 @@ from collections import deque
 import numpy as np
 
 from fel_codes import CRC16_INIT, CRC16_TABLE, UP_RS, crc8, up_scrambler
+from fel_prbs import Prbs31
 from fel_sc import (CH_BAD_PACKETS, CH_BURST_ACTIVE, CH_BURST_SHADOW, CH_COMMIT_POINTER,
                     CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW, CH_DROPPED, CH_OVERFLOWS,
                     CH_READ_POINTER, CH_STATUS, STATUS_INTERVAL_RESET, AmbiguousRead,
-                    PriorityQueue, status_message)
+                    PriorityQueue, UnmodelledRegister, status_message)
 
 FRAME_CYCLES = 9
 PAYLOAD_BYTES = 26
@@ -35,6 +36,28 @@ DROP = 3
 
 READ_GUARD = 6
 IDLE_RECORD = bytes([0x00, 0x00, 0xD7])
+
+MODE_RECORDS = 0
+MODE_PRBS = 1
+MODE_LOOPBACK = 2
+LOOPBACK_BYTES = 6
+
+# A frame is looped back from the first enable at or after its verdict
+# (t_last + 4). A verdict in the cycle next to an enable is refused, because
+# the specification leaves that edge open.
+LOOPBACK_VERDICT = 4
+LOOPBACK_MARGIN = 2
+
+SAVED_SHOWN = 1
+SAVED_RESUMED = 2
+SCHED_ACTIVE_VALID = 1 << 5
+SCHED_SAVED_VALID = 1 << 13
+SCHED_PRIORITY_PENDING = 1 << 14
+
+# a scrub pass is assumed to take at most this many cycles per bank word, which
+# the specification does not bound
+SCRUB_CYCLES_PER_WORD = 4
+BANK_GUARD = 20
 
 
 class ModelError(Exception):
@@ -154,6 +177,20 @@ class Channel:
         self.bursts_left = 0
 
 
+class BankEpisode:
+    __slots__ = ("word", "cycle", "bits", "channel", "written", "consumed", "read", "end")
+
+    def __init__(self, word, cycle, channel, written, consumed):
+        self.word = word
+        self.cycle = cycle
+        self.bits = set()
+        self.channel = channel
+        self.written = written
+        self.consumed = consumed
+        self.read = False
+        self.end = None
+
+
 class Uplink:
     def __init__(self, channels, region_bytes, stimulus, accesses, timeline, flips=()):
         self.channels = channels
@@ -194,6 +231,17 @@ class Uplink:
         self.ded_cuts = []
         self.access_log = []
         self.replies = []
+        self.up_mode = MODE_RECORDS
+        self.mode_writes = []
+        self.payload_modes = []
+        self.prbs = None
+        self.saved = None
+        self.sched_last = None
+        self.sched_notes = []
+        self.episodes = {}
+        self.bank_log = []
+        self.boundaries = []
+        self.sched_trace = []
 
     # register side
 
@@ -283,6 +331,64 @@ class Uplink:
 
     def write_status_interval(self, value, cycle):
         self.status_write = (cycle, value)
+
+    def write_up_mode(self, value, cycle):
+        mode = value & 3
+        self.mode_writes.append((cycle, MODE_RECORDS if mode == 3 else mode))
+
+    def sched_status(self, cycle):
+        for start, span in self.sched_notes:
+            if start <= cycle < start + span:
+                raise AmbiguousRead("SCHED_STATUS changed near the read", cycle)
+        if self.active is None:
+            raise UnmodelledRegister("SCHED_STATUS active channel without an active transfer")
+        value = self.active | SCHED_ACTIVE_VALID
+        if self.saved is not None:
+            state, channel = self.saved
+            if state != SAVED_SHOWN:
+                raise UnmodelledRegister("SCHED_STATUS saved channel after the saved record resumed")
+            value |= (channel << 8) | SCHED_SAVED_VALID
+        if self.priority_pending:
+            value |= SCHED_PRIORITY_PENDING
+        return value
+
+    # bank error counters
+
+    def _scrub_bound(self):
+        return SCRUB_CYCLES_PER_WORD * self.channels * self.region_words
+
+    def _quiet(self, episode, until):
+        channel = self.channel_states[episode.channel]
+        if max(channel.word_store) > episode.cycle:
+            return False
+        resets = [FRAME_CYCLES * n for n, index, _ in self.channel_resets if index == episode.channel]
+        resets += [FRAME_CYCLES * n for n in self.core_resets]
+        return not any(episode.cycle < cycle <= until for cycle in resets)
+
+    def bank_count(self, double, cycle, clear):
+        total = 0
+        for episode in self.bank_log:
+            if episode.cycle > cycle or not episode.written:
+                continue
+            if len(episode.bits) > 2:
+                raise UnmodelledRegister("bank word with more than two flipped bits")
+            if (len(episode.bits) == 2) != double:
+                continue
+            if episode.end is not None and episode.end + BANK_GUARD <= clear:
+                continue
+
+            # a single error in a word that is never read or written again is found once by the scrubber
+            scrubbed = episode.cycle + self._scrub_bound()
+            once = (not double and episode.consumed and not episode.read
+                    and self._quiet(episode, max(cycle, episode.end or 0)))
+            if once and scrubbed + BANK_GUARD <= clear:
+                continue
+            if once and clear + BANK_GUARD <= episode.cycle and scrubbed <= cycle:
+                total += 1
+                continue
+            raise UnmodelledRegister(f"bank word {episode.word} flipped in cycle {episode.cycle} "
+                                     "is counted a number of times that depends on the scrubber")
+        return total
 
     # ingest
 
@@ -377,17 +483,44 @@ class Uplink:
         flat = channel.index * self.region_words + word
         if flat in self.corrupted and self.corrupted[flat][0] < cycle:
             del self.corrupted[flat]
+            episode = self.episodes.pop(flat, None)
+            if episode is not None:
+                episode.end = cycle
+
+    def _consumed(self, channel, offset):
+        # the word's last store is whole and below the word of the read pointer
+        words = self.region_words
+        open_word = channel.write // 8
+        if offset == open_word % words:
+            return False
+        latest = open_word - 1 - (open_word - 1 - offset) % words
+        return latest < channel.read // 8
 
     def _flip(self, cycle, word, bit):
+        entry = self.corrupted.get(word)
+        episode = self.episodes.get(word)
+        if entry is not None and entry[0] != cycle and episode is not None:
+            settled = (len(episode.bits) == 1 and episode.consumed and not episode.read
+                       and cycle >= episode.cycle + self._scrub_bound() and self._quiet(episode, cycle))
+            if settled or not episode.written:
+                del self.corrupted[word]
+                del self.episodes[word]
+                episode.end = cycle
         entry = self.corrupted.setdefault(word, [cycle, set()])
         if entry[0] != cycle:
             raise ModelError("bits of one bank word flipped in different cycles depend on scrub timing")
         entry[1].add(bit)
         index, offset = divmod(word, self.region_words)
         if index < self.channels:
-            stored = self.channel_states[index].word_store[offset]
+            channel = self.channel_states[index]
+            stored = channel.word_store[offset]
             if stored > cycle - 100:
                 raise ModelError(f"flip of word {word} in cycle {cycle} too close to its write")
+            if word not in self.episodes:
+                episode = BankEpisode(word, cycle, index, stored >= 0, self._consumed(channel, offset))
+                self.episodes[word] = episode
+                self.bank_log.append(episode)
+            self.episodes[word].bits.symmetric_difference_update({bit})
 
     # frame enable
 
@@ -451,7 +584,7 @@ class Uplink:
                 channel.pending = channel.request or (channel.pending and not hit)
                 self._touch(channel, "status", cycle)
 
-        self.payloads.append(self._build(n))
+        self.payloads.append(self._payload(n))
 
     def _load(self, channel, cycle):
         if channel.burst_active != channel.burst_shadow or channel.count_active != channel.count_shadow:
@@ -528,6 +661,10 @@ class Uplink:
         channel.staging = slot
         stores = [channel.word_store[word % self.region_words]
                   for word in range(start // 8, (start + length - 1) // 8 + 1)]
+        for word in range(start // 8, (start + length - 1) // 8 + 1):
+            episode = self.episodes.get(index * self.region_words + word % self.region_words)
+            if episode is not None:
+                episode.read = True
         self.grants.append((n, index, start, length, fill, stores))
 
     def _cut(self, slot):
@@ -607,6 +744,62 @@ class Uplink:
         self.core_cycle = None
         self.core_markers = deque(range(self.channels))
         self.core_resets.append(n)
+        if self.saved is not None:
+            self.saved = (SAVED_RESUMED, self.saved[1])
+
+    # payload modes
+
+    def _sched_state(self):
+        return (self.active, self.priority_pending, self.saved)
+
+    def _payload(self, n):
+        cycle = FRAME_CYCLES * n
+        state = self._sched_state()
+        if state != self.sched_last:
+            self.sched_notes.append((cycle, READ_GUARD))
+
+        # unlike the status interval, the mode loaded at an enable applies to its own payload
+        loads = [value for written, value in self.mode_writes if written < cycle]
+        if loads:
+            self.up_mode = loads[-1]
+            self.mode_writes = [write for write in self.mode_writes if write[0] >= cycle]
+        mode = self.up_mode
+        previous = self.payload_modes[-1] if self.payload_modes else MODE_RECORDS
+        self.payload_modes.append(mode)
+
+        if mode == MODE_PRBS:
+            if previous != MODE_PRBS:
+                self.prbs = Prbs31()
+            payload = self.prbs.take(PAYLOAD_BYTES)
+        elif mode == MODE_LOOPBACK:
+            payload = self._loopback(n)
+        else:
+            payload = self._build(n)
+        if mode != MODE_RECORDS:
+            self.frame_bytes.append([0, 0, 0, 0, 0])
+
+        after = self._sched_state()
+        if after != state:
+            self.sched_notes.append((cycle, FRAME_CYCLES + READ_GUARD))
+        self.sched_last = after
+        self.sched_trace.append((n, mode, after))
+        return payload
+
+    def _loopback(self, n):
+        cycle = FRAME_CYCLES * n
+        chosen = None
+        for frame in self.timeline.frames:
+            verdict = frame.t_last + LOOPBACK_VERDICT
+            if verdict > cycle + LOOPBACK_MARGIN:
+                break
+            if abs(verdict - cycle) < LOOPBACK_MARGIN:
+                raise ModelError(f"loopback at enable {n} meets the verdict of a frame")
+            if frame.good and verdict <= cycle:
+                chosen = frame
+        if chosen is None or not chosen.user_valid:
+            raise ModelError(f"loopback at enable {n} has no good frame after a good frame")
+        data = (chosen.user << 24) | (chosen.sc << 8) | chosen.fc
+        return data.to_bytes(LOOPBACK_BYTES, "big") + bytes(PAYLOAD_BYTES - LOOPBACK_BYTES)
 
     # record stream
 
@@ -620,6 +813,7 @@ class Uplink:
                 self.preemptions += 1
                 if spans_from_data:
                     self.spanning_preemptions += 1
+                self.saved = (SAVED_SHOWN, self.ready[0].channel)
             return Record(priority_record(message), KIND_PRIORITY, 3)
         if self.channel_markers:
             index = min(self.channel_markers)
@@ -627,6 +821,8 @@ class Uplink:
             return Record(marker_record(index, MARK_CHANNEL_RESET, dropped), KIND_MARKER, 3, index)
         if self.ready:
             slot = self.ready[0]
+            if self.saved is not None:
+                self.saved = (SAVED_RESUMED, self.saved[1])
             data, kind, header = slot.records.pop(0)
             last = not slot.records
             if last:
@@ -641,7 +837,11 @@ class Uplink:
         current = self.current
         while len(out) < PAYLOAD_BYTES:
             if current is None:
+                waiting = bool(self.ready)
+                queued = self.queue.entries[0][0] if self.queue.entries else None
                 current = self._select(n, spans_from_data)
+                chosen = (current.kind, len(current.data)) if current is not None else (None, 0)
+                self.boundaries.append((n, len(out), waiting, queued) + chosen)
                 spans_from_data = False
                 if current is None:
                     fill = PAYLOAD_BYTES - len(out)

@@ -14,6 +14,7 @@ from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Recei
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
                     UnmodelledRegister, request_frames, request_words, status_message)
 from fel_scen import SCENARIOS, Build, Run
+from fel_prbs import DownlinkPrbsCheck, Prbs31, prbs23_words
 from fel_up import (HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_PRIORITY, Record, Slot, Uplink,
                     encode_uplink, record_header, skip_step)
 
@@ -698,3 +699,65 @@ def test_decode_exit_status(tmp_path):
     fel.write_rows(path, frames)
     assert fel.main(["decode", str(path)]) == 1
     assert fel.main(["decode", str(path), "--allow-errors"]) == 0
+
+
+# payload modes, PRBS check and bank counters
+
+def test_prbs31_follows_its_recurrence_from_a_history_of_ones():
+    bits = to_bits(int.from_bytes(Prbs31().take(26), "big"), 208)
+    history = [1] * 31 + bits
+    assert all(history[31 + i] == history[i + 3] ^ history[i] for i in range(208))
+    assert bits[:28] == [0] * 28 and bits[28] == 1
+
+
+def test_payload_mode_applies_from_the_enable_that_loads_it():
+    uplink = quiet_uplink()
+    uplink.write_up_mode(1, 9 * 10 - 2)
+    uplink.write_up_mode(3, 9 * 12 + 4)
+    payloads = uplink.run(15)
+    assert uplink.payload_modes == [0] * 10 + [1] * 3 + [0] * 2
+    assert payloads[10] == Prbs31().take(26) and payloads[9] != payloads[10]
+    generator = Prbs31()
+    assert [payloads[n] for n in (10, 11, 12)] == [generator.take(26) for _ in range(3)]
+
+
+class FrameStub:
+    def __init__(self, t_last, user, good=True, user_valid=True):
+        self.t_last, self.user, self.good, self.user_valid = t_last, user, good, user_valid
+
+
+def test_prbs_check_counts_errors_and_restarts_after_a_gap():
+    words = prbs23_words(40, 0x1234)
+    words[10] ^= 1 << 23
+    frames = [FrameStub(9 * index, word) for index, word in enumerate(words)]
+    frames[20].good = False
+    frames[21].user_valid = False
+    check = DownlinkPrbsCheck(frames)
+    events = check.events([(0, 1)], 9 * 40)
+    assert events == [9 * 10 + 6]
+    assert check.events([(0, 1), (9 * 4, 0)], 9 * 40) == []
+    frames[22].user ^= 1
+    assert check.events([(0, 1)], 9 * 40) == [9 * 10 + 6, 9 * 22 + 6, 9 * 23 + 6]
+    frames[22].user ^= 1 | (1 << 22)
+    assert check.events([(0, 1)], 9 * 40) == [9 * 10 + 6, 9 * 23 + 6]
+
+
+def test_check_enable_is_taken_three_cycles_after_the_last_bit():
+    words = prbs23_words(8, 0x2468)
+    words[3] ^= 1
+    frames = [FrameStub(9 * index + 5, word) for index, word in enumerate(words)]
+    check = DownlinkPrbsCheck(frames)
+    assert check.events([(9 * 3 + 7, 1)], 100) == [9 * 3 + 11, 9 * 4 + 11]
+    assert check.events([(9 * 3 + 8, 1)], 100) == []
+
+
+def test_sched_status_shows_active_and_saved_channel():
+    uplink = quiet_uplink()
+    uplink.active = 3
+    assert uplink.sched_status(100) == 3 | 0x20
+    uplink.saved = (1, 17)
+    uplink.priority_pending = True
+    assert uplink.sched_status(100) == 3 | 0x20 | (17 << 8) | 0x2000 | 0x4000
+    uplink.saved = (2, 17)
+    with pytest.raises(UnmodelledRegister):
+        uplink.sched_status(100)
