@@ -11,6 +11,8 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     CH_COMMIT_POINTER, CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW,
                     CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
                     AmbiguousRead, RegisterFile, request_words, start_word)
+from fel_sc import ADDR_DL_CONTROL, ADDR_SCHED_STATUS, ADDR_UP_MODE, COUNTERS
+from fel_prbs import prbs23_words
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, Uplink, encode_uplink)
@@ -38,6 +40,10 @@ class Request:
 
 def channel_address(channel, offset):
     return ADDR_CHANNEL_BASE + CHANNEL_STRIDE * channel + offset
+
+
+def counter_address(name):
+    return ADDR_COUNTER_BASE + COUNTERS.index(name)
 
 
 class Run:
@@ -104,6 +110,7 @@ class Run:
         rng = np.random.default_rng([self.seed, 2])
         user = rng.integers(0, 1 << 24, count)
         fc = self.scenario.fast_commands(self, rng, count)
+        user = self.scenario.user_bits(self, user)
         sc = np.zeros(count, dtype=np.int64)
         used = set()
         for request in self.requests:
@@ -118,6 +125,7 @@ class Run:
         impairments = Impairments(self.drop, self.slips, self.bursts, self.ber)
         noise = np.random.default_rng([self.seed, 3])
         self.bits = serial_channel(tx, impairments, 8 * self.cycles, noise)
+        self.scenario.line_errors(self, self.bits)
         config = DownlinkConfig(build.lock, build.unlock, build.window, build.orbit)
         self.receiver = Receiver(config)
         self.delivered = self.receiver.run(self.bits)
@@ -336,6 +344,12 @@ class Scenario:
         fc[pick] |= 0xE0 & rng.integers(0, 256, count)[pick]
         return fc
 
+    def user_bits(self, run, user):
+        return user
+
+    def line_errors(self, run, bits):
+        pass
+
     def second_pass(self, run):
         return False
 
@@ -510,6 +524,27 @@ class SlipInSc(Scenario):
 class Ded(Scenario):
     name = "ded"
     frames = 3000
+    late_clear = None
+
+    def setup(self, run):
+        run.read(400, counter_address("SRAM_SBE"))
+        run.read(406, counter_address("SRAM_DED"))
+        run.read(run.frames - 60, counter_address("SRAM_SBE"))
+        if self.late_clear:
+            run.write(self.late_clear, counter_address("SRAM_DED"), 0, "clear SRAM_DED")
+            run.read(self.late_clear + 20, counter_address("SRAM_DED"))
+
+    def retry(self, run):
+        # the scrubber counts a double error again on every pass, so SRAM_DED is
+        # read only once every corrupted word has been written over
+        if self.late_clear is not None:
+            return None
+        ends = [episode.end for episode in run.uplink.bank_log]
+        self.late_clear = False
+        if ends and None not in ends and max(ends) // FRAME_CYCLES + 10 < run.frames - 100:
+            self.late_clear = max(max(ends) // FRAME_CYCLES + 10, run.frames - 100 - 30)
+            return REPLAN
+        return None
 
     def targets(self, run):
         return ((run.build.channels - 3, 600, 0), (1, 1500, 2))
@@ -767,3 +802,260 @@ SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
     FalseResync, SeuCampaign)}
+
+
+# payload modes, downlink PRBS check and bank counters
+
+class UpMode(Scenario):
+    name = "up_mode"
+    frames = 1200
+    switches = ((200, 1), (300, 0), (400, 2), (480, 3), (580, 1), (640, 2), (700, 1), (760, 0))
+
+    def profile(self, run, channel):
+        return ("backlogged", "light", "random", "quiet")[channel % 4]
+
+    def setup(self, run):
+        # Downlink frames then end six cycles before an enable, so the looped-back
+        # frame is the same wherever the payload takes it within the frame.
+        run.drop = 40 + run.drop % 8
+        run.read(100, ADDR_ID)
+        for frame, mode in self.switches:
+            run.write(frame, ADDR_UP_MODE, mode, f"payload mode {mode}")
+        run.read(230, ADDR_UP_MODE)
+        run.read(240, ADDR_BUILD)
+        run.read(430, ADDR_UP_MODE)
+
+        # more replies than the queue holds while the stream is paused
+        for frame in range(590, 620, 6):
+            run.read(frame, ADDR_VERSION)
+        run.read(800, counter_address("SC_LOST"))
+        run.read(806, ADDR_UP_MODE)
+
+    def summary(self, run):
+        modes = run.uplink.payload_modes
+        changes = [(n, mode) for n, mode in enumerate(modes) if n and mode != modes[n - 1]]
+        return {"measured": {"mode_changes": changes, "sc_lost": len(run.uplink.queue.lost_cycles)}}
+
+
+class SchedStatus(Scenario):
+    name = "sched_status"
+    frames = 1600
+    window = (300, 1400)
+
+    def __init__(self):
+        self.candidates = None
+        self.pause = None
+        self.confirmed = False
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        frame = 30
+        for channel in range(run.build.channels):
+            run.write(frame, channel_address(channel, CH_COUNT_SHADOW), 3)
+            frame += 6
+        run.write(frame, ADDR_STATUS_INTERVAL, 64, "frequent status messages")
+        rng = np.random.default_rng([run.seed, 6])
+        frame += 20
+        start = run.frames if self.pause is None else self._request_frame(run, self.pause)
+        while frame < min(start - 5, run.frames - 60):
+            run.read(frame, ADDR_ID)
+            frame += int(rng.integers(10, 30))
+        if self.pause is None:
+            return
+
+        # a priority record started in the last record payload stays cut for the whole pause
+        run.write(start, ADDR_UP_MODE, 1, "pause the record stream")
+        if self.confirmed:
+            run.read(start + 10, ADDR_SCHED_STATUS)
+            run.read(start + 16, ADDR_SCHED_STATUS)
+        run.write(start + 30, ADDR_UP_MODE, 0, "resume the record stream")
+        frame = start + 40
+        while frame < run.frames - 60:
+            run.read(frame, ADDR_ID)
+            frame += int(rng.integers(10, 30))
+
+    def _request_frame(self, run, enable):
+        # the mode write loads at the enable after the payload of the cut record
+        frame = enable - 8
+        while run.access_cycle(frame) < FRAME_CYCLES * enable:
+            frame += 1
+        return frame
+
+    def retry(self, run):
+        if self.candidates is None:
+            accesses = [access.cycle for access in run.accesses]
+            self.candidates = []
+            for n, offset, waiting, queued, kind, length in run.uplink.boundaries:
+                if not (self.window[0] <= n < self.window[1] and waiting and kind == KIND_PRIORITY
+                        and offset + length > PAYLOAD_BYTES):
+                    continue
+                written = run.access_cycle(self._request_frame(run, n))
+                if not any(written - 5 * FRAME_CYCLES < cycle <= written for cycle in accesses):
+                    self.candidates.append(n)
+        elif self.confirmed:
+            return None
+        elif self._frozen(run):
+            self.confirmed = True
+            return REPLAN
+        if not self.candidates:
+            raise RuntimeError("no priority record to cut with a pause")
+        self.pause = self.candidates.pop(0)
+        return REPLAN
+
+    def _frozen(self, run):
+        trace = {n: (mode, state) for n, mode, state in run.uplink.sched_trace}
+        mode, state = trace[self.pause]
+        if mode != 0 or trace[self.pause + 1][0] != 1:
+            return False
+        saved = state[2]
+        if saved is None or saved[0] != 1:
+            return False
+        reads = [trace[n] for n in range(self.pause + 12, self.pause + 24)]
+        return all(mode == 1 and state[0] is not None and state[2] == saved for mode, state in reads)
+
+    def summary(self, run):
+        return {"measured": {"pause_enable": self.pause, "preemptions": run.uplink.preemptions}}
+
+
+class DlPrbs(Scenario):
+    name = "dl_prbs"
+    frames = 1200
+    # transmitted frame and user bit (0 is dl_user_o[23]) sent inverted
+    pattern_errors = ((300, 23), (420, 0), (421, 12), (600, 5), (601, 5))
+    # transmitted frame and frame bit inverted on the line, each corrected by the decoder
+    line_flips = ((350, 9), (360, 30), (370, 70), (380, 3))
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        self.enable = run.write(40, ADDR_DL_CONTROL, 1, "PRBS check on")
+        run.read(200, counter_address("DL_PRBS"))
+        run.read(206, ADDR_DL_CONTROL)
+        run.read(500, counter_address("DL_PRBS"))
+        run.read(506, counter_address("DL_CORRECTED"))
+        run.write(520, counter_address("DL_PRBS"), 0, "clear DL_PRBS")
+        run.read(560, counter_address("DL_PRBS"))
+        run.read(700, counter_address("DL_PRBS"))
+
+    def user_bits(self, run, user):
+        state = int(np.random.default_rng([run.seed, 12]).integers(1, 1 << 23))
+        words = prbs23_words(len(user), state)
+        for frame, bit in self.pattern_errors:
+            words[frame] ^= 1 << (23 - bit)
+        return np.array(words, dtype=np.int64)
+
+    def line_errors(self, run, bits):
+        for frame, bit in self.line_flips:
+            bits[run.bit_of_frame(frame) + bit] ^= 1
+
+    def summary(self, run):
+        events = run.registers.prbs_check.events(run.registers.dl_writes, run.cycles)
+        return {"measured": {"dl_prbs_events": len(events)}}
+
+
+class DlPrbsGap(DlPrbs):
+    name = "dl_prbs_gap"
+    frames = 1400
+    # an uncorrectable codeword and a rejected header, each a gap in the checked stream
+    gap_flips = ((800, 10), (800, 20), (900, 0), (900, 1))
+
+    def setup(self, run):
+        super().setup(run)
+        run.read(860, counter_address("DL_PRBS"))
+        run.read(960, counter_address("DL_PRBS"))
+        run.write(1000, ADDR_DL_CONTROL, 0, "PRBS check off")
+        self.resume = run.write(1060, ADDR_DL_CONTROL, 1, "PRBS check on again")
+        run.read(1120, counter_address("DL_PRBS"))
+        run.read(1126, counter_address("DL_UNCORRECTABLE"))
+
+    def user_bits(self, run, user):
+        words = super().user_bits(run, user)
+
+        # the last user bit of the first frame checked after the gap is checked
+        written = run.access_cycle(self.resume.frame)
+        frame = self.resume.frame
+        while (run.bit_of_frame(frame) + 71) // 8 + 3 <= written:
+            frame += 1
+        words[frame] ^= 1
+        return words
+
+    def line_errors(self, run, bits):
+        super().line_errors(run, bits)
+        for frame, bit in self.gap_flips:
+            bits[run.bit_of_frame(frame) + bit] ^= 1
+
+    def retry(self, run):
+        bad = [frame for frame in run.delivered if not frame.good]
+        if len(bad) != 2:
+            raise RuntimeError(f"{len(bad)} bad downlink frames, expected the two gaps")
+        return None
+
+
+class Sbe(Scenario):
+    name = "sbe"
+    frames = 3400
+    source = 0
+    blank = 5
+    quiet_from = 300
+
+    def profile(self, run, channel):
+        return "light" if channel < 4 and channel != self.source else "quiet"
+
+    def segments(self, run, channel):
+        if channel == self.source:
+            return [Segment(0, "light"), Segment(FRAME_CYCLES * self.quiet_from, "quiet")]
+        return [Segment(0, self.profile(run, channel))]
+
+    def setup(self, run):
+        for frame in (200, 1850, 3300):
+            run.read(frame, counter_address("SRAM_SBE"))
+            run.read(frame + 6, counter_address("SRAM_DED"))
+        run.write(3320, counter_address("SRAM_SBE"), 0, "clear SRAM_SBE")
+        run.read(3340, counter_address("SRAM_SBE"))
+
+    def second_pass(self, run):
+        if run.flips:
+            return False
+        words = run.build.region // 8
+        source = run.uplink.channel_states[self.source]
+        consumed = source.read // 8
+        if source.read >= run.build.region or consumed < 8:
+            raise RuntimeError("the source channel must end its first lap read out")
+        rng = np.random.default_rng([run.seed, 13])
+        picked = rng.choice(np.arange(1, consumed - 1), 3, replace=False)
+        bits = rng.choice(72, 4, replace=False)
+        first = FRAME_CYCLES * 450 + 5
+        again = FRAME_CYCLES * 1900 + 5
+
+        # single errors in read-out words, one of them twice after its correction
+        for word, bit in zip(picked, bits):
+            run.flips.append((first, self.source * words + int(word), int(bit)))
+        run.flips.append((again, self.source * words + int(picked[0]), int(bits[3])))
+
+        # words never written since reset are not counted
+        run.flips.append((first, self.blank * words + 3, int(bits[0])))
+        run.flips.append((first, self.blank * words + 7, int(bits[1])))
+        run.flips.append((first, self.blank * words + 7, int(bits[2])))
+        return True
+
+
+class StatusWrap(Scenario):
+    name = "status_wrap"
+    frames = 64 * 260 + 200
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        run.write(30, ADDR_STATUS_INTERVAL, 64, "shortest status interval")
+        run.read(run.frames - 60, counter_address("SC_LOST"))
+
+    def summary(self, run):
+        return {"measured": {"status_messages": run.uplink.status_sequence}}
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (
+    UpMode, SchedStatus, DlPrbs, DlPrbsGap, Sbe, StatusWrap)})
