@@ -859,7 +859,7 @@ class SchedStatus(Scenario):
         rng = np.random.default_rng([run.seed, 6])
         frame += 20
         start = run.frames if self.pause is None else self._request_frame(run, self.pause)
-        while frame < min(start - 5, run.frames - 60):
+        while frame <= min(start - 5, run.frames - 60):
             run.read(frame, ADDR_ID)
             frame += int(rng.integers(10, 30))
         if self.pause is None:
