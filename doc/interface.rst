@@ -979,8 +979,81 @@ Global registers
 
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
-9 slow control, 10 register file, 11 monitor and reset tree. A unit's counter
-advances in every cycle in which any of its voted cells has a disagreeing copy.
+9 slow control, 10 register file, 11 monitor and reset tree. The frame
+timer's cells count as the frame builder's.
+
+Upset monitor
+~~~~~~~~~~~~~
+
+Every voted cell compares its three copies in every cycle, and every unit
+reports the OR of its cells' disagreements. An upset of one copy in cycle t
+(the copy holds the inverted value at the edge that ends cycle t) is outvoted,
+and the copy reloads from the vote at that edge, so its unit disagrees in cycle
+t only. The monitor registers the disagreement of each unit in cycle d as an
+event in cycle d + 1. The latency is the same for every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Disagreement
+     - ``seu_alarm_o`` high from
+     - Counters
+   * - upset of one copy of a voted cell in cycle t
+     - unit u in cycle t
+     - cycle t + 2
+     - ``SEU_*`` of unit u plus one, read from cycle t + 2
+   * - upsets in two units in cycle t
+     - both units in cycle t
+     - cycle t + 2
+     - each unit's ``SEU_*`` plus one
+   * - upset of one bit of a SEC-DED word of the slow-control agent in cycle t
+     - unit 9 in cycle t
+     - cycle t + 2
+     - ``SEU_SC`` plus one, read from cycle t + 2
+   * - upset of the second flop of reset synchronizer k in cycle t
+     - reset tree in cycles r = t and r + 1
+     - cycle r + 2
+     - ``SEU_MONITOR`` plus two, read from cycle r + 3
+   * - upset of the first flop of reset synchronizer k in cycle t
+     - reset tree in cycles r = t + 1 and r + 1
+     - cycle r + 2
+     - ``SEU_MONITOR`` plus two, read from cycle r + 3
+
+The slow-control agent holds its four priority-queue entries and its stored
+request and reply as SEC-DED words, which are decoded and written back in every
+cycle. A word whose syndrome is not zero counts as a disagreement of unit 9 in
+that cycle, so a flipped bit is corrected at the edge that ends its cycle and
+is counted once, like an upset of a voted copy.
+
+A unit's ``SEU_*`` counter advances by one for every cycle in which any of its
+cells disagrees, so two upsets in one unit in one cycle count once, and an
+upset of one copy always counts exactly once. ``ALIGN_RESYNC0`` to ``2`` count
+the disagreement of aligner core k directly, from cycle d + 1.
+
+An upset in the first flop of a synchronizer reaches the second flop at the next
+edge. A synchronized reset that is low in cycle r resets copy k of every voted
+cell, which then holds its reset value in cycle r + 1 and reloads from the vote
+at the edge that ends it. Whether a copy's reset value differs from the vote
+depends on the state, so the monitor counts a cycle in which the three
+synchronized resets differ, and the cycle after it, for unit 11 alone. In those
+two cycles no other ``SEU_*`` counter and no ``ALIGN_RESYNC`` counter advances,
+even for an upset of another unit.
+
+A watchdog event at frame enable e acts on the alarm as a disagreement in cycle
+e, so the alarm is high from cycle e + 2.
+
+A write of ``CONTROL`` with bit 2 set, whose register access is in cycle w,
+clears the alarm, which is low from cycle w + 2. A disagreement in cycle w, or a
+watchdog event at an enable in cycle w, sets the alarm again in the same edge,
+so it stays high. A disagreement in cycle w + 1 or later raises it again from
+its cycle plus two. In general, ``seu_alarm_o`` is high in cycle c exactly when
+some disagreement or watchdog event in a cycle d no later than c - 2 has no
+alarm clear with its access in a cycle w with d < w <= c - 2.
+
+A write to a ``SEU_*`` counter in cycle w clears it from cycle w + 1. The event
+of a disagreement in cycle w - 1 is then lost, and disagreements from cycle w
+on are counted.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -1058,10 +1131,19 @@ Downlink PRBS check
 With ``DL_CONTROL`` bit 0 set, the user bits of every good frame with valid user
 bits are checked as a PRBS-23 (x^23 + x^18 + 1) stream: a user bit is in error
 if it differs from the XOR of the user bits 18 and 23 positions earlier in the
-stream of checked bits. Bits with fewer than 23 checked bits before them since
-reset are not checked. A frame with any error is counted in ``DL_PRBS``. A
-frame whose user bits are not checked leaves a gap in the stream, so the first
-checked frame after it can be counted once without a real error.
+stream of checked bits. A frame with any error is counted in ``DL_PRBS``.
+
+Any other delivered frame is a gap: a bad frame, a good frame without valid
+user bits, or any frame while bit 0 is clear. The stream of checked bits starts
+again after a gap, as after reset. Bits with fewer than 23 checked bits before
+them since reset or the last gap are not checked, so the first checked frame
+after a gap checks only its last user bit (``dl_user_o[0]``) against its own
+earlier bits, and the frames after it are checked in full. Frames lost while
+the aligner is unlocked always leave a gap, because the first frame delivered
+after them has no valid user bits.
+
+Bit 0 is taken for a frame in cycle ``t_last + 3`` of that frame, so a write
+whose register access is in cycle w applies to frames with ``t_last + 3 > w``.
 
 Resets
 ------
@@ -1192,7 +1274,9 @@ The units are connected by the packed structs of ``kk_pkg``, passed as type
 parameters where a unit is generic. Every unit takes ``clk_i``, the three
 reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
 the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
-its voted cells' disagreement bits, to the monitor.
+its voted cells' disagreement bits, to the monitor. The slow-control agent adds
+the error flags of its SEC-DED words, and the reset tree reports the
+disagreement of the three synchronized resets separately.
 
 .. list-table::
    :header-rows: 1

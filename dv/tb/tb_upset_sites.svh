@@ -106,7 +106,7 @@ localparam int UpsetWidth[UpsetSites] = '{
     16, 17, 17, 17, 2, 2, 2, 16, 16, 16, 16, 16, 16, 16, 16, 16,
     17, 17, 17, 2, 2, 2, 16, 16, 16, 16, 16, 16, 16, 16, 16, 17,
     17, 17, 2, 2, 2, 16, 16, 16, 16, 16, 16, 16, 16, 16, 18, 18,
-    18, 12, 12, 12, 4, 4, 4, 2, 2, 2
+    18, 12, 12, 12, 4, 4, 4, 3, 3, 3
 };
 
 localparam int UpsetGroup[UpsetSites] = '{
@@ -1944,9 +1944,9 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1620: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy0.q, 3, )
     1621: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy1.q, 3, )
     1622: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_idle.u_reg.u_copy2.q, 3, )
-    1623: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy0.q, 1, )
-    1624: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy1.q, 1, )
-    1625: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy2.q, 1, )
+    1623: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy0.q, 2, )
+    1624: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy1.q, 2, )
+    1625: `KK_UPSET_FORCE(tb_top.dut.u_monitor.u_flags.u_copy2.q, 2, )
     default: $fatal(1, "no upset site %0d", site);
   endcase
 endtask
