@@ -95,7 +95,7 @@ formal:
 
 # planted faults, applied to copies
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --ci
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --sim $(SIM) --ci
 
 # synthesis of the full-size design with the voted-group check
 synth:

@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Apply each planted fault of the mutant table to a copy and run its test.
 
-A fault is killed when its test fails or its cycle watchdog fires. A build
-error or a wall-clock time-out is no kill and is reported as an error.
+A fault is killed when its test fails or its cycle watchdog fires. A survivor
+is never counted as passed: it fails the run unless the table lists it as
+waived (proved equivalent) or known. A build error, a row whose old text is not
+at its line and a wall-clock time-out are no kill and fail the run.
 """
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -14,74 +17,95 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY = ["rtl", "dv", "model", "tools", "Makefile"]
+KEYS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 LIMIT = 1800
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
+# a message from a running simulation, as opposed to one from its compiler
+RUNTIME = re.compile(r"^\s*Time: \d+", re.MULTILINE)
+WATCHDOG = re.compile(r"^FATAL:.*watchdog", re.MULTILINE | re.IGNORECASE)
 
 
 def read_table(path):
     rows = []
-    for text in path.read_text().splitlines():
+    for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text or text.startswith("#") or text.startswith("id\t"):
             continue
         fields = text.split("\t")
-        keys = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
-        rows.append(dict(zip(keys, fields)))
+        if len(fields) != len(KEYS):
+            sys.exit(f"{path}:{number}: {len(fields)} columns, expected {len(KEYS)}")
+        rows.append(dict(zip(KEYS, fields)))
     return rows
 
 
 def apply(row, tree):
+    """Replace the row's line; the old text must stand exactly at its line."""
     path = tree / row["file"]
+    if not path.exists():
+        return f"{row['file']} is gone"
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
-    if number < len(lines) and lines[number].strip() == row["old"]:
-        target = number
-    else:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        target = matches[0]
-    indent = lines[target][:len(lines[target]) - len(lines[target].lstrip())]
-    lines[target] = indent + row["new"] + "\n"
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        found = [str(i + 1) for i, text in enumerate(lines) if text.strip() == row["old"]]
+        where = f"; the text stands at line {', '.join(found)}" if found else "; the text is gone"
+        return f"old text not at {row['file']}:{row['line']}{where}"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return None
 
 
-def run(row, build):
-    tree = build / row["id"]
+def copy_tree(tree):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
     for name in COPY:
         source = ROOT / name
         if source.is_dir():
-            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
+            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__", "build"))
         else:
             shutil.copy2(source, tree / name)
+
+
+def run(row, build, sim):
+    tree = build / row["id"]
+    copy_tree(tree)
     problem = apply(row, tree)
     if problem:
         return row, "error", problem
-    command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1",
-               "BUILD_DIR=build", "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1"]
+    if sim == "verilator":
+        command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1", "BUILD_DIR=build",
+                   "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1"]
+    else:
+        command = ["make", "--no-print-directory", f"unit-team-{row['test']}", "SEED=1", "BUILD_DIR=build"]
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=LIMIT)
     except subprocess.TimeoutExpired:
-        return row, "error", "wall-clock time-out"
+        return row, "error", f"wall-clock time-out after {LIMIT} s"
     log = result.stdout + result.stderr
     (tree / "mutant.log").write_text(log)
-    built = (tree / "build" / "unit" / row["test"] / "obj" / "sim").exists()
-    if not built:
-        return row, "error", "does not build"
+
+    if sim == "verilator":
+        ran = (tree / "build" / "unit" / row["test"] / "obj" / "sim").exists()
+    else:
+        ran = bool(SUMMARY.search(log) or RUNTIME.search(log))
+    if not ran:
+        return row, "error", f"does not build, see {tree / 'mutant.log'}"
     if result.returncode != 0:
-        return row, "killed", ""
+        return row, "killed", "watchdog" if WATCHDOG.search(log) else ""
+    summary = SUMMARY.findall(log)
+    if not summary or int(summary[-1][1]) != 0 or int(summary[-1][0]) == 0:
+        return row, "killed", "checks failed"
     return row, "survived", ""
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
     parser.add_argument("--id", action="append", default=[])
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--sim", choices=["team", "verilator"], default="team")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -99,18 +123,40 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, note in pool.map(lambda r: run(r, build), rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome, note in pool.map(lambda r: run(r, build, args.sim), rows):
+            if outcome == "survived":
+                if row["status"].startswith("waived"):
+                    outcome = "waived"
+                elif row["status"].startswith("known"):
+                    outcome = "known survivor"
+                else:
+                    outcome = "new survivor"
             results.append((row, outcome, note))
-            print(f"{row['id']}\t{row['unit']}\t{outcome}\t{note}", flush=True)
+            print(f"{row['id']}\t{row['unit']}\t{outcome}\t{note}".rstrip(), flush=True)
 
-    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    waived = {row["id"] for row, outcome, _ in results if outcome != "killed" and row["status"].startswith("waived")}
-    known = {row["id"] for row, outcome, _ in results if outcome != "killed" and row["status"].startswith("known")}
-    failed = [row["id"] for row, outcome, _ in results
-              if outcome != "killed" and row["id"] not in waived | known]
-    print(f"killed {killed}, waived {len(waived)}, known survivors {len(known)}, errors or new survivors {len(failed)}")
-    print(f"{killed + len(waived) + len(known)} passed, {len(failed)} failed")
+    def ids(kind):
+        return [row["id"] for row, outcome, _ in results if outcome == kind]
+
+    killed = ids("killed")
+    waived = ids("waived")
+    known = ids("known survivor")
+    survivors = ids("new survivor")
+    errors = ids("error")
+    listed = [row["id"] for row, outcome, _ in results
+              if outcome == "killed" and not row["status"].startswith("open")]
+    print(f"simulator {args.sim}: {len(results)} faults, killed {len(killed)}, waived {len(waived)}, "
+          f"known survivors {len(known)}, new survivors {len(survivors)}, errors {len(errors)}")
+    if known:
+        print("known survivors, not passed: " + " ".join(known))
+    if survivors:
+        print("new survivors: " + " ".join(survivors))
+    if errors:
+        print("errors, no kill: " + " ".join(errors))
+    if listed:
+        print("killed although listed as waived or known: " + " ".join(listed))
+    failed = len(survivors) + len(errors)
+    print(f"{len(killed)} passed, {failed} failed, {len(waived) + len(known)} skipped")
     sys.exit(1 if failed else 0)
 
 
