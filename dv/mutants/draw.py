@@ -4,7 +4,9 @@
 Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from data logic, spread over the units by their share of
 candidate lines. Each drawn line takes the first operator of a fixed list that
-applies to it. The table is written once and later draws only add rows.
+applies to it. The table is written once. Later draws (--add-control,
+--add-data) append rows from lines not yet in the table and leave every
+existing row as it is.
 """
 import argparse
 import hashlib
@@ -51,6 +53,8 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|input|output|inout|parameter|localparam|typ
 
 
 def candidates(path):
+    if not path.exists():
+        return []
     lines = path.read_text().splitlines()
     in_assert = 0
     out = []
@@ -105,35 +109,72 @@ def shuf(items, count, seed):
     return [items[int(k)] for k in result.stdout.split()]
 
 
+def draw_pool(rtl):
+    pool = {"control": [], "data": []}
+    for unit, files in UNITS.items():
+        for name in files:
+            path = Path(rtl) / name
+            for number, text, kind in candidates(path):
+                pool[kind].append((unit, name, number, text))
+    return pool
+
+
+def make_row(index, unit, name, number, text, kind):
+    operator, new = mutate(text)
+    return [f"m{index:02d}", unit, f"rtl/{name}", str(number), kind, operator,
+            text.strip(), new.strip(), unit, "open"]
+
+
+def add_rows(out, pool, counts, seed):
+    """Append rows drawn from lines the table does not hold yet."""
+    lines = out.read_text().splitlines()
+    rows = [line.split("\t") for line in lines if line and not line.startswith("#") and not line.startswith("id\t")]
+    taken = {(row[2], row[3]) for row in rows} | {(row[2], row[6]) for row in rows}
+    numbers = [int(row[0][1:]) for row in rows if row[0][1:].isdigit()]
+    first = max(numbers, default=0) + 1
+    added = []
+    for kind in ("control", "data"):
+        if not counts[kind]:
+            continue
+        free = [item for item in pool[kind]
+                if (f"rtl/{item[1]}", str(item[2])) not in taken and (f"rtl/{item[1]}", item[3].strip()) not in taken]
+        if len(free) < counts[kind]:
+            sys.exit(f"only {len(free)} {kind} lines left to draw")
+        # a seed of its own per addition keeps every earlier draw as it was
+        for unit, name, number, text in shuf(free, counts[kind], f"{seed}:add{first + len(added)}:{kind}"):
+            added.append(make_row(first + len(added), unit, name, number, text, kind))
+    with out.open("a") as handle:
+        for row in added:
+            handle.write("\t".join(row) + "\n")
+    for row in added:
+        print("added " + " ".join(row[:5]))
+    print(f"{len(added)} rows added to {out}")
+
+
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="kathakali-fel")
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--add-control", type=int, default=0, help="rows to add from control lines")
+    parser.add_argument("--add-data", type=int, default=0, help="rows to add from data lines")
     args = parser.parse_args()
 
     out = Path(args.out)
+    pool = draw_pool(args.rtl)
+    if args.add_control or args.add_data:
+        if not out.exists():
+            sys.exit(f"{out} missing: rows are added to an existing table")
+        add_rows(out, pool, {"control": args.add_control, "data": args.add_data}, args.seed)
+        return
     if out.exists():
-        sys.exit(f"{out} exists: the table is drawn once; later draws add rows by hand")
-
-    pool = {"control": [], "data": []}
-    for unit, files in UNITS.items():
-        for name in files:
-            path = Path(args.rtl) / name
-            for number, text, kind in candidates(path):
-                pool[kind].append((unit, name, number, text))
+        sys.exit(f"{out} exists: the table is drawn once; use --add-control or --add-data")
 
     half = args.count // 2
-    drawn = shuf(pool["control"], half, args.seed + ":control")
-    drawn += shuf(pool["data"], args.count - half, args.seed + ":data")
-
-    rows = []
-    for index, (unit, name, number, text) in enumerate(drawn, 1):
-        operator, new = mutate(text)
-        kind = "control" if (unit, name, number, text) in pool["control"] else "data"
-        rows.append([f"m{index:02d}", unit, f"rtl/{name}", str(number), kind, operator,
-                     text.strip(), new.strip(), unit, "open"])
+    drawn = [item + ("control",) for item in shuf(pool["control"], half, args.seed + ":control")]
+    drawn += [item + ("data",) for item in shuf(pool["data"], args.count - half, args.seed + ":data")]
+    rows = [make_row(index, *item) for index, item in enumerate(drawn, 1)]
 
     with out.open("w") as handle:
         handle.write("# deliberate test bugs: each row is one planted fault, applied to a copy of the RTL\n")
