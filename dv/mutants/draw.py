@@ -178,6 +178,8 @@ def main():
 
     with out.open("w") as handle:
         handle.write("# deliberate test bugs: each row is one planted fault, applied to a copy of the RTL\n")
+        handle.write("# a fault is killed when its test fails or its cycle watchdog fires; "
+                     "a build error or a wall-clock time-out is no kill\n")
         handle.write(f"# drawn once by dv/mutants/draw.py with shuf, seed {args.seed}\n")
         handle.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\n")
         for row in rows:
