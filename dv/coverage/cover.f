@@ -1,0 +1,7 @@
+dv/coverage/cover_fc.sv
+dv/coverage/cover_ingest.sv
+dv/coverage/cover_prio_queue.sv
+dv/coverage/cover_records.sv
+dv/coverage/cover_sc_agent.sv
+dv/coverage/cover_sched.sv
+dv/coverage/cover_top.sv
