@@ -17,6 +17,7 @@ VERILATOR  := verilator
 SLANG      := slang
 JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
+VERILATOR_FILES ?=
 
 # unit testbenches: name, file list, top
 UNIT_TESTS := prim up_encoder up_framer ingest_buf readout dl_aligner dl_decoder control
@@ -73,7 +74,7 @@ unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f --top-module $(UNIT_TOP_$*) \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
@@ -108,8 +109,22 @@ pnr:
 pnr-unit:
 	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr UNIT=$(UNIT) pnr-unit
 
+# line, branch and cover-point coverage over the unit tests and the top-level list
+COVERAGE_DIR   := $(BUILD_DIR)/coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user
+
 coverage:
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --coverage $(BUILD_DIR)/coverage
+	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
+	@mkdir -p $(COVERAGE_DIR)/data
+	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator \
+	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' VERILATOR_FILES='-f dv/coverage/cover.f' unit-tests
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci \
+	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
+	  --units '$(UNIT_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

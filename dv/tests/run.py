@@ -17,6 +17,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.tsv")
 TB_DIR = os.path.join(ROOT, "dv", "tb")
 MODEL = os.path.join(ROOT, "model", "fel.py")
+COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "cover.f")
 COLUMNS = ["name", "model", "build", "plusargs", "ci", "known"]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 UP_HEADER = bytes([0xF6, 0x28])
@@ -70,7 +71,7 @@ def load_tests():
 
 def source_files():
     found = []
-    for folder in (os.path.join(ROOT, "rtl"), TB_DIR):
+    for folder in (os.path.join(ROOT, "rtl"), TB_DIR, os.path.dirname(COVER_POINTS)):
         for name in sorted(os.listdir(folder)):
             if name.endswith((".sv", ".svh", ".f", ".vlt")):
                 found.append(os.path.join(folder, name))
@@ -114,18 +115,18 @@ def check_upset_list(folder):
     return None
 
 
-def build_verilator(build_root, build, upsets, coverage, log):
+def build_verilator(build_root, build, upsets, coverage, jobs, log):
     folder = os.path.join(build_root, variant_name(build, upsets, coverage))
     os.makedirs(folder, exist_ok=True)
     # two runs building one folder at once corrupt its precompiled headers
     with open(os.path.join(folder, "lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(folder, build, upsets, coverage, log)
+        return build_locked(folder, build, upsets, coverage, jobs, log)
 
 
-def build_locked(folder, build, upsets, coverage, log):
+def build_locked(folder, build, upsets, coverage, jobs, log):
     binary = os.path.join(folder, "obj", "sim")
-    options = ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-O2", "-Wall", "-Wno-fatal",
+    options = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs), "-O2", "-Wall", "-Wno-fatal",
                "--x-assign", "unique", "--x-initial", "unique",
                "-f", os.path.join(ROOT, "rtl", "build_%s.f" % build),
                "+incdir+" + TB_DIR, "-F", os.path.join(TB_DIR, "tb.f"),
@@ -136,7 +137,7 @@ def build_locked(folder, build, upsets, coverage, log):
     if os.path.exists(lint_waivers):
         options.insert(options.index("--top-module"), lint_waivers)
     if coverage:
-        options += ["--coverage-line", "--coverage-user"]
+        options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS]
     key = stamp(options)
     stamp_file = os.path.join(folder, "stamp")
     if os.path.exists(binary) and os.path.exists(stamp_file):
@@ -338,7 +339,7 @@ def main():
     parser.add_argument("--upsets", type=int, help="upsets for tests that inject them")
     parser.add_argument("--coverage", help="folder for line and branch coverage data")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--list", action="store_true", help="print the tests and stop")
     args = parser.parse_args()
@@ -363,8 +364,12 @@ def main():
     binaries = {}
     if args.sim == "verilator":
         keys = sorted({(test.build, test.upsets) for test in chosen})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(keys)) as pool:
-            built = {key: pool.submit(build_verilator, args.build_dir, key[0], key[1], bool(args.coverage), log)
+        # each build compiles in parallel itself, so only a few run side by side
+        side_by_side = max(1, min(len(keys), args.jobs // 2))
+        build_jobs = max(1, args.jobs // side_by_side)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=side_by_side) as pool:
+            built = {key: pool.submit(build_verilator, args.build_dir, key[0], key[1], bool(args.coverage),
+                                      build_jobs, log)
                      for key in keys}
         for key in keys:
             binaries[key] = built[key].result()
