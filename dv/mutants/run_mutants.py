@@ -22,7 +22,7 @@ LIMIT = 1800
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 # a message from a running simulation, as opposed to one from its compiler
 RUNTIME = re.compile(r"^\s*Time: \d+", re.MULTILINE)
-WATCHDOG = re.compile(r"^FATAL:.*watchdog", re.MULTILINE | re.IGNORECASE)
+WATCHDOG = re.compile(r"(^FATAL:|%Fatal:).*watchdog", re.MULTILINE | re.IGNORECASE)
 
 
 def read_table(path):
