@@ -210,6 +210,9 @@ def main():
     branch_total = percent(totals[3], totals[2])
     report.append("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%" % (
         "total", totals[1], totals[0], line_total, totals[3], totals[2], branch_total))
+    silent = sorted(name for name in os.listdir(os.path.join(ROOT, "rtl"))
+                    if name.endswith(".sv") and os.path.join("rtl", name) not in set(lines) | set(branches))
+    report.append("files without points: " + (" ".join(silent) or "none"))
     report.append("before exclusions: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), %d exclusions" % (
         percent(raw[1], raw[0]), raw[1], raw[0], percent(raw[3], raw[2]), raw[3], raw[2], len(exclusions)))
     if totals[0] == 0 or totals[2] == 0:
