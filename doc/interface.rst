@@ -1010,6 +1010,11 @@ event in cycle d + 1. The latency is the same for every unit.
      - unit 9 in cycle t
      - cycle t + 2
      - ``SEU_SC`` plus one, read from cycle t + 2
+   * - upset of one bit of the open word or roll-back word of an ingest channel
+       in cycle t
+     - unit 0 in cycle t + 1
+     - cycle t + 3
+     - ``SEU_INGEST`` plus one, read from cycle t + 3
    * - upset of the second flop of reset synchronizer k in cycle t
      - reset tree in cycles r = t and r + 1
      - cycle r + 2
@@ -1024,6 +1029,25 @@ request and reply as SEC-DED words, which are decoded and written back in every
 cycle. A word whose syndrome is not zero counts as a disagreement of unit 9 in
 that cycle, so a flipped bit is corrected at the edge that ends its cycle and
 is counted once, like an upset of a voted copy.
+
+Every ingest channel holds its open word and its roll-back word as SEC-DED
+words, which are decoded and written back in every cycle, including cycles in
+which the channel clears, rolls back or no longer needs their bytes. A cycle in
+which the syndrome of either word of any channel is not zero is registered and
+counts as a disagreement of unit 0 in the next cycle. A bit flipped in cycle t
+is thus corrected at the edge that ends cycle t and counted once, for cycle
+t + 1, in the same way as a disagreement of an ingest cell in cycle t + 1.
+Flipped bits in several such words in one cycle count once.
+
+A double-bit upset of one of these words is counted in the same way, but its
+data is not corrected. The word is written back with its data bits as they were
+read and with new check bits, so a flipped data bit stays in the word and is no
+longer detectable. If the flipped byte belongs to a packet that is committed,
+it reaches the bank and the uplink changed and without a marker.
+
+The ingest passes its queued words and its bypass word on as codewords without
+decoding them. A flipped bit in one of these words is corrected when the word
+is read or scrubbed and counted in ``SRAM_SBE``, not as a disagreement.
 
 A unit's ``SEU_*`` counter advances by one for every cycle in which any of its
 cells disagrees, so two upsets in one unit in one cycle count once, and an
@@ -1274,8 +1298,9 @@ parameters where a unit is generic. Every unit takes ``clk_i``, the three
 reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
 the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
 its voted cells' disagreement bits, to the monitor. The slow-control agent adds
-the error flags of its SEC-DED words, and the reset tree reports the
-disagreement of the three synchronized resets separately.
+the error flags of its SEC-DED words, the ingest adds those of its open and
+roll-back words one cycle later, and the reset tree reports the disagreement of
+the three synchronized resets separately.
 
 .. list-table::
    :header-rows: 1
