@@ -100,7 +100,7 @@ module kk_ch_ingest
   logic               bad_packet;
   logic               drop;
 
-  logic         [8:0] mismatch;
+  logic         [9:0] mismatch;
   logic               state_illegal;
 
   // input stage
@@ -353,20 +353,20 @@ module kk_ch_ingest
   kk_word_t open_next;
   kk_word_t rollback_next;
   kk_word_t inserted;
-  logic [3:0] unused_ecc;
+  logic [3:0] word_error;
 
   kk_secded_dec u_open_dec (
       .code_i(open_code_q),
       .data_o(open_data),
-      .sbe_o (unused_ecc[0]),
-      .ded_o (unused_ecc[1])
+      .sbe_o (word_error[0]),
+      .ded_o (word_error[1])
   );
 
   kk_secded_dec u_rollback_dec (
       .code_i(rollback_code_q),
       .data_o(rollback_data),
-      .sbe_o (unused_ecc[2]),
-      .ded_o (unused_ecc[3])
+      .sbe_o (word_error[2]),
+      .ded_o (word_error[3])
   );
 
   logic [ByteW-1:0] byte_index;
@@ -413,6 +413,19 @@ module kk_ch_ingest
       rollback_code_q <= rollback_code_d;
     end
   end
+
+  // word errors, registered to keep the syndrome off the monitor path
+  logic word_error_q;
+
+  kk_tmr_reg #(
+      .T(logic)
+  ) u_word_error (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (|word_error),
+      .q_o       (word_error_q),
+      .mismatch_o(mismatch[9])
+  );
 
   // queued words
   logic                      push;
@@ -529,7 +542,7 @@ module kk_ch_ingest
   assign bad_packet_o = bad_packet;
   assign drop_o = drop;
 
-  assign mismatch_o = |mismatch;
+  assign mismatch_o = (|mismatch) || word_error_q;
 
 `ifndef SYNTHESIS
   logic check_rst_n;
@@ -567,6 +580,9 @@ module kk_ch_ingest
   a_region_bound :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
       state_q == RxSync |-> (write_ptr - read_ptr_q) <= kk_bptr_t'(CFG.region_bytes));
+
+  a_word_error_counted :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) (|word_error) |=> mismatch_o);
 
   a_store_in_packet :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
