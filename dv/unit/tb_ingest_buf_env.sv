@@ -55,6 +55,15 @@ module tb_ingest_buf_env
   logic                                   ded;
   logic                                   buffer_mismatch;
 
+  // upsets of the ingest's SEC-DED words
+  event                                   word_upset_start;
+  bit                                     word_upset_on;
+  int unsigned                            word_upset_cycle;
+  int unsigned                            word_upset_channel;
+  bit                                     word_upset_rollback;
+  logic              [        71:0]       word_upset_mask;
+  int unsigned                            word_upset_counted;
+
   // internal views, used to pick stimulus and to count coverage, never for expected values
   logic              [CHANNELS-1:0][15:0] view_write_ptr;
   logic              [CHANNELS-1:0][ 2:0] view_queue_count;
@@ -87,6 +96,24 @@ module tb_ingest_buf_env
     assign view_write_ptr[c] = u_ingest.write_ptr;
     assign view_queue_count[c] = u_ingest.queue_q.count;
     assign view_rollback_trim[c] = u_ingest.rollback && (u_ingest.rollback_trim != '0);
+
+    // flipped bits in the open or roll-back word, forced after the falling edge and released
+    // before the next rising edge, which writes back the corrected word
+    kk_code_t upset_value;
+
+    always @(word_upset_start) begin
+      if (word_upset_channel == c) begin
+        if (word_upset_rollback) begin
+          upset_value = u_ingest.rollback_code_q ^ word_upset_mask;
+          force u_ingest.rollback_code_q = upset_value;
+          #2 release u_ingest.rollback_code_q;
+        end else begin
+          upset_value = u_ingest.open_code_q ^ word_upset_mask;
+          force u_ingest.open_code_q = upset_value;
+          #2 release u_ingest.open_code_q;
+        end
+      end
+    end
   end
 
   kk_buf_mgr #(
@@ -527,7 +554,8 @@ module tb_ingest_buf_env
   endfunction
 
   function automatic void check_cycle();
-    bit expect_request;
+    bit                  expect_request;
+    logic [CHANNELS-1:0] expect_mismatch;
 
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       check(status[c].commit_ptr == refs[c].visible, $sformatf(
@@ -568,7 +596,16 @@ module tb_ingest_buf_env
     if (view_scrub_ded) ded_found++;
     if (rd_rsp.valid && rd_rsp.sbe) sbe_found++;
     if (rd_rsp.valid && rd_rsp.ded) ded_found++;
-    check(ingest_mismatch == '0 && !buffer_mismatch, "voted copies disagree");
+    // a flipped word counts in the cycle after its upset, and nothing else disagrees
+    expect_mismatch = '0;
+    if (word_upset_on && cycle == word_upset_cycle + 1) begin
+      expect_mismatch[word_upset_channel] = 1'b1;
+      if (ingest_mismatch[word_upset_channel]) word_upset_counted++;
+      word_upset_on = 1'b0;
+    end
+    check(ingest_mismatch == expect_mismatch, $sformatf(
+          "ingest disagreement %h, expected %h", ingest_mismatch, expect_mismatch));
+    check(!buffer_mismatch, "voted copies of the buffer manager disagree");
     check_scrub_rows();
   endfunction
 
@@ -594,6 +631,7 @@ module tb_ingest_buf_env
   always @(negedge clk_i) begin
     if (engine_on) begin
       drive_cycle();
+      if (word_upset_on && cycle == word_upset_cycle)->word_upset_start;
       #(HALF_PERIOD - 1);
       check_cycle();
       model_cycle();
@@ -633,6 +671,7 @@ module tb_ingest_buf_env
     burst_on = 1'b0;
     directed_on = 1'b0;
     hammer_on = 1'b0;
+    word_upset_on = 1'b0;
     for (int unsigned b = 0; b < 4; b++) rr_pointer[b] = 0;
     sbe_count = sbe_found;
     ded_count = ded_found;
@@ -755,6 +794,83 @@ module tb_ingest_buf_env
       end
     end
     reader_on = 1'b1;
+  endtask
+
+  task automatic upset_word(int unsigned c, bit rollback, logic [71:0] mask, int unsigned lead);
+    int unsigned counted_before;
+    word_upset_channel = c;
+    word_upset_rollback = rollback;
+    word_upset_mask = mask;
+    word_upset_cycle = cycle + lead;
+    word_upset_on = 1'b1;
+    counted_before = word_upset_counted;
+    while (word_upset_on) step();
+    check(word_upset_counted == counted_before + 1, $sformatf(
+          "channel %0d %s word upset not counted in the next cycle",
+          c,
+          rollback ? "roll-back" : "open"
+          ));
+  endtask
+
+  // Seven committed bytes in the open word, one bit of them flipped in the open word or in the
+  // roll-back word, then a bad packet when the roll-back word is hit, then a good one. The whole
+  // word must read back exactly.
+  task automatic word_upset_case(bit rollback);
+    int unsigned c;
+    int unsigned limit;
+    int unsigned bad_before;
+
+    reader_on = 1'b0;
+    run(READ_LATENCY + 2);
+    c = rng.below(CHANNELS);
+    schedule_clear(c, 2, 1'b0, 1'b0);
+    wait_cleared(c);
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(1);
+    sources[c].random_packet(6, 1'b0);
+    sources[c].idles(8);
+    if (rollback) begin
+      sources[c].random_packet(1, 1'b1);
+      sources[c].idles(8);
+    end
+    sources[c].random_packet(20, 1'b0);
+
+    bad_before = refs[c].bad_total;
+    limit = 0;
+    while (refs[c].commit != 16'd7 && limit < 200) begin
+      step();
+      limit++;
+    end
+    check(limit < 200, "first packet of the word upset case not committed");
+    upset_word(c, rollback, 72'd1 << (8 + rng.below(56)), 3);
+    check(refs[c].commit == 16'd7, "word upset came after the next packet");
+
+    while (sources[c].queue.size() != 0) step();
+    run(2 * FRAME + 4);
+    check(refs[c].commit == 16'd28, "packet after the word upset not committed");
+    check(refs[c].bad_total - bad_before == 32'(rollback), "roll-back of the word upset case");
+    read_one(c, 16'd0, FLAG_CLEAR, FLAG_CLEAR);
+    read_one(c, 16'd1, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // single and double flips of either word under random traffic; a double flip of two check bits
+  // leaves the data intact
+  task automatic word_upset_traffic(int unsigned count);
+    logic [71:0] mask;
+    int unsigned low;
+    for (int unsigned n = 0; n < count; n++) begin
+      if (n % 4 == 3) begin
+        low  = rng.below(8);
+        mask = (72'd1 << (64 + low)) | (72'd1 << (64 + (low + 1 + rng.below(7)) % 8));
+      end else begin
+        mask = 72'd1 << rng.below(72);
+      end
+      upset_word(rng.below(CHANNELS), rng.below(2) != 0, mask, 1 + rng.below(20));
+    end
   endtask
 
   // reset in mid-packet of a periodic stream that plants a false idle and length
@@ -1167,6 +1283,8 @@ module tb_ingest_buf_env
     rd_req = '0;
     directed_on = 1'b0;
     hammer_on = 1'b0;
+    word_upset_on = 1'b0;
+    word_upset_counted = 0;
     reader_on = 1'b1;
     reader_gap = 30;
     reread_share = 40;
@@ -1243,6 +1361,11 @@ module tb_ingest_buf_env
         wait_quiet(300);
         upset_tests();
         shared_row_case();
+        word_upset_case(1'b0);
+        word_upset_case(1'b1);
+        set_traffic(TX_RANDOM, 300, 700);
+        word_upset_traffic(16);
+        run(2000);
       end
 
       default: begin
