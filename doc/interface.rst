@@ -1046,8 +1046,9 @@ longer detectable. If the flipped byte belongs to a packet that is committed,
 it reaches the bank and the uplink changed and without a marker.
 
 The ingest passes its queued words and its bypass word on as codewords without
-decoding them. A flipped bit in one of these words is corrected when the word
-is read or scrubbed and counted in ``SRAM_SBE``, not as a disagreement.
+decoding them. A flipped bit in one of these words is never a disagreement. It
+is corrected and counted in ``SRAM_SBE`` if the word is read or scrubbed later,
+and not counted if the word is discarded or replaced first.
 
 A unit's ``SEU_*`` counter advances by one for every cycle in which any of its
 cells disagrees, so two upsets in one unit in one cycle count once, and an
