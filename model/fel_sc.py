@@ -199,6 +199,8 @@ class RegisterFile:
         self.dl_control = 0
         self.clears = {name: -1 for name in COUNTERS}
         self.last_reply = None
+        self.monitor = None
+        self.seu_clears = [-1] * SEU_UNITS
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -211,6 +213,8 @@ class RegisterFile:
             return self.uplink.queue.lost_cycles
         if name in ("SRAM_SBE", "SRAM_DED"):
             raise UnmodelledRegister(f"{name} depends on scrub timing")
+        if name.startswith("ALIGN_RESYNC") and self._upsets():
+            raise UnmodelledRegister(f"{name} under upsets")
         return []
 
     def _dl_status(self, cycle):
@@ -246,12 +250,15 @@ class RegisterFile:
         if address == ADDR_DL_STATUS:
             return self._dl_status(cycle)
         if address == ADDR_SEU_STATUS:
-            return 0
+            return self._seu_status(cycle)
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
             name = COUNTERS[address - ADDR_COUNTER_BASE]
             return _count(self._counter_events(name), self.clears[name], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
-            return 0
+            if self.monitor is None:
+                return 0
+            unit = address - ADDR_SEU_BASE
+            return self.monitor.count(unit, self.seu_clears[unit], cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             return self.uplink.channel_register(channel, offset, cycle)
@@ -263,6 +270,8 @@ class RegisterFile:
                 self.uplink.request_core_reset(cycle)
             if data & 2:
                 self.uplink.request_priority_reset(cycle)
+            if data & 4 and self.monitor is not None:
+                self.monitor.clear(cycle)
             return True
         if address == ADDR_UP_MODE:
             if data & 3 in (1, 2):
@@ -285,12 +294,19 @@ class RegisterFile:
             self.clears[COUNTERS[address - ADDR_COUNTER_BASE]] = cycle
             return True
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
+            self.seu_clears[address - ADDR_SEU_BASE] = cycle
             return True
         channel, offset = self._channel(address)
         if channel is not None:
             self.uplink.write_channel_register(channel, offset, data, cycle)
             return True
         return False
+
+    def _upsets(self):
+        return self.monitor is not None and bool(self.monitor.upsets)
+
+    def _seu_status(self, cycle):
+        return int(self.monitor.alarm(cycle)) if self.monitor is not None else 0
 
     def _channel(self, address):
         if address < ADDR_CHANNEL_BASE:

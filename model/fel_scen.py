@@ -11,9 +11,11 @@ from fel_sc import (ADDR_BUILD, ADDR_CHANNEL_BASE, ADDR_CONTROL, ADDR_COUNTER_BA
                     CH_COMMIT_POINTER, CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW,
                     CH_READ_POINTER, CHANNEL_STRIDE, CMD_READ, CMD_WRITE, SC_LATENCY, Agent,
                     AmbiguousRead, RegisterFile, request_words, start_word)
+from fel_sc import ADDR_SEU_BASE, ADDR_SEU_STATUS
+from fel_seu import ALARM_LATENCY, STAGE_COPY, UpsetMonitor
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
-                    PAYLOAD_BYTES, Uplink, encode_uplink)
+                    PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
 
 REPLAN = "replan"
 
@@ -41,7 +43,7 @@ def channel_address(channel, offset):
 
 
 class Run:
-    def __init__(self, build, scenario, frames, seed, ber, slip):
+    def __init__(self, build, scenario, frames, seed, ber, slip, upsets=()):
         self.build = build
         self.scenario = scenario
         self.frames = frames
@@ -56,6 +58,10 @@ class Run:
         self.flips = []
         self.restarts = {}
         self.delays = {}
+        self.upsets = list(upsets)
+        late = [upset for upset in self.upsets if upset.cycle >= self.cycles]
+        if late:
+            raise ValueError(f"upset in cycle {late[0].cycle} is past the {self.cycles} cycles of the run")
         rng = np.random.default_rng([seed, 1])
         self.drop = int(rng.integers(0, FRAME_BITS))
         self.scrambler_state = int(rng.integers(0, 1 << 23))
@@ -150,6 +156,9 @@ class Run:
         self.registers = RegisterFile(self.build.channels, self.build.region, self.uplink,
                                       self.timeline, self.agent, self.receiver.periods)
         self.uplink.registers = self.registers
+        self.monitor = UpsetMonitor(self.upsets)
+        self.uplink.monitor = self.monitor
+        self.registers.monitor = self.monitor
         self.uplink.run(self.frames)
 
     def execute(self, attempts=40):
@@ -734,6 +743,60 @@ class Burst64(Burst32):
     burst = 64
 
 
+def configure_bursts(run, burst, frame=30):
+    for channel in range(run.build.channels):
+        run.write(frame, channel_address(channel, CH_BURST_SHADOW), burst)
+        frame += 6
+    return frame
+
+
+class DedBurst32(Ded):
+    name = "ded_burst32"
+
+    def setup(self, run):
+        configure_bursts(run, 32)
+
+
+class CoreResetBurst32(CoreReset):
+    name = "core_reset_burst32"
+
+    def setup(self, run):
+        configure_bursts(run, 32)
+        self.reset = run.write(600, ADDR_CONTROL, 0x0001, "uplink core reset")
+        run.read(606, ADDR_ID)
+
+
+class ChannelResetQueued(ChannelReset):
+    name = "channel_reset_queued"
+    others_until = 300
+
+    # the others fill the link while the target's region fills, then stop, so the target
+    # drains alone with one burst sending and the next one staging
+    def profile(self, run, channel):
+        return "backlogged" if channel == self.target else "quiet"
+
+    def segments(self, run, channel):
+        if channel == self.target:
+            return super().segments(run, channel)
+        if channel < self.target + 8:
+            return [Segment(0, "backlogged"), Segment(FRAME_CYCLES * self.others_until, "quiet")]
+        return [Segment(0, "quiet")]
+
+    def retry(self, run):
+        if self.reset is not None:
+            return None
+        # write just after a grant that follows the target's previous grant by the staging time,
+        # so that the previous burst is still being sent
+        grants = [n for n, index, *_ in run.uplink.grants if index == self.target]
+        grant = next(n for before, n in zip(grants, grants[1:])
+                     if n >= self.others_until + 100 and n - before == STAGE_FRAMES)
+        frame = self.others_until
+        while run.access_cycle(frame) < FRAME_CYCLES * grant + 3:
+            frame += 1
+        self.reset_frame = frame
+        return REPLAN
+
+
 class FalseResync(Scenario):
     name = "false_resync"
     frames = 2000
@@ -769,7 +832,121 @@ class SeuCampaign(AllChannels):
             frame += 150
 
 
+class SeuAlarm(AllChannels):
+    name = "seu_alarm"
+    frames = 3000
+    fc_rate = 0.1
+    interval_frame = 40
+    status_at_least = 2
+
+    def __init__(self):
+        self.clean_clear = None
+        self.coincident_clear = None
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the seu_alarm scenario needs an upset plan")
+        run.write(self.interval_frame, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        if self.clean_clear is None:
+            return
+        run.write(self.clean_clear[0], ADDR_CONTROL, 0x0004, "alarm clear after the last upset")
+        run.write(self.coincident_clear[0], ADDR_CONTROL, 0x0004, "alarm clear with a disagreement")
+        run.read(self.clean_clear[0] + 8, ADDR_SEU_STATUS)
+
+    def _frame_at(self, run, cycle):
+        """Last frame whose request has its register access in cycle or before, if one is free."""
+        frame = (cycle - run.access_cycle(0)) // FRAME_CYCLES - 2
+        while run.access_cycle(frame + 1) <= cycle:
+            frame += 1
+        if frame < self.interval_frame + 8 or frame > run.frames - 20:
+            return None
+        return frame
+
+    def _place(self, run):
+        # A clear with its access after the last disagreement before a status
+        # enable shows there as a clear flag. A second clear with its access in
+        # the cycle of such a last disagreement must leave the flag set.
+        events = run.monitor.events
+        for n, _ in run.uplink.statuses:
+            horizon = FRAME_CYCLES * n - ALARM_LATENCY
+            before = [cycle for cycle in events if cycle <= horizon]
+            if not before:
+                continue
+            last = before[-1]
+            if self.clean_clear is None:
+                frame = self._frame_at(run, horizon)
+                if frame is not None and run.access_cycle(frame) > last:
+                    self.clean_clear = (frame, n)
+                    continue
+            if self.coincident_clear is None:
+                frame = self._frame_at(run, last)
+                if (frame is not None and run.access_cycle(frame) == last
+                        and (self.clean_clear is None or frame > self.clean_clear[0] + 16)):
+                    self.coincident_clear = (frame, n)
+            if self.clean_clear and self.coincident_clear:
+                return
+        raise RuntimeError("no status enables leave room for both alarm clears")
+
+    def retry(self, run):
+        if self.clean_clear is None:
+            self._place(run)
+            return REPLAN
+        flags = {n: message[4] for n, message in run.uplink.statuses}
+        raised = sum(1 for value in flags.values() if value & 2)
+        clears = sorted(access.cycle for access in run.accesses if access.address == ADDR_CONTROL)
+        if (raised < self.status_at_least or flags[self.clean_clear[1]] & 2
+                or not flags[self.coincident_clear[1]] & 2 or len(clears) != 2):
+            raise RuntimeError("the alarm clears did not land as placed")
+        return None
+
+    def summary(self, run):
+        flags = [message[4] for _, message in run.uplink.statuses]
+        return {"measured": {"status_messages": len(flags),
+                             "status_alarm_set": sum(1 for value in flags if value & 2),
+                             "clean_clear": self.clean_clear, "coincident_clear": self.coincident_clear}}
+
+
+class SeuCounters(AllChannels):
+    name = "seu_counters"
+    frames = 2000
+    units = (0, 6, 9, 11)
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the seu_counters scenario needs an upset plan")
+        # the counters are cleared after the synchronizer upsets, which come first
+        settled = max((upset.cycle for upset in run.upsets if upset.stage != STAGE_COPY), default=0) + 16
+        frame = 40
+        while run.access_cycle(frame) < settled:
+            frame += 1
+        for unit in self.units:
+            run.write(frame, ADDR_SEU_BASE + unit, 0, f"clear SEU counter {unit}")
+            frame += 6
+        frame = run.frames - 20 - 6 * len(self.units)
+        for unit in self.units:
+            run.read(frame, ADDR_SEU_BASE + unit, f"read SEU counter {unit}")
+            frame += 6
+
+    def _counts(self, run):
+        counts = {}
+        for _, reply in run.uplink.replies:
+            address = (reply[3] << 8) | reply[4]
+            if reply[2] == CMD_READ and ADDR_SEU_BASE <= address < ADDR_CHANNEL_BASE:
+                counts[address - ADDR_SEU_BASE] = (reply[5] << 8) | reply[6]
+        return counts
+
+    def retry(self, run):
+        counts = self._counts(run)
+        if len(counts) != len(self.units) or not all(counts.values()):
+            raise RuntimeError(f"the SEU counter reads would not show every unit counting: {counts}")
+        return None
+
+    def summary(self, run):
+        return {"measured": {"seu_counters": self._counts(run)}}
+
+
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    Burst64, FalseResync, SeuCampaign)}
+    Burst64, DedBurst32, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign, SeuAlarm,
+    SeuCounters)}

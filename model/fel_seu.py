@@ -1,0 +1,108 @@
+import bisect
+from dataclasses import dataclass
+
+PLAN_HEADER = "event cycle unit site bit copy group pair stage"
+
+# stage of a site: a voted copy, or the first or second flop of a reset synchronizer
+STAGE_COPY = 0
+STAGE_SYNC_FIRST = 1
+STAGE_SYNC_SECOND = 2
+
+ALARM_LATENCY = 2
+MONITOR_UNIT = 11
+COUNTER_MAX = 0xFFFF
+
+
+@dataclass(frozen=True)
+class Upset:
+    event: int
+    cycle: int
+    unit: int
+    site: int
+    bit: int
+    copy: int
+    group: int
+    pair: bool
+    stage: int
+
+
+def read_plan(path):
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0].strip() != PLAN_HEADER:
+        raise ValueError(f"{path}: the first line must be '{PLAN_HEADER}'")
+    upsets = []
+    for number, line in enumerate(lines[1:], 2):
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != len(PLAN_HEADER.split()):
+            raise ValueError(f"{path}:{number}: {len(fields)} fields")
+        event, cycle, unit, site, bit, copy, group, pair, stage = (int(field) for field in fields)
+        if stage not in (STAGE_COPY, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND):
+            raise ValueError(f"{path}:{number}: unknown stage {stage}")
+        if upsets and cycle < upsets[-1].cycle:
+            raise ValueError(f"{path}:{number}: not in cycle order")
+        upsets.append(Upset(event, cycle, unit, site, bit, copy, group, bool(pair), stage))
+    return upsets
+
+
+def disagreement_cycles(upset):
+    """Cycles in which the upset makes some unit disagree."""
+    if upset.stage == STAGE_COPY:
+        return [upset.cycle]
+    if upset.stage == STAGE_SYNC_SECOND:
+        return [upset.cycle, upset.cycle + 1]
+    return [upset.cycle + 1, upset.cycle + 2]
+
+
+class UpsetMonitor:
+    """seu_alarm_o and the SEU_* counters under the upsets of a plan."""
+
+    def __init__(self, upsets=()):
+        self.upsets = list(upsets)
+        self.events = sorted({cycle for upset in self.upsets for cycle in disagreement_cycles(upset)})
+        self.clears = []
+
+        # while the synchronized resets differ, and in the cycle after, only the reset tree counts
+        held = {cycle for upset in self.upsets if upset.stage != STAGE_COPY
+                for cycle in disagreement_cycles(upset)}
+        units = {MONITOR_UNIT: set(held)}
+        for upset in self.upsets:
+            if upset.stage == STAGE_COPY and upset.cycle not in held:
+                units.setdefault(upset.unit, set()).add(upset.cycle)
+        self.unit_cycles = {unit: sorted(cycles) for unit, cycles in units.items()}
+
+    def clear(self, cycle):
+        if self.clears and cycle < self.clears[-1]:
+            raise ValueError("alarm clears out of order")
+        self.clears.append(cycle)
+
+    def alarm(self, cycle):
+        # high in cycle c when the last disagreement up to c - 2 has no clear after it up to c - 2
+        horizon = cycle - ALARM_LATENCY
+        index = bisect.bisect_right(self.events, horizon)
+        if index == 0:
+            return False
+        last = self.events[index - 1]
+        return bisect.bisect_right(self.clears, horizon) == bisect.bisect_right(self.clears, last)
+
+    def count(self, unit, cleared, cycle):
+        """SEU_* counter of a unit read in cycle, written last in cycle cleared (-1 for none)."""
+        cycles = self.unit_cycles.get(unit, [])
+        total = bisect.bisect_right(cycles, cycle - ALARM_LATENCY) - bisect.bisect_left(cycles, cleared)
+        return min(COUNTER_MAX, max(0, total))
+
+    def changes(self, end):
+        """(cycle, value) of every change of seu_alarm_o before cycle end."""
+        points = sorted({cycle + ALARM_LATENCY for cycle in self.events + self.clears})
+        out = []
+        value = False
+        for cycle in points:
+            if cycle >= end:
+                break
+            now = self.alarm(cycle)
+            if now != value:
+                out.append((cycle, int(now)))
+                value = now
+        return out
