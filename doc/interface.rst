@@ -372,10 +372,8 @@ A granted burst is read from the banks, or from the ingest's queued and partly
 filled words, into a ring of staging words, and is described by one entry of a
 staging queue. Every ring word holds a (72,64) SEC-DED codeword: the engine
 encodes the corrected word that it receives and corrects it again when the
-frame builder reads it. Ring corrections are not counted. A double-bit error in
-a ring word needs two upsets in one word while its burst is held, which is
-outside the single-upset model of the block, and its data is sent as decoded,
-with no marker.
+record head reads it for the frame builder. Errors found in that read are
+counted as described under Ring errors.
 
 .. list-table::
    :header-rows: 1
@@ -497,6 +495,33 @@ pointer is set to ``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start
 flag of a cut record is decided with its cut length. The cut burst keeps its
 entry and all w of its ring words until its marker has been taken. The back end
 discards the channel's packet in progress on a marker.
+
+Ring errors
+~~~~~~~~~~~
+
+The record head reads each ring word of a burst once. The words of a burst are
+numbered from 0, the word holding its first byte. Words 0 and 1 are read when
+the record head loads the burst, which is after its last word has been written
+to the ring and the burst ahead of it has been released, and no later than its
+completion enable. Word k, for k of 2 or more, is read in the cycle of a take
+of the frame builder that does not end the record and moves the byte position
+``(S mod 8) + taken``, where taken counts the record bytes taken before, from
+word k - 2 into word k - 1.
+
+A word read in cycle t with a nonzero syndrome makes the staging unit (unit 3)
+disagree in cycle t + 1, and its ``SEU_*`` counter (``0x0023``) advances once.
+Two such words read in one cycle count once. A word is counted only if it holds
+bytes of the record (of the cut length for a cut record). The reads of words
+past the last record byte and every read in the cycle of an uplink core reset
+count nothing.
+
+A single-bit error is corrected and the record's bytes are unchanged. A word
+with a double-bit error is not corrected. Its 64 data bits are sent as stored,
+with no marker, and it is counted like a single-bit error. It cannot be cut
+like a bank word, because the record's length has been sent before words 2 and
+later are read, and a check of every word before the record starts would still
+miss an upset that comes after it. Two upsets in one ring word while its burst
+is held are outside the single-upset model of the block.
 
 Resets of held bursts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -981,6 +1006,8 @@ Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
 9 slow control, 10 register file, 11 monitor and reset tree. A unit's counter
 advances in every cycle in which any of its voted cells has a disagreeing copy.
+The staging unit also disagrees in the cycle after it reads a ring word with an
+error, as given under Ring errors in the staging engine section.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -1192,7 +1219,8 @@ The units are connected by the packed structs of ``kk_pkg``, passed as type
 parameters where a unit is generic. Every unit takes ``clk_i``, the three
 reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
 the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
-its voted cells' disagreement bits, to the monitor.
+its voted cells' disagreement bits, to the monitor. The staging engine adds the
+registered error flag of the ring words that it reads.
 
 .. list-table::
    :header-rows: 1
