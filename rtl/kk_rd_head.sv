@@ -12,10 +12,12 @@ module kk_rd_head
     /* verilator lint_on UNUSEDSIGNAL */
     output kk_ring_index_t [2:0] ring_index_o,
     input  kk_word_t       [2:0] ring_data_i,
+    input  logic           [2:0] ring_error_i,
     output kk_rec_head_t         rec_head_o,
     input  kk_rec_pull_t         rec_pull_i,
     output logic                 loaded_o,
     output logic                 release_o,
+    output logic                 ring_error_o,
     output logic                 mismatch_o
 );
 
@@ -31,13 +33,17 @@ module kk_rd_head
     kk_ring_index_t fetch;
   } window_t;
 
-  window_t      window_q;
-  window_t      window_d;
+  window_t            window_q;
+  window_t            window_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  kk_rd_burst_t loading;
+  kk_rd_burst_t       loading;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         head_due;
-  logic         head_valid;
+  logic               head_due;
+  logic               head_valid;
+  logic         [2:0] ring_take;
+  logic               ring_error_d;
+  logic               window_mismatch;
+  logic               error_mismatch;
 
   kk_tmr_reg #(
       .T(window_t)
@@ -46,8 +52,21 @@ module kk_rd_head
       .rst_ni    (rst_ni),
       .d_i       (window_d),
       .q_o       (window_q),
-      .mismatch_o(mismatch_o)
+      .mismatch_o(window_mismatch)
   );
+
+  // ring errors of the words taken, counted a cycle later to keep the decoders off the monitor
+  kk_tmr_reg #(
+      .T(logic)
+  ) u_ring_error (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (ring_error_d),
+      .q_o       (ring_error_o),
+      .mismatch_o(error_mismatch)
+  );
+
+  assign mismatch_o = window_mismatch || error_mismatch;
 
   // ring reads: first two words of the burst to load, and the next word of the head
   assign loading = window_q.loaded ? next_i : head_i;
@@ -71,21 +90,33 @@ module kk_rd_head
     window.fetch = burst.first + kk_ring_index_t'(2);
     return window;
   endfunction
+
+  // word k of a burst carries record bytes if the kept bytes reach past its first byte
+  function automatic logic carries(kk_rd_burst_t burst, kk_ring_index_t word);
+    logic [7:0] kept;
+    kept = burst.cut ? burst.cut_length : burst.length;
+    return kept != '0 && 9'({word, 3'b000}) < 9'(burst.start[2:0]) + 9'(kept);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     logic [3:0] moved;
     window_d = window_q;
+    ring_take = '0;
     moved = 4'(window_q.offset) + 4'(rec_pull_i.take);
     if (!window_q.loaded) begin
       if (head_i.held && head_i.staged) begin
         window_d = load_window(head_i, ring_data_i[0], ring_data_i[1]);
+        ring_take[0] = carries(head_i, kk_ring_index_t'(0));
+        ring_take[1] = carries(head_i, kk_ring_index_t'(1));
       end
     end else if (head_valid && rec_pull_i.done) begin
       if (release_o) begin
         window_d.loaded = 1'b0;
         if (next_i.held && next_i.staged) begin
           window_d = load_window(next_i, ring_data_i[0], ring_data_i[1]);
+          ring_take[0] = carries(next_i, kk_ring_index_t'(0));
+          ring_take[1] = carries(next_i, kk_ring_index_t'(1));
         end
       end else begin
         window_d.marker = 1'b1;
@@ -97,12 +128,16 @@ module kk_rd_head
         window_d.current = window_q.upcoming;
         window_d.upcoming = ring_data_i[2];
         window_d.fetch = window_q.fetch + kk_ring_index_t'(1);
+        ring_take[2] = carries(head_i, window_q.fetch - head_i.first);
       end
     end
     if (core_clear_i) begin
-      window_d = '0;
+      window_d  = '0;
+      ring_take = '0;
     end
   end
+
+  assign ring_error_d = |(ring_take & ring_error_i);
 
   // record head
   logic [7:0] record_length;

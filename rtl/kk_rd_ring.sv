@@ -9,7 +9,8 @@ module kk_rd_ring
     input  kk_ring_index_t             write_index_i,
     input  kk_word_t                   write_data_i,
     input  kk_ring_index_t [READS-1:0] read_index_i,
-    output kk_word_t       [READS-1:0] read_data_o
+    output kk_word_t       [READS-1:0] read_data_o,
+    output logic           [READS-1:0] read_error_o
 );
 
   kk_code_t word_q[KK_RING_WORDS];
@@ -30,16 +31,19 @@ module kk_rd_ring
     end
   end
 
-  // upsets in the ring are corrected on the way out, and the error flags are not counted
+  // read ports, either error flagged
   for (genvar r = 0; r < READS; r++) begin : g_read
-    logic [1:0] unused_flags;
+    logic sbe;
+    logic ded;
 
     kk_secded_dec u_dec (
         .code_i(word_q[read_index_i[r]]),
         .data_o(read_data_o[r]),
-        .sbe_o (unused_flags[0]),
-        .ded_o (unused_flags[1])
+        .sbe_o (sbe),
+        .ded_o (ded)
     );
+
+    assign read_error_o[r] = sbe || ded;
   end
 
 `ifndef SYNTHESIS

@@ -98,6 +98,7 @@ module kk_rd_stage
 
   logic         [BURSTS-1:0] burst_mismatch;
   logic         [       6:0] misc_mismatch;
+  logic                      ring_error_taken;
 
   // voted state
   for (genvar b = 0; b < BURSTS; b++) begin : g_burst
@@ -162,7 +163,8 @@ module kk_rd_stage
       .mismatch_o(misc_mismatch[4])
   );
 
-  assign mismatch_o = |burst_mismatch || |misc_mismatch;
+  // ring words read with an error count as disagreements
+  assign mismatch_o = |burst_mismatch || |misc_mismatch || ring_error_taken;
 
   // bursts picked by index, each read for a few of its fields
   kk_queue_index_t head;
@@ -230,6 +232,7 @@ module kk_rd_stage
   // ring words and record head
   kk_ring_index_t [2:0] ring_index;
   kk_word_t       [2:0] ring_data;
+  logic           [2:0] ring_error;
   logic                 head_loaded;
   logic                 release_head;
 
@@ -242,7 +245,8 @@ module kk_rd_stage
       .write_index_i(tag_q[3].ring),
       .write_data_i (rd_rsp_i.data),
       .read_index_i (ring_index),
-      .read_data_o  (ring_data)
+      .read_data_o  (ring_data),
+      .read_error_o (ring_error)
   );
 
   kk_rd_head u_head (
@@ -254,10 +258,12 @@ module kk_rd_stage
       .next_i      (burst_q[head+kk_queue_index_t'(1)]),
       .ring_index_o(ring_index),
       .ring_data_i (ring_data),
+      .ring_error_i(ring_error),
       .rec_head_o  (rec_head_o),
       .rec_pull_i  (rec_pull_i),
       .loaded_o    (head_loaded),
       .release_o   (release_head),
+      .ring_error_o(ring_error_taken),
       .mismatch_o  (misc_mismatch[5])
   );
 
