@@ -197,6 +197,12 @@ module tb_readout;
   int                  min_stage_slack;
   longint              staged_cycle        [BURSTS];
 
+  // ring upsets: flipped words not yet read, and the disagreement pulses due and seen
+  bit                  ring_watch;
+  bit                  ring_flipped        [int];
+  longint              ring_pulses_due     [     $];
+  longint              ring_pulses_seen    [     $];
+
   // framer
   int                  pull_mode;
   int                  pause_rate;
@@ -759,7 +765,42 @@ module tb_readout;
       pull_done = 1'b1;
       pull_marker = head_is_marker();
     end
+    note_ring_reads(taken, take, rec_pull.done);
     taken += take;
+  endtask
+
+  // ring words that the record head reads in this cycle
+  task automatic note_ring_read(model_slot_t slot, int word);
+    int index;
+    bit carries;
+    index   = (slot.first + word) % RING_WORDS;
+    carries = slot.kept > 0 && 8 * word < int'(slot.start[2:0]) + slot.kept;
+    if (!ring_flipped.exists(index) || !carries) return;
+    ring_flipped.delete(index);
+    if (ring_pulses_due.size() == 0 || ring_pulses_due[$] != cycle + 1) begin
+      ring_pulses_due.push_back(cycle + 1);
+    end
+  endtask
+
+  task automatic note_ring_reads(int previous, int take, bit done);
+    int position;
+    if (!ring_watch) return;
+
+    // a release loads the next burst's first two words
+    if (done) begin
+      if ((head_is_marker() || !m_slots[0].cut) && m_slots.size() > 1 &&
+          m_slots[1].ready_cycle <= cycle) begin
+        note_ring_read(m_slots[1], 0);
+        note_ring_read(m_slots[1], 1);
+      end
+      return;
+    end
+
+    // a take into word k - 1 fetches word k
+    if (head_is_marker()) return;
+    position = int'(m_slots[0].start[2:0]) + previous;
+    if ((position + take) / 8 != position / 8)
+      note_ring_read(m_slots[0], (position + take) / 8 + 1);
   endtask
 
   // outputs that are not records
@@ -848,8 +889,12 @@ module tb_readout;
     if (prio_pending !== m_prio_pending) begin
       fail($sformatf("priority reset pending %0b, expected %0b", prio_pending, m_prio_pending));
     end
-    if (mismatch_sched !== 1'b0 || mismatch_stage !== 1'b0) begin
+    if (mismatch_sched !== 1'b0 || (mismatch_stage !== 1'b0 && !ring_watch)) begin
       fail("voter mismatch without an upset");
+    end
+    if (ring_watch && mismatch_stage === 1'b1) ring_pulses_seen.push_back(cycle);
+    if (ring_watch && mismatch_stage !== 1'b1 && mismatch_stage !== 1'b0) begin
+      fail("staging mismatch unknown");
     end
 
     // staging slack, seen on the queue entries
@@ -1105,6 +1150,10 @@ module tb_readout;
     markers_ded = 0;
     core_clears = 0;
     min_stage_slack = 1000;
+    ring_watch = 1'b0;
+    ring_pulses_due.delete();
+    ring_pulses_seen.delete();
+    ring_flipped.delete();
     for (int c = 0; c < N; c++) begin
       grants_to[c] = 0;
       dut_grants_to[c] = 0;
@@ -1708,7 +1757,99 @@ module tb_readout;
     end
   endtask
 
-  localparam int DIRECTED_CASES = 17;
+  // flip one or two bits of a ring word of a held burst; data bits flipped by a double-bit
+  // error are expected in the record as stored
+  task automatic flip_ring(model_slot_t slot, int word, int first_bit, int second_bit = -1);
+    int       index;
+    int       bits  [2];
+    kk_code_t code;
+    index = (slot.first + word) % RING_WORDS;
+    bits  = '{first_bit, second_bit};
+    code  = dut.u_stage.u_ring.word_q[index];
+    for (int i = 0; i < 2; i++) begin
+      if (bits[i] >= 0) code[bits[i]] = !code[bits[i]];
+      if (second_bit >= 0 && bits[i] >= 0 && bits[i] < KK_WORD_W) begin
+        bit [15:0] position;
+        position = (slot.start & 16'hFFF8) + 16'(8 * word + 7 - bits[i] / 8);
+        stream[slot.channel][position][bits[i]%8] = !stream[slot.channel][position][bits[i]%8];
+      end
+    end
+    dut.u_stage.u_ring.word_q[index] = code;
+    ring_flipped[index] = 1'b1;
+  endtask
+
+  // single and double upsets in the ring words of four held bursts, queued as A (channel 1),
+  // C (channel 2), D (channel 3) and B (channel 1, from byte 5 of a word)
+  task automatic case_ring_upset();
+    model_slot_t slot_a;
+    model_slot_t slot_b;
+    model_slot_t slot_c;
+    model_slot_t slot_d;
+    int          wait_cycles;
+    start_case(31);
+    for (int c = 0; c < N; c++) enable[c] = c >= 1 && c <= 3;
+    set_config(1, 128, 1);
+    pause_until = cycle + 40 * FRAME;
+    add_packet(1, 100);
+    add_packet(2, 30);
+    add_packet(3, 20);
+    run_frames(2);
+    add_packet(1, 60);
+    wait_cycles = 0;
+    while (!(m_slots.size() == 4 && m_slots[3].ready_cycle <= cycle) && wait_cycles < 30 * FRAME) begin
+      step();
+      wait_cycles++;
+    end
+    if (m_slots.size() != 4 || m_slots[3].ready_cycle > cycle || cycle >= pause_until) begin
+      fail("four ready bursts not held behind the paused framer");
+      drain();
+      return;
+    end
+    slot_a = m_slots[0];
+    slot_c = m_slots[1];
+    slot_d = m_slots[2];
+    slot_b = m_slots[3];
+    if (slot_a.channel != 1 || slot_a.words != 13 || slot_c.channel != 2 || slot_c.words != 4 ||
+        slot_d.channel != 3 || slot_d.words != 3 || slot_b.channel != 1 || slot_b.words != 9 ||
+        slot_b.start[2:0] != 3'd5) begin
+      fail("ring upset setup gave other bursts than planned");
+    end
+
+    // A: word 0 is already in the record head, word 5 is fetched by a take
+    ring_watch = 1'b1;
+    flip_ring(slot_a, 0, 5);
+    flip_ring(slot_a, 5, 17);
+
+    // C: word 0 is also fetched past the end of A's record, where it must not count
+    flip_ring(slot_c, 0, 66);
+
+    // D: two corrected words loaded in one cycle count once
+    flip_ring(slot_d, 0, 40);
+    flip_ring(slot_d, 1, 7);
+
+    // B: double-bit words at the load and at a take, and a word past its record
+    flip_ring(slot_b, 1, 3, 60);
+    flip_ring(slot_b, 7, 9, 33);
+    flip_ring(slot_b, 9, 20);
+
+    pause_until = 0;
+    for (int i = 0; i < 30 * FRAME && m_slots.size() != 0; i++) step();
+    step();
+    if (m_slots.size() != 0) fail("ring upset records not sent");
+    if (ring_pulses_due.size() != 5) begin
+      fail($sformatf(
+           "%0d ring reads with an error seen by the model, expected 5", ring_pulses_due.size()));
+    end
+    if (ring_pulses_seen != ring_pulses_due) begin
+      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
+           ));
+    end
+    $display("ring upset: staging mismatch in cycles %p", ring_pulses_seen);
+    ring_watch = 1'b0;
+    drain();
+  endtask
+
+  localparam int DIRECTED_CASES = 18;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -1726,7 +1867,8 @@ module tb_readout;
       "queue_wrap",
       "ring_cut",
       "reset_queued",
-      "link_fill"
+      "link_fill",
+      "ring_upset"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -1751,6 +1893,7 @@ module tb_readout;
       14: case_ring_cut();
       15: case_reset_queued();
       16: case_link_fill();
+      17: case_ring_upset();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
