@@ -371,8 +371,8 @@ Staging engine
 A granted burst is read from the banks, or from the ingest's queued and partly
 filled words, into a ring of staging words, and is described by one entry of a
 staging queue. Every ring word holds a (72,64) SEC-DED codeword: the engine
-encodes the corrected word that it receives and corrects it again when the
-record head reads it for the frame builder. Errors found in that read are
+encodes the corrected word that it receives and corrects it again when it
+reads the word back for the frame builder. Errors found in that read are
 counted as described under Ring errors.
 
 .. list-table::
@@ -499,12 +499,13 @@ discards the channel's packet in progress on a marker.
 Ring errors
 ~~~~~~~~~~~
 
-The record head reads each ring word of a burst once. The words of a burst are
+The engine reads each ring word of a burst back once. The words of a burst are
 numbered from 0, the word holding its first byte. Words 0 and 1 are read when
-the record head loads the burst, which is after its last word has been written
-to the ring and the burst ahead of it has been released, and no later than its
-completion enable. Word k, for k of 2 or more, is read in the cycle of a take
-of the frame builder that does not end the record and moves the byte position
+the engine loads the burst's record for the frame builder. That is the cycle in
+which the burst ahead of it is released, if all its words have been written to
+the ring and scanned by then, and otherwise a later cycle, no later than its
+completion enable. Word k, for k of 2 or more, is read in the cycle of a take of
+the frame builder that does not end the record and moves the byte position
 ``(S mod 8) + taken``, where taken counts the record bytes taken before, from
 word k - 2 into word k - 1.
 
