@@ -95,7 +95,7 @@ module kk_rd_head
   function automatic logic carries(kk_rd_burst_t burst, kk_ring_index_t word);
     logic [7:0] kept;
     kept = burst.cut ? burst.cut_length : burst.length;
-    return kept != '0 && 9'({word, 3'b000}) < 9'(burst.start[2:0]) + 9'(kept);
+    return kept != '0 && {word, 3'b000} < 9'(burst.start[2:0]) + 9'(kept);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
