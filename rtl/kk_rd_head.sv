@@ -91,11 +91,20 @@ module kk_rd_head
     return window;
   endfunction
 
-  // word k of a burst carries record bytes if the kept bytes reach past its first byte
+  // word k of a burst carries record bytes if the kept bytes reach past its first byte. A cut
+  // that keeps bytes ends on a word boundary, so the kept words are the cut length in whole
+  // words plus one when the burst starts inside a word, and no adder is needed.
   function automatic logic carries(kk_rd_burst_t burst, kk_ring_index_t word);
-    logic [7:0] kept;
-    kept = burst.cut ? burst.cut_length : burst.length;
-    return kept != '0 && {word, 3'b000} < 9'(burst.start[2:0]) + 9'(kept);
+    logic [5:0] cut_words;
+    cut_words = 6'(burst.cut_length[7:3]);
+    if (!burst.cut) begin
+      return word < 6'(burst.words);
+    end else if (burst.cut_length == '0) begin
+      return 1'b0;
+    end else if (burst.start[2:0] != '0) begin
+      return word <= cut_words;
+    end
+    return word < cut_words;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

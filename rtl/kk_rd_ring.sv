@@ -31,19 +31,29 @@ module kk_rd_ring
     end
   end
 
-  // read ports, either error flagged
+  // read ports
   for (genvar r = 0; r < READS; r++) begin : g_read
-    logic sbe;
-    logic ded;
+    kk_code_t                  code;
+    logic     [KK_CHECK_W-1:0] syndrome;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                      sbe;
+    logic                      ded;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign code = word_q[read_index_i[r]];
 
     kk_secded_dec u_dec (
-        .code_i(word_q[read_index_i[r]]),
+        .code_i(code),
         .data_o(read_data_o[r]),
         .sbe_o (sbe),
         .ded_o (ded)
     );
 
-    assign read_error_o[r] = sbe || ded;
+    // any error, taken from the syndrome because the decoder's flags settle after its data
+    assign syndrome = code[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_pkg::kk_secded_check(
+        code[KK_WORD_W-1:0]
+    );
+    assign read_error_o[r] = syndrome != '0;
   end
 
 `ifndef SYNTHESIS
