@@ -371,11 +371,9 @@ Staging engine
 A granted burst is read from the banks, or from the ingest's queued and partly
 filled words, into a ring of staging words, and is described by one entry of a
 staging queue. Every ring word holds a (72,64) SEC-DED codeword: the engine
-encodes the corrected word that it receives and corrects it again when the
-frame builder reads it. Ring corrections are not counted. A double-bit error in
-a ring word needs two upsets in one word while its burst is held, which is
-outside the single-upset model of the block, and its data is sent as decoded,
-with no marker.
+encodes the corrected word that it receives and corrects it again when it
+reads the word back for the frame builder. Errors found in that read are
+counted as described under Ring errors.
 
 .. list-table::
    :header-rows: 1
@@ -497,6 +495,34 @@ pointer is set to ``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start
 flag of a cut record is decided with its cut length. The cut burst keeps its
 entry and all w of its ring words until its marker has been taken. The back end
 discards the channel's packet in progress on a marker.
+
+Ring errors
+~~~~~~~~~~~
+
+The engine reads each ring word of a burst back once. The words of a burst are
+numbered from 0, the word holding its first byte. Words 0 and 1 are read when
+the engine loads the burst's record for the frame builder. That is the cycle in
+which the burst ahead of it is released, if all its words have been written to
+the ring and scanned by then, and otherwise a later cycle, no later than its
+completion enable. Word k, for k of 2 or more, is read in the cycle of a take of
+the frame builder that does not end the record and moves the byte position
+``(S mod 8) + taken``, where taken counts the record bytes taken before, from
+word k - 2 into word k - 1.
+
+A word read in cycle t with a nonzero syndrome makes the staging unit (unit 3)
+disagree in cycle t + 1, and its ``SEU_*`` counter (``0x0023``) advances once.
+Two such words read in one cycle count once. A word is counted only if it holds
+bytes of the record (of the cut length for a cut record). The reads of words
+past the last record byte and every read in the cycle of an uplink core reset
+count nothing.
+
+A single-bit error is corrected and the record's bytes are unchanged. A word
+with a double-bit error is not corrected. Its 64 data bits are sent as stored,
+with no marker, and it is counted like a single-bit error. It cannot be cut
+like a bank word, because the record's length has been sent before words 2 and
+later are read, and a check of every word before the record starts would still
+miss an upset that comes after it. Two upsets in one ring word while its burst
+is held are outside the single-upset model of the block.
 
 Resets of held bursts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1080,6 +1106,9 @@ A write to a ``SEU_*`` counter in cycle w clears it from cycle w + 1. The event
 of a disagreement in cycle w - 1 is then lost, and disagreements from cycle w
 on are counted.
 
+The staging unit also disagrees in the cycle after it reads a ring word with an
+error, as given under Ring errors in the staging engine section.
+
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
@@ -1301,8 +1330,9 @@ reset nets ``rst_ni`` (``kk_rst_t``) and, where it holds SEC-DED registers,
 the voted reset ``rst_vote_ni``. Every unit reports ``mismatch_o``, the OR of
 its voted cells' disagreement bits, to the monitor. The slow-control agent adds
 the error flags of its SEC-DED words, the ingest adds those of its open and
-roll-back words one cycle later, and the reset tree reports the disagreement of
-the three synchronized resets separately.
+roll-back words one cycle later, the staging engine adds the registered error
+flag of the ring words that it reads, and the reset tree reports the
+disagreement of the three synchronized resets separately.
 
 .. list-table::
    :header-rows: 1
