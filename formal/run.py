@@ -1,133 +1,208 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
-# name, sby file, and how a task whose depth is not a bound is read
+# name, sby file, how a task whose depth is not a bound is read, and whether depths count frames
 PROOFS = [
-    ("tmr_reg", "formal/tmr/kk_tmr_reg.sby", {}),
-    ("tmr_counter", "formal/tmr/kk_tmr_counter.sby", {}),
-    ("tmr_fsm", "formal/tmr/kk_tmr_fsm.sby", {}),
+    ("tmr_reg", "formal/tmr/kk_tmr_reg.sby", {}, False),
+    ("tmr_counter", "formal/tmr/kk_tmr_counter.sby", {}, False),
+    ("tmr_fsm", "formal/tmr/kk_tmr_fsm.sby", {}, False),
     ("up_rs_enc", "formal/up_encoder/kk_up_rs_enc.sby",
-     {"facts": "every state", "steps": "every state"}),
-    ("dl_aligner", "formal/dl_aligner/kk_dl_aligner.sby", {}),
-    ("readout", "formal/readout/kk_readout.sby", {}),
+     {"facts": "every state", "steps": "every state"}, False),
+    ("dl_aligner", "formal/dl_aligner/kk_dl_aligner.sby", {}, True),
+    ("readout", "formal/readout/kk_readout.sby", {}, True),
 ]
 
+FRAME_CYCLES = 9
 
-def read_tasks(path):
-    tasks = []
-    section = None
-    with open(path) as sby:
-        for line in sby:
-            line = line.split("#", 1)[0].strip()
-            if not line:
-                continue
-            heading = re.fullmatch(r"\[(\w+)\]", line)
-            if heading:
-                section = heading.group(1)
-            elif section == "tasks":
-                tasks.append(line.split()[0])
+# sby stops a task at its own time-out; the runner kills it this much later if it hangs there
+KILL_MARGIN = 120
+
+
+def sby_lines(sby, root, *arguments):
+    result = subprocess.run([sby, *arguments], cwd=root, capture_output=True, text=True,
+                            check=False)
+    if result.returncode != 0:
+        raise RuntimeError(result.stderr.strip() or f"sby {' '.join(arguments)} failed")
+    return result.stdout.splitlines()
+
+
+def read_tasks(sby, root, path):
+    tasks = [line.strip() for line in sby_lines(sby, root, "--dumptasks", path) if line.strip()]
     return tasks or [None]
 
 
-def read_options(workdir):
+def read_options(sby, root, path, task):
+    arguments = ["--dumpcfg", path] + ([task] if task else [])
     options = {}
     section = None
-    config = os.path.join(workdir, "config.sby")
-    if not os.path.exists(config):
-        return options
-    with open(config) as sby:
-        for line in sby:
-            line = line.strip()
-            heading = re.fullmatch(r"\[(\w+)\]", line)
-            if heading:
-                section = heading.group(1)
-            elif section == "options" and line:
-                key, _, value = line.partition(" ")
-                options[key] = value.strip()
+    for line in sby_lines(sby, root, *arguments):
+        line = line.split("#", 1)[0].strip()
+        heading = re.fullmatch(r"\[(\w+)\]", line)
+        if heading:
+            section = heading.group(1)
+        elif section == "options" and line:
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
     return options
 
 
 def read_status(workdir):
+    # sby writes "STATUS RETCODE SECONDS" when a task ends
     status = os.path.join(workdir, "status")
     if not os.path.exists(status):
-        return "ERROR"
+        return "ERROR", None
     with open(status) as text:
         words = text.read().split()
-    return words[0] if words else "ERROR"
+    if len(words) != 3 or not words[1].isdigit() or not words[2].isdigit():
+        return "ERROR", None
+    if words[0] == "PASS" and words[1] != "0":
+        return "ERROR", int(words[2])
+    return words[0], int(words[2])
 
 
-def read_seconds(workdir):
-    log = os.path.join(workdir, "logfile.txt")
-    if not os.path.exists(log):
-        return None
-    with open(log) as text:
-        found = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text.read())
-    return int(found[-1]) if found else None
-
-
-def describe(options, note):
+def describe(options, note, frames):
     mode = options.get("mode", "?")
     depth = options.get("depth", "20")
     if note:
-        return f"{mode}, {note}"
+        return mode, note
     if mode == "prove":
-        return "prove, unbounded"
-    if mode == "bmc":
-        return f"bmc, bounded, depth {depth}"
-    if mode == "cover":
-        return f"cover, depth {depth}"
-    return mode
+        return mode, "unbounded"
+    if mode in ("bmc", "cover"):
+        if frames and depth.isdigit():
+            return mode, f"{depth} cycles, {int(depth) / FRAME_CYCLES:.1f} frames"
+        return mode, f"{depth} cycles"
+    return mode, "?"
+
+
+class Job:
+    def __init__(self, name, path, task, note, frames, prefix):
+        self.name = name
+        self.path = path
+        self.task = task
+        self.note = note
+        self.frames = frames
+        self.workdir = prefix if task is None else f"{prefix}_{task}"
+        self.label = name if task is None else f"{name}:{task}"
+        self.options = {}
+        self.limit = None
+        self.status = "ERROR"
+        self.reason = ""
+        self.seconds = None
+
+
+def run_job(job, sby, root, stop):
+    shutil.rmtree(job.workdir, ignore_errors=True)
+    if stop.is_set():
+        job.reason = "not started"
+        return job
+    command = [sby, "-f", "-j", "1", "-d", job.workdir, job.path]
+    if job.task:
+        command.append(job.task)
+    started = time.monotonic()
+    with open(job.workdir + ".log", "w") as log:
+        process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=job.limit + KILL_MARGIN)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            job.status = "TIMEOUT"
+            job.reason = "killed by the runner"
+            job.seconds = int(time.monotonic() - started)
+            return job
+    job.status, job.seconds = read_status(job.workdir)
+    if job.seconds is None:
+        job.seconds = int(time.monotonic() - started)
+    if job.status == "PASS" and process.returncode != 0:
+        job.status = "ERROR"
+        job.reason = f"sby exit code {process.returncode}"
+    return job
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run the formal proofs, one line per task.")
     parser.add_argument("--build", default="build/formal", help="folder for the proof runs")
     parser.add_argument("--only", action="append", help="run the named proofs only")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tasks run at once (default: the cores found)")
     args = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
     sby = shutil.which("sby")
+    if sby is None:
+        print("sby not found", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return 1
 
-    results = []
-    for name, path, notes in PROOFS:
+    known = {name for name, _, _, _ in PROOFS}
+    unknown = sorted(set(args.only or []) - known)
+    if unknown:
+        print(f"unknown proofs: {' '.join(unknown)}", file=sys.stderr)
+        return 1
+
+    # every task must carry its own time-out
+    jobs = []
+    for name, path, notes, frames in PROOFS:
         if args.only and name not in args.only:
             continue
-        tasks = read_tasks(os.path.join(root, path))
-        prefix = os.path.join(build, name)
-        for task in tasks:
-            # a stale status from an earlier run must never count
-            shutil.rmtree(prefix if task is None else f"{prefix}_{task}", ignore_errors=True)
-        started = time.monotonic()
-        if sby is None:
-            print(f"{name}: sby not found", file=sys.stderr)
-        else:
-            with open(prefix + ".log", "w") as log:
-                subprocess.run([sby, "-f", "--prefix", prefix, path], cwd=root, stdout=log,
-                               stderr=subprocess.STDOUT, check=False)
-        wall = int(time.monotonic() - started)
-        for task in tasks:
-            workdir = prefix if task is None else f"{prefix}_{task}"
-            status = read_status(workdir) if sby else "ERROR"
-            options = read_options(workdir)
-            seconds = read_seconds(workdir)
-            label = name if task is None else f"{name}:{task}"
-            results.append(status == "PASS")
-            print(f"{label:28} {describe(options, notes.get(task)):34} {status.lower():8} "
-                  f"{seconds if seconds is not None else wall:>5} s", flush=True)
+        for task in read_tasks(sby, root, path):
+            job = Job(name, path, task, notes.get(task), frames, os.path.join(build, name))
+            job.options = read_options(sby, root, path, task)
+            if job.options.get("expect", "pass") != "pass":
+                job.reason = "expect option is not allowed"
+            elif not job.options.get("timeout", "").isdigit():
+                job.reason = "no timeout option"
+            else:
+                job.limit = int(job.options["timeout"])
+            jobs.append(job)
 
-    passed = sum(results)
-    failed = len(results) - passed
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    # longest time-outs first, so the long proofs start at once
+    runnable = sorted((job for job in jobs if job.limit is not None), key=lambda job: -job.limit)
+    stop = threading.Event()
+    started = time.monotonic()
+    workers = max(1, args.jobs)
+    print(f"{len(jobs)} tasks on {workers} jobs", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(run_job, job, sby, root, stop) for job in runnable]
+        try:
+            for future in concurrent.futures.as_completed(futures):
+                job = future.result()
+                print(f"  {job.label} {job.status.lower()} {job.seconds} s", file=sys.stderr,
+                      flush=True)
+        except KeyboardInterrupt:
+            stop.set()
+            raise
+    wall = int(time.monotonic() - started)
+
+    passed = 0
+    lines = []
+    for job in jobs:
+        mode, depth = describe(job.options, job.note, job.frames)
+        seconds = "-" if job.seconds is None else str(job.seconds)
+        line = f"{job.label:26} {mode:6} {depth:28} {job.status.lower():8} {seconds:>6} s"
+        if job.reason:
+            line += f"  ({job.reason})"
+        lines.append(line)
+        passed += job.status == "PASS"
+    failed = len(jobs) - passed
+    lines.append(f"{passed} passed, {failed} failed, {wall} s on {workers} jobs")
+    print("\n".join(lines), flush=True)
+    with open(os.path.join(build, "summary.txt"), "w") as summary:
+        summary.write("\n".join(lines) + "\n")
+    return 1 if failed or not jobs else 0
 
 
 if __name__ == "__main__":

@@ -34,6 +34,12 @@ hold_cover: mode cover
 hold_cover: depth 64
 unlock_cover: mode cover
 unlock_cover: depth 56
+lock: timeout 600
+lock_zero: timeout 600
+hold: timeout 300
+unlock: timeout 600
+hold_cover: timeout 300
+unlock_cover: timeout 300
 
 [engines]
 lock: smtbmc yices

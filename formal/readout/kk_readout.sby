@@ -33,6 +33,9 @@ service: mode bmc
 service: depth 48
 cover: mode cover
 cover: depth 36
+safety: timeout 1200
+service: timeout 1200
+cover: timeout 600
 
 [engines]
 safety: smtbmc bitwuzla

@@ -13,6 +13,7 @@ wrap_cover wrap cover
 prove: mode prove
 cover: mode cover
 cover: depth 16
+timeout 120
 
 [engines]
 prove: abc pdr

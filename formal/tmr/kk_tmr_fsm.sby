@@ -11,6 +11,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 8
+timeout 120
 
 [engines]
 prove: abc pdr

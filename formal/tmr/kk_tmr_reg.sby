@@ -10,6 +10,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 6
+timeout 120
 
 [engines]
 prove: abc pdr

@@ -27,6 +27,10 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 12
+facts: timeout 600
+steps: timeout 300
+prove: timeout 300
+cover: timeout 300
 
 [engines]
 facts: smtbmc bitwuzla
