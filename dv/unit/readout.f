@@ -8,4 +8,5 @@ rtl/kk_rd_sched.sv
 rtl/kk_rd_scan.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv
+formal/readout/kk_readout_sva.sv
 dv/unit/tb_readout.sv
