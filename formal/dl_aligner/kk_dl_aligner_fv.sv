@@ -4,7 +4,8 @@ module kk_dl_aligner_fv
     parameter int unsigned LOCK_COUNT = 3,
     parameter int unsigned UNLOCK_THRESHOLD = 3,
     parameter int unsigned UNLOCK_WINDOW = 8,
-    // 0 headers at a fixed offset, 1 good verdicts since the lock, 2 bad verdicts only
+    // 0 headers at a fixed offset, 1 good verdicts since the lock, 2 bad verdicts only,
+    // 3 bad verdicts only with the lock start lemma alone
     parameter int unsigned SCENARIO = 0,
     parameter bit ZERO_DATA = 1'b0
 ) (
@@ -37,6 +38,8 @@ module kk_dl_aligner_fv
   localparam int unsigned ScenarioLock = 0;
   localparam int unsigned ScenarioGood = 1;
   localparam int unsigned ScenarioBad = 2;
+  localparam int unsigned ScenarioStart = 3;
+  localparam bit AllBad = SCENARIO == ScenarioBad || SCENARIO == ScenarioStart;
 
   logic                              started = 1'b0;
   logic         [               7:0] stream;
@@ -122,7 +125,7 @@ module kk_dl_aligner_fv
     if (SCENARIO == ScenarioGood) begin
       verdict_valid = verdict_valid_i && locked;
     end
-    if (SCENARIO == ScenarioBad) begin
+    if (AllBad) begin
       verdict_bad = 1'b1;
     end
   end
@@ -159,6 +162,11 @@ module kk_dl_aligner_fv
     end
   end
 
+  // phase in the first locked cycle, one after the check of the locking header
+  function automatic logic [3:0] start_phase(logic [KK_DL_OFFSET_W-1:0] lock_offset);
+    return 4'(((32'(lock_offset) + 7) / 8 + 1) % FrameCycles);
+  endfunction
+
   // last header check before the lock: header lock_count - 1 at the offset
   assign lock_cycle = (32'(offset_i) + FrameBits * (LOCK_COUNT - 1) + 7) / 8;
 
@@ -185,6 +193,14 @@ module kk_dl_aligner_fv
         if (was_locked && clean) begin
           a_hold : assert (locked && offset == was_offset);
         end
+      end
+
+      if (SCENARIO == ScenarioStart && locked && !was_locked) begin
+        a_lock_start :
+        assert (u_dut.vote.history == '0 && u_dut.vote.bad_count == '0 && delivered == '0 &&
+            !frame.valid && u_dut.vote.phase == start_phase(
+            offset
+        ));
       end
 
       if (SCENARIO == ScenarioBad) begin

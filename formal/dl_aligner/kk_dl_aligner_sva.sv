@@ -3,14 +3,17 @@ module kk_dl_aligner_sva
 #(
     parameter kk_cfg_t CFG = KK_CFG_DEFAULT
 ) (
-    input logic                              clk_i,
-    input kk_rst_t                           rst_ni,
-    input logic         [               7:0] dl_data_i,
-    input logic                              verdict_valid_i,
-    input logic                              verdict_bad_i,
-    input kk_dl_frame_t                      frame_o,
-    input logic                              locked_o,
-    input logic         [KK_DL_OFFSET_W-1:0] offset_o
+    input logic                                             clk_i,
+    input kk_rst_t                                          rst_ni,
+    input logic         [                              7:0] dl_data_i,
+    input logic                                             verdict_valid_i,
+    input logic                                             verdict_bad_i,
+    input kk_dl_frame_t                                     frame_o,
+    input logic                                             locked_o,
+    input logic         [               KK_DL_OFFSET_W-1:0] offset_o,
+    input logic         [                              3:0] phase,
+    input logic         [            CFG.unlock_window-1:0] history,
+    input logic         [$clog2(CFG.unlock_window + 1)-1:0] bad_count
 );
 
   localparam int unsigned Offsets = KK_DL_OFFSETS;
@@ -102,6 +105,13 @@ module kk_dl_aligner_sva
       offset_o
   ));
 
+  // every lock starts with an empty history, one cycle after the check of its header
+  a_lock_start :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) $rose(
+      locked_o
+  ) |-> history == '0 && bad_count == '0 && !frame_o.valid &&
+      32'(phase) == ((32'(offset_o) + 7) / 8 + 1) % FrameCycles);
+
   // bad frames only drop the lock within the threshold, inside the window
   a_unlock_bound :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
@@ -113,4 +123,11 @@ module kk_dl_aligner_sva
 
 endmodule
 
-bind kk_dl_aligner kk_dl_aligner_sva #(.CFG(CFG)) u_aligner_sva (.*);
+bind kk_dl_aligner kk_dl_aligner_sva #(
+    .CFG(CFG)
+) u_aligner_sva (
+    .*,
+    .phase    (vote.phase),
+    .history  (vote.history),
+    .bad_count(vote.bad_count)
+);
