@@ -2,7 +2,7 @@ module kk_readout_sva
   import kk_pkg::*;
 #(
     parameter kk_cfg_t CFG = KK_CFG_DEFAULT,
-    // enables with a free slot that an eligible channel sees up to its grant
+    // enables with room that an eligible channel sees up to its grant
     parameter int unsigned SERVICE_BOUND = CFG.channels
 ) (
     input logic                                 clk_i,
@@ -18,7 +18,7 @@ module kk_readout_sva
     input kk_rd_rsp_t                           rd_rsp_i,
     input logic                                 core_clear_o,
     input logic                                 prio_reset_pending_o,
-    input logic                                 slot_free,
+    input logic                                 room,
     input logic                                 grant_valid,
     input kk_ch_t                               grant_channel,
     input kk_bptr_t                             grant_start,
@@ -141,7 +141,7 @@ module kk_readout_sva
       for (int c = 0; c < N; c++) begin
         if (grant_here[c] || disturbed) begin
           waiting[c] <= '0;
-        end else if (frame_en_i && slot_free && eligible[c] && waiting[c] != '1) begin
+        end else if (frame_en_i && room && eligible[c] && waiting[c] != '1) begin
           waiting[c] <= waiting[c] + 4'd1;
         end
       end
