@@ -1,51 +1,106 @@
 # Readout scheduler and staging engine (kk_readout) at 3 channels with 64-byte regions, free
 # commit pointers, free shadow configuration, free double-bit errors on reads answered three
-# cycles later, and a free record puller that keeps the handshake. The enable comes every nine
-# cycles, so a burst is granted at an enable plus 3 and completes 45 cycles later, and the first
-# burst to resume from a completed one is granted near cycle 57.
-#   safety   bounded, depth 60, with channel, core and priority resets free: the read pointer
-#            moves only at completion, by exactly the burst length or to the commit pointer seen
-#            at the grant on a cut; every burst starts at the read pointer, which is where the
-#            last one ended, covers min(active burst, K - P) > 0 bytes and completes at the
-#            fifth enable; no channel has two bursts staging; one grant per enable; the active
-#            burst and count load at every enable outside a transfer and at no other time.
-#   service  bounded, depth 48, enabled channels, transfers of one burst and no resets: a
-#            channel that is eligible at an enable with a free staging slot is granted by the
-#            third such enable (N = 3). With one burst per transfer no transfer stays active, so
-#            every grant is a round-robin pick and at most N - 1 other channels come first.
-#            Longer transfers let the active channel take every free slot for its whole count
-#            when the puller is slow, so their service is left to simulation.
-#   cover    depth 36, in the service setting: a channel granted at its third free-slot
-#            enable, so the bound is reached, three bursts staging at once and a cut burst.
+# cycles later, and a free record puller that keeps the handshake. The enable comes in step 1
+# and every ninth step after (one frame), a burst is granted three cycles after its enable and
+# completes at the fifth enable after that, 45 cycles later, and its record can leave from then.
+#   safety         bounded, depth 60 cycles (6.7 frames), with channel, core and priority resets
+#                  free: the read pointer moves only at completion, by exactly the burst length
+#                  or to the commit pointer seen at the grant on a cut; every burst starts at the
+#                  read pointer, which is where the last one ended, covers min(active burst,
+#                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
+#                  staging; one grant per enable; the active burst and count load at every
+#                  enable outside a transfer and at no other time.
+#   service        bounded, depth 48 cycles (5.3 frames), enabled channels, transfers of one
+#                  burst and no resets: a channel that is eligible at an enable with room is
+#                  granted by the third such enable (N = 3).
+#   service_2      as service with transfers of up to 2 bursts, bound 5, depth 57 cycles (6.3
+#                  frames).
+#   service_3      as service with transfers of up to 3 bursts, bound 7, depth 66 cycles (7.3
+#                  frames).
+#                  With transfers of up to T bursts at 3 channels the bound is 2T + 1 enables
+#                  with room, the grant included. While a channel waits, the transfer active
+#                  when it became eligible goes on for at most T - 1 bursts, the third channel
+#                  can take a fill burst and then start a transfer of its own, which goes on for
+#                  at most T - 1 bursts, and the end of that transfer moves the round-robin
+#                  pointer to the waiting channel. Each depth is the shortest at which the count
+#                  can pass its bound. The worst case needs more enables than that, because a
+#                  channel is not eligible while its burst stages, so a transfer goes on at most
+#                  every fifth enable and the worst case for T = 2 ends near enable 12.
+#   records        bounded, depth 60 cycles (6.7 frames), 2 channels, no resets, every byte
+#                  read holding its channel and region offset: held bursts leave in grant
+#                  order, and the record of each carries exactly the bytes that its grant
+#                  covers, from its start and with the values committed there, or is cut short
+#                  and followed by a marker whose count reaches the commit pointer seen at the
+#                  grant. With safety, each committed byte leaves in exactly one record, in
+#                  order, or is counted by a marker. The first record can leave at cycle 46,
+#                  so the depth checks the records of the bursts granted at the first two
+#                  enables, as far as the puller takes them by cycle 59.
+#   cover          depth 36, in the service setting: a channel granted at its third enable with
+#                  room, so the bound is reached, every channel staging and a cut burst.
+#   service_cover  depth 54, transfers of up to 2 bursts: a transfer goes on past its first
+#                  burst while another channel waits.
+#   records_cover  depth 60, in the records setting: two records and a marker leave.
 # The SEC-DED decoders and the packet-start scan result only carry payload and packet offsets,
-# so they are cut to free values, which keeps the model small.
+# so they are cut to free values, which keeps the model small. In the records setting no ring
+# word is upset, and each cut decoder is assumed to return the data half of its word, as the
+# unit tests of the SEC-DED code show for every word without an error.
 # Run from the repository root.
 
 [tasks]
 safety
 service
+service_2
+service_3
+records
 cover
+service_cover
+records_cover
 
 [options]
 safety: mode bmc
 safety: depth 60
 service: mode bmc
 service: depth 48
+service_2: mode bmc
+service_2: depth 57
+service_3: mode bmc
+service_3: depth 66
+records: mode bmc
+records: depth 60
+records_cover: mode cover
+records_cover: depth 60
+service_cover: mode cover
+service_cover: depth 54
 cover: mode cover
 cover: depth 36
 safety: timeout 1200
 service: timeout 1200
 cover: timeout 600
+service_2: timeout 1200
+service_3: timeout 1200
+records: timeout 1200
+records_cover: timeout 600
+service_cover: timeout 600
 
 [engines]
 safety: smtbmc bitwuzla
 service: smtbmc bitwuzla
+service_2: smtbmc bitwuzla
+service_3: smtbmc bitwuzla
+records: smtbmc bitwuzla
+records_cover: smtbmc yices
+service_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
-safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+records: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
 cutpoint -blackbox
 cutpoint w:u_dut.u_stage.scan_pkt_left
 setattr -unset keep w:*
@@ -59,6 +114,8 @@ rtl/kk_tmr_reg.sv
 rtl/kk_secded_enc.sv
 rtl/kk_secded_dec.sv
 rtl/kk_rd_scan.sv
+rtl/kk_rd_ring.sv
+rtl/kk_rd_head.sv
 rtl/kk_rd_sched.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv

@@ -3,10 +3,13 @@ module kk_readout_fv
 #(
     parameter int unsigned CHANNELS = 3,
     parameter int unsigned REGION = 64,
-    // 0 free traffic with every reset, 1 single-burst transfers and no reset for the service bound
+    // 0 free traffic with every reset, 1 enabled channels and no reset for the service bound,
+    // 2 address-coded data and no reset for the records
     parameter int unsigned SCENARIO = 0,
-    // enables with a free slot that an eligible channel sees up to its grant
-    parameter int unsigned SERVICE_BOUND = 3
+    // longest transfer in the service setting, in bursts
+    parameter int unsigned TRANSFER = 1,
+    // enables with room that an eligible channel sees up to its grant
+    parameter int unsigned SERVICE_BOUND = (CHANNELS - 1) * TRANSFER + 1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -38,6 +41,7 @@ module kk_readout_fv
 
   localparam int unsigned FrameCycles = KK_FRAME_CYCLES;
   localparam int unsigned ScenarioService = 1;
+  localparam int unsigned ScenarioRecords = 2;
 
   typedef logic [CHANNELS-1:0] mask_t;
 
@@ -124,25 +128,32 @@ module kk_readout_fv
       assume (burst_i[c] != '0 && burst_i[c] <= KK_BURST_RESET);
       assume (count_i[c] != '0);
       if (SCENARIO == ScenarioService) begin
-        assume (enable_i[c] && !channel_reset_i[c] && count_i[c] == 8'd1);
+        assume (enable_i[c] && !channel_reset_i[c] && count_i[c] <= 8'(TRANSFER));
+      end
+      if (SCENARIO == ScenarioRecords) begin
+        assume (!channel_reset_i[c]);
       end
     end
-    if (SCENARIO == ScenarioService) begin
+    if (SCENARIO != 0) begin
       assume (!core_reset_i && !prio_reset_i);
     end
   end
 
   // buffer manager: every read answered three cycles later
-  logic   [KK_RD_LATENCY-1:0] read_valid;
+  logic [KK_RD_LATENCY-1:0] read_valid;
   kk_ch_t [KK_RD_LATENCY-1:0] read_channel;
+  kk_waddr_t [KK_RD_LATENCY-1:0] read_addr;
+  kk_word_t read_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid   <= '0;
       read_channel <= '0;
+      read_addr    <= '0;
     end else begin
       read_valid   <= {read_valid[KK_RD_LATENCY-2:0], rd_req.valid};
       read_channel <= {read_channel[KK_RD_LATENCY-2:0], rd_req.channel};
+      read_addr    <= {read_addr[KK_RD_LATENCY-2:0], rd_req.addr};
     end
   end
 
@@ -150,8 +161,37 @@ module kk_readout_fv
           valid: read_valid[KK_RD_LATENCY-1],
           sbe: sbe_i && read_valid[KK_RD_LATENCY-1],
           ded: ded_i && read_valid[KK_RD_LATENCY-1],
-          data: data_i
+          data: read_data
       };
+
+  // In the records setting every byte holds its channel and region offset, so a byte that
+  // leaves from the wrong place is seen.
+  function automatic logic [7:0] coded(kk_ch_t channel, kk_bptr_t position);
+    return 8'(32'(channel) * REGION + 32'(position) % REGION);
+  endfunction
+
+  always_comb begin
+    read_data = data_i;
+    if (SCENARIO == ScenarioRecords) begin
+      for (int j = 0; j < KK_WORD_BYTES; j++) begin
+        read_data[KK_WORD_W-1-8*j-:8] = coded(
+          read_channel[KK_RD_LATENCY-1],
+          kk_bptr_t'(32'(read_addr[KK_RD_LATENCY-1]) * KK_WORD_BYTES + j)
+        );
+      end
+    end
+  end
+
+  // The ring decoders are cut from the model. No ring word is upset here, so each decoder
+  // returns the data half of the word that it reads.
+  if (SCENARIO == ScenarioRecords) begin : g_ring_read
+    for (genvar r = 0; r < 3; r++) begin : g_port
+      always_comb begin
+        assume (u_dut.u_stage.u_ring.read_data_o[r] ==
+            u_dut.u_stage.u_ring.word_q[u_dut.u_stage.u_ring.read_index_i[r]][KK_WORD_W-1:0]);
+      end
+    end
+  end
 
   // frame builder: takes up to four bytes a cycle and marks the last
   logic [7:0] taken;
@@ -364,12 +404,124 @@ module kk_readout_fv
     end
   end
 
-  // service: opportunities are enables with a free staging slot, counted per waiting channel
+  // records: held bursts leave in grant order, each with the bytes its grant covers, and a cut
+  // record is followed by a marker that counts the bytes up to the commit pointer of its grant
+  typedef struct packed {
+    kk_ch_t     channel;
+    kk_bptr_t   start;
+    kk_bptr_t   commit;
+    logic [7:0] length;
+    logic       cut;
+  } held_t;
+
+  held_t           [KK_STAGE_BURSTS-1:0]      held;
+  kk_queue_index_t                            held_head;
+  kk_queue_index_t                            held_tail;
+  logic            [       KK_QUEUE_W:0]      held_count;
+  kk_queue_index_t [       CHANNELS-1:0]      held_entry;
+  logic                                       marker_due;
+  logic            [                7:0]      data_sent;
+  held_t                                      oldest;
+  logic                                       oldest_cut;
+  logic                                       pulled;
+  kk_bptr_t                                   dropped;
+  logic            [                3:0][7:0] marker_bytes;
+
+  assign oldest = held[held_head];
+
+  // the cut is copied at completion, and the record can be pulled in that cycle
+  assign oldest_cut = oldest.cut ||
+      (done && held_entry[done_channel] == held_head && cut[done_channel]);
+  assign pulled = rec_head.valid && (take_i != '0 || done_i);
+  assign dropped = oldest.commit - oldest.start - kk_bptr_t'(data_sent);
+  assign marker_bytes = {KK_MARK_DED, dropped[15:8], dropped[7:0], 8'h00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held <= '0;
+      held_head <= '0;
+      held_tail <= '0;
+      held_count <= '0;
+      held_entry <= '0;
+      marker_due <= 1'b0;
+      data_sent <= '0;
+    end else begin
+      if (grant) begin
+        held[held_tail] <= '{
+            channel: grant_channel,
+            start: grant_start,
+            commit: grant_commit,
+            length: grant_length,
+            cut: 1'b0
+        };
+        held_entry[grant_channel] <= held_tail;
+        held_tail <= held_tail + kk_queue_index_t'(1);
+      end
+      if (done) begin
+        held[held_entry[done_channel]].cut <= cut[done_channel];
+      end
+      if (pulled && done_i) begin
+        if (rec_head.kind == KK_REC_DATA && oldest_cut) begin
+          marker_due <= 1'b1;
+          data_sent  <= rec_head.length;
+        end else begin
+          marker_due <= 1'b0;
+          data_sent  <= '0;
+          held_head  <= held_head + kk_queue_index_t'(1);
+        end
+      end
+      held_count <= held_count + (KK_QUEUE_W + 1)'(grant) -
+          (KK_QUEUE_W + 1)'(pulled && done_i && !(rec_head.kind == KK_REC_DATA && oldest_cut));
+    end
+  end
+
+  // bytes of this pull against their expected values
+  logic [3:0] data_ok;
+  logic [3:0] marker_ok;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      data_ok[i] = i >= 32'(take_i) || rec_head.bytes[31-8*i-:8] ==
+          coded(oldest.channel, oldest.start + kk_bptr_t'(taken) + kk_bptr_t'(i));
+      marker_ok[i] = i >= 32'(take_i) ||
+          rec_head.bytes[31-8*i-:8] == marker_bytes[3-(32'(taken)+i)%4];
+    end
+  end
+
+  if (SCENARIO == ScenarioRecords) begin : g_records
+    always_comb begin
+      if (check && rec_head.valid) begin
+        a_record_held : assert (held_count != '0 && rec_head.channel == oldest.channel);
+        a_record_kind : assert (rec_head.kind == KK_REC_DATA || rec_head.kind == KK_REC_MARKER);
+        if (rec_head.kind == KK_REC_DATA) begin
+          a_record_length :
+          assert (!marker_due && (oldest_cut ?
+              rec_head.length != '0 && rec_head.length < oldest.length :
+              rec_head.length == oldest.length));
+          a_record_bytes : assert (data_ok == '1);
+        end
+        if (rec_head.kind == KK_REC_MARKER) begin
+          a_marker_cut : assert (oldest_cut && rec_head.length == 8'(KK_MARK_BYTES));
+          a_marker_bytes : assert (marker_ok == '1);
+        end
+      end
+      if (check) begin
+        a_held_count : assert (held_count <= (KK_QUEUE_W + 1)'(KK_STAGE_BURSTS));
+      end
+    end
+
+    always_comb begin
+      c_second_record : cover (check && pulled && done_i && held_head == kk_queue_index_t'(1));
+      c_marker : cover (check && pulled && rec_head.kind == KK_REC_MARKER);
+    end
+  end
+
+  // service: opportunities are enables with room, counted per waiting channel
   logic                      opportunity;
   mask_t                     eligible;
   logic  [CHANNELS-1:0][3:0] waiting;
 
-  assign opportunity = frame_en && u_dut.slot_free;
+  assign opportunity = frame_en && u_dut.room;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -404,10 +556,34 @@ module kk_readout_fv
     end
   end
 
+  // a transfer that goes on past its first burst while another channel waits
+  kk_ch_t active_seen;
+  logic   active_seen_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_seen <= '0;
+      active_seen_valid <= 1'b0;
+    end else if (frame_en) begin
+      active_seen <= active_channel;
+      active_seen_valid <= active_valid;
+    end
+  end
+
   always_comb begin
-    c_service_bound : cover (check && waiting[CHANNELS-1] == 4'(SERVICE_BOUND));
     c_all_staging : cover (check && busy == '1);
     c_cut_staging : cover (check && (busy & cut) != '0);
+  end
+
+  if (TRANSFER == 1) begin : g_single
+    always_comb begin
+      c_service_bound : cover (check && waiting[CHANNELS-1] == 4'(SERVICE_BOUND));
+    end
+  end else begin : g_multiple
+    always_comb begin
+      c_transfer_goes_on :
+      cover (check && grant && active_seen_valid && grant_channel == active_seen && waiting != '0);
+    end
   end
 
 endmodule

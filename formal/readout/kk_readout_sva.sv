@@ -16,6 +16,8 @@ module kk_readout_sva
     input logic                                 prio_reset_i,
     input kk_rd_req_t                           rd_req_o,
     input kk_rd_rsp_t                           rd_rsp_i,
+    input kk_rec_head_t                         rec_head_o,
+    input kk_rec_pull_t                         rec_pull_i,
     input logic                                 core_clear_o,
     input logic                                 prio_reset_pending_o,
     input logic                                 room,
@@ -229,6 +231,110 @@ module kk_readout_sva
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       grant_valid |=> !grant_valid until frame_en_i);
+
+  // records leave in grant order, and a cut record is followed by a marker that counts the
+  // bytes up to the commit pointer seen at its grant
+  typedef struct packed {
+    kk_ch_t     channel;
+    kk_bptr_t   start;
+    kk_bptr_t   commit;
+    logic [7:0] length;
+    logic       cut;
+  } held_t;
+
+  held_t           [KK_STAGE_BURSTS-1:0]      held;
+  kk_queue_index_t                            held_head;
+  kk_queue_index_t                            held_tail;
+  logic            [       KK_QUEUE_W:0]      held_count;
+  kk_queue_index_t [              N-1:0]      held_entry;
+  logic                                       marker_due;
+  logic            [                7:0]      data_sent;
+  logic            [                8:0]      taken;
+  held_t                                      oldest;
+  logic                                       oldest_cut;
+  logic                                       pulled;
+  logic                                       pulled_last;
+  logic                                       pop;
+  kk_bptr_t                                   dropped;
+  logic            [                3:0][7:0] marker_bytes;
+  logic            [                3:0]      marker_ok;
+
+  assign oldest = held[held_head];
+  assign oldest_cut = oldest.cut ||
+      (done_valid && held_entry[done_channel] == held_head && cut[done_channel]);
+  assign pulled = rec_head_o.valid && (rec_pull_i.take != '0 || rec_pull_i.done);
+  assign pulled_last = pulled && rec_pull_i.done;
+  assign pop = pulled_last && !(rec_head_o.kind == KK_REC_DATA && oldest_cut);
+  assign dropped = oldest.commit - oldest.start - kk_bptr_t'(data_sent);
+  assign marker_bytes = {KK_MARK_DED, dropped[15:8], dropped[7:0], 8'h00};
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      marker_ok[i] = i >= 32'(rec_pull_i.take) ||
+          rec_head_o.bytes[31-8*i-:8] == marker_bytes[3-(32'(taken)+i)%4];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      held <= '0;
+      held_head <= '0;
+      held_tail <= '0;
+      held_count <= '0;
+      held_entry <= '0;
+      marker_due <= 1'b0;
+      data_sent <= '0;
+      taken <= '0;
+    end else if (core_clear_o) begin
+      held_head <= '0;
+      held_tail <= '0;
+      held_count <= '0;
+      marker_due <= 1'b0;
+      data_sent <= '0;
+      taken <= '0;
+    end else begin
+      if (grant_valid) begin
+        held[held_tail] <= '{
+            channel: grant_channel,
+            start: grant_start,
+            commit: grant_commit,
+            length: grant_length,
+            cut: 1'b0
+        };
+        held_entry[grant_channel] <= held_tail;
+        held_tail <= held_tail + kk_queue_index_t'(1);
+      end
+      if (done_valid) begin
+        held[held_entry[done_channel]].cut <= cut[done_channel];
+      end
+      if (pulled_last) begin
+        taken <= '0;
+        marker_due <= !pop;
+        data_sent <= pop ? '0 : rec_head_o.length;
+        if (pop) begin
+          held_head <= held_head + kk_queue_index_t'(1);
+        end
+      end else if (pulled) begin
+        taken <= taken + 9'(rec_pull_i.take);
+      end
+      held_count <= held_count + (KK_QUEUE_W + 1)'(grant_valid) - (KK_QUEUE_W + 1)'(pop);
+    end
+  end
+
+  a_record_held :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n || core_clear_o)
+      rec_head_o.valid |-> held_count != '0 && rec_head_o.channel == oldest.channel);
+
+  a_record_length :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n || core_clear_o)
+      rec_head_o.valid && rec_head_o.kind == KK_REC_DATA |-> !marker_due && (oldest_cut ?
+      rec_head_o.length != '0 && rec_head_o.length < oldest.length :
+      rec_head_o.length == oldest.length));
+
+  a_marker_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n || core_clear_o)
+      rec_head_o.valid && rec_head_o.kind == KK_REC_MARKER |->
+      oldest_cut && rec_head_o.length == 8'(KK_MARK_BYTES) && marker_ok == '1);
 
 endmodule
 
