@@ -134,8 +134,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the formal proofs, one line per task.")
     parser.add_argument("--build", default="build/formal", help="folder for the proof runs")
     parser.add_argument("--only", action="append", help="run the named proofs only")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="tasks run at once (default: the cores found)")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tasks run at once (default: the cores this process may use)")
     args = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
