@@ -57,17 +57,17 @@ def read_options(sby, root, path, task):
 
 
 def read_status(workdir):
-    # sby writes "STATUS RETCODE SECONDS" when a task ends
+    # sby writes "STATUS RETCODE PROCESS_SECONDS" when a task ends
     status = os.path.join(workdir, "status")
     if not os.path.exists(status):
-        return "ERROR", None
+        return "ERROR"
     with open(status) as text:
         words = text.read().split()
-    if len(words) != 3 or not words[1].isdigit() or not words[2].isdigit():
-        return "ERROR", None
+    if len(words) != 3 or not words[1].isdigit():
+        return "ERROR"
     if words[0] == "PASS" and words[1] != "0":
-        return "ERROR", int(words[2])
-    return words[0], int(words[2])
+        return "ERROR"
+    return words[0]
 
 
 def describe(options, note, frames):
@@ -100,9 +100,23 @@ class Job:
         self.seconds = None
 
 
-def run_job(job, sby, root, stop):
+RUNNING = set()
+STOP = threading.Event()
+
+
+def stop_all(signum, frame):
+    STOP.set()
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(1)
+
+
+def run_job(job, sby, root):
     shutil.rmtree(job.workdir, ignore_errors=True)
-    if stop.is_set():
+    if STOP.is_set():
         job.reason = "not started"
         return job
     command = [sby, "-f", "-j", "1", "-d", job.workdir, job.path]
@@ -112,6 +126,7 @@ def run_job(job, sby, root, stop):
     with open(job.workdir + ".log", "w") as log:
         process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        RUNNING.add(process.pid)
         try:
             process.wait(timeout=job.limit + KILL_MARGIN)
         except subprocess.TimeoutExpired:
@@ -119,11 +134,12 @@ def run_job(job, sby, root, stop):
             process.wait()
             job.status = "TIMEOUT"
             job.reason = "killed by the runner"
-            job.seconds = int(time.monotonic() - started)
-            return job
-    job.status, job.seconds = read_status(job.workdir)
-    if job.seconds is None:
-        job.seconds = int(time.monotonic() - started)
+        finally:
+            RUNNING.discard(process.pid)
+    job.seconds = int(time.monotonic() - started)
+    if job.reason:
+        return job
+    job.status = read_status(job.workdir)
     if job.status == "PASS" and process.returncode != 0:
         job.status = "ERROR"
         job.reason = f"sby exit code {process.returncode}"
@@ -171,20 +187,19 @@ def main():
 
     # longest time-outs first, so the long proofs start at once
     runnable = sorted((job for job in jobs if job.limit is not None), key=lambda job: -job.limit)
-    stop = threading.Event()
+    signal.signal(signal.SIGTERM, stop_all)
     started = time.monotonic()
     workers = max(1, args.jobs)
     print(f"{len(jobs)} tasks on {workers} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_job, job, sby, root, stop) for job in runnable]
+        futures = [pool.submit(run_job, job, sby, root) for job in runnable]
         try:
             for future in concurrent.futures.as_completed(futures):
                 job = future.result()
                 print(f"  {job.label} {job.status.lower()} {job.seconds} s", file=sys.stderr,
                       flush=True)
         except KeyboardInterrupt:
-            stop.set()
-            raise
+            stop_all(None, None)
     wall = int(time.monotonic() - started)
 
     passed = 0

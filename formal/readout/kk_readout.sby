@@ -22,23 +22,25 @@
 #                  when it became eligible goes on for at most T - 1 bursts, the third channel
 #                  can take a fill burst and then start a transfer of its own, which goes on for
 #                  at most T - 1 bursts, and the end of that transfer moves the round-robin
-#                  pointer to the waiting channel. Each depth is the shortest at which the count
-#                  can pass its bound. The worst case needs more enables than that, because a
-#                  channel is not eligible while its burst stages, so a transfer goes on at most
-#                  every fifth enable and the worst case for T = 2 ends near enable 12.
+#                  pointer to the waiting channel. Each depth reaches the step at which the count
+#                  can first pass its bound (steps 28, 47 and 65 for T = 1, 2 and 3). The worst
+#                  case needs more enables than that, because a channel is not eligible while
+#                  its burst stages, so a transfer goes on at most every fifth enable, and the
+#                  worst case ends near enable 12 for T = 2 and enable 22 for T = 3.
 #   records        bounded, depth 60 cycles (6.7 frames), 2 channels, no resets, every byte
 #                  read holding its channel and region offset: held bursts leave in grant
 #                  order, and the record of each carries exactly the bytes that its grant
 #                  covers, from its start and with the values committed there, or is cut short
 #                  and followed by a marker whose count reaches the commit pointer seen at the
 #                  grant. With safety, each committed byte leaves in exactly one record, in
-#                  order, or is counted by a marker. The first record can leave at cycle 46,
-#                  so the depth checks the records of the bursts granted at the first two
-#                  enables, as far as the puller takes them by cycle 59.
+#                  order, or is counted by a marker. The first enable comes in step 2 here, so
+#                  the first record can leave at step 47 and the second at step 56, and the
+#                  depth checks the records of the bursts granted at the first two enables, as
+#                  far as the puller takes them by step 59.
 #   cover          depth 36, in the service setting: a channel granted at its third enable with
 #                  room, so the bound is reached, every channel staging and a cut burst.
-#   service_cover  depth 54, transfers of up to 2 bursts: a transfer goes on past its first
-#                  burst while another channel waits.
+#   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
+#                  burst while another channel waits, which first happens at step 58.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
 # The SEC-DED decoders and the packet-start scan result only carry payload and packet offsets,
 # so they are cut to free values, which keeps the model small. In the records setting no ring
@@ -70,17 +72,17 @@ records: depth 60
 records_cover: mode cover
 records_cover: depth 60
 service_cover: mode cover
-service_cover: depth 54
+service_cover: depth 60
 cover: mode cover
 cover: depth 36
-safety: timeout 1200
-service: timeout 1200
-cover: timeout 600
-service_2: timeout 1200
-service_3: timeout 1200
-records: timeout 1200
-records_cover: timeout 600
-service_cover: timeout 600
+safety: timeout 2400
+service: timeout 2400
+cover: timeout 1800
+service_2: timeout 2400
+service_3: timeout 2400
+records: timeout 2400
+records_cover: timeout 1800
+service_cover: timeout 1800
 
 [engines]
 safety: smtbmc bitwuzla

@@ -78,10 +78,14 @@ module kk_readout_fv
 
   assign check = started && rst_ni;
 
-  // frame enable in cycle 0 and every ninth cycle after, high through reset
+  // Frame enable every ninth cycle from cycle 0, high through reset. In the records setting the
+  // first enable comes a cycle later, when a commit can already be seen, to reach the records
+  // eight cycles sooner.
+  localparam logic [3:0] PhaseStart = (SCENARIO == ScenarioRecords) ? 4'(FrameCycles - 1) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase <= '0;
+      phase <= PhaseStart;
     end else begin
       phase <= (phase == 4'(FrameCycles - 1)) ? '0 : phase + 4'd1;
     end
