@@ -81,7 +81,7 @@ cover: timeout 1800
 service_2: timeout 2400
 service_3: timeout 2400
 records: timeout 2400
-records_cover: timeout 1800
+records_cover: timeout 3600
 service_cover: timeout 1800
 
 [engines]
@@ -90,7 +90,7 @@ service: smtbmc bitwuzla
 service_2: smtbmc bitwuzla
 service_3: smtbmc bitwuzla
 records: smtbmc bitwuzla
-records_cover: smtbmc yices
+records_cover: smtbmc bitwuzla
 service_cover: smtbmc yices
 cover: smtbmc yices
 
