@@ -80,7 +80,7 @@ service: timeout 2400
 cover: timeout 1800
 service_2: timeout 2400
 service_3: timeout 2400
-records: timeout 2400
+records: timeout 3600
 records_cover: timeout 3600
 service_cover: timeout 1800
 
