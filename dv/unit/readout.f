@@ -10,4 +10,5 @@ rtl/kk_rd_ring.sv
 rtl/kk_rd_head.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv
+formal/readout/kk_readout_sva.sv
 dv/unit/tb_readout.sv
