@@ -32,7 +32,7 @@ UNIT_TOP_control     := tb_control
 UNIT_TOP_sram_rows   := tb_sram_rows
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
-.PHONY: all lint test elab model formal mutants synth pnr pnr-unit coverage clean help unit-tests \
+.PHONY: all lint test elab model formal formal-long mutants synth pnr pnr-unit coverage clean help unit-tests \
         upset-sites check-upset-sites
 
 all: lint test elab
@@ -109,6 +109,10 @@ model:
 # formal proofs
 formal:
 	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal
+
+# the same with the proofs that take longer than CI allows
+formal-long:
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --long
 
 # planted faults, applied to copies
 mutants:

@@ -24,6 +24,12 @@ PROOFS = [
 
 FRAME_CYCLES = 9
 
+# tasks left out of the default run, each with its reason; --long runs them too
+LONG = {
+    "readout:records": "reaches no verdict within an hour on eight cores",
+    "readout:records_cover": "reaches no verdict within an hour on eight cores",
+}
+
 # sby stops a task at its own time-out; the runner kills it this much later if it hangs there
 KILL_MARGIN = 120
 
@@ -150,6 +156,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run the formal proofs, one line per task.")
     parser.add_argument("--build", default="build/formal", help="folder for the proof runs")
     parser.add_argument("--only", action="append", help="run the named proofs only")
+    parser.add_argument("--long", action="store_true", help="also run the tasks listed in LONG")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="tasks run at once (default: the cores this process may use)")
     args = parser.parse_args()
@@ -171,10 +178,15 @@ def main():
 
     # every task must carry its own time-out
     jobs = []
+    left_out = []
     for name, path, notes, frames in PROOFS:
         if args.only and name not in args.only:
             continue
         for task in read_tasks(sby, root, path):
+            label = name if task is None else f"{name}:{task}"
+            if label in LONG and not args.long:
+                left_out.append(f"{label:26} not run: {LONG[label]}")
+                continue
             job = Job(name, path, task, notes.get(task), frames, os.path.join(build, name))
             job.options = read_options(sby, root, path, task)
             if job.options.get("expect", "pass") != "pass":
@@ -213,7 +225,9 @@ def main():
         lines.append(line)
         passed += job.status == "PASS"
     failed = len(jobs) - passed
-    lines.append(f"{passed} passed, {failed} failed, {wall} s on {workers} jobs")
+    lines += left_out
+    lines.append(f"{passed} passed, {failed} failed, {wall} s on {workers} jobs"
+                 + (f", {len(left_out)} not run" if left_out else ""))
     print("\n".join(lines), flush=True)
     with open(os.path.join(build, "summary.txt"), "w") as summary:
         summary.write("\n".join(lines) + "\n")
