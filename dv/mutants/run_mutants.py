@@ -3,7 +3,7 @@
 
 A fault is killed when its test fails or its cycle watchdog fires. A survivor
 is never counted as passed: it fails the run unless the table lists it as
-waived (proved equivalent) or known. A build error, a row whose old text is not
+waived or known, or proves it equivalent where the table says so. A build error, a row whose old text is not
 at its line and a wall-clock time-out are no kill and fail the run.
 """
 import argparse
@@ -126,7 +126,11 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome, note in pool.map(lambda r: run(r, build, args.sim), rows):
             if outcome == "survived":
-                if row["status"].startswith("waived"):
+                if row["status"].startswith("equivalent"):
+                    from prove_equivalent import prove
+                    proved, note = prove(row, build / "equivalence")
+                    outcome = "proved equivalent" if proved else "new survivor"
+                elif row["status"].startswith("waived"):
                     outcome = "waived"
                 elif row["status"].startswith("known"):
                     outcome = "known survivor"
@@ -140,13 +144,14 @@ def main():
 
     killed = ids("killed")
     waived = ids("waived")
+    equivalent = ids("proved equivalent")
     known = ids("known survivor")
     survivors = ids("new survivor")
     errors = ids("error")
     listed = [row["id"] for row, outcome, _ in results
               if outcome == "killed" and not row["status"].startswith("open")]
     print(f"simulator {args.sim}: {len(results)} faults, killed {len(killed)}, waived {len(waived)}, "
-          f"known survivors {len(known)}, new survivors {len(survivors)}, errors {len(errors)}")
+          f"proved equivalent {len(equivalent)}, known survivors {len(known)}, new survivors {len(survivors)}, errors {len(errors)}")
     if known:
         print("known survivors, not passed: " + " ".join(known))
     if survivors:
@@ -156,7 +161,7 @@ def main():
     if listed:
         print("killed although listed as waived or known: " + " ".join(listed))
     failed = len(survivors) + len(errors)
-    print(f"{len(killed)} passed, {failed} failed, {len(waived) + len(known)} skipped")
+    print(f"{len(killed)} passed, {failed} failed, {len(waived) + len(equivalent) + len(known)} skipped")
     sys.exit(1 if failed else 0)
 
 
