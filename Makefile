@@ -99,7 +99,8 @@ unit-%:
 unit-team-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(SIM_RUN) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) | tee $(BUILD_DIR)/unit/$*/run_team.log
+	$(SIM_RUN) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) +hex_dir=$(BUILD_DIR)/unit/$* | \
+	  tee $(BUILD_DIR)/unit/$*/run_team.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run_team.log
 
 # protocol models, outside CI

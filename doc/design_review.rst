@@ -222,10 +222,12 @@ queue of bursts, and the new specification was reviewed in the same way.
        gave a double-bit error after its header had gone out, with no stated
        outcome.
      - medium
-     - None in the design: two upsets in one word while it is held lie outside
-       the single-upset model. The specification states that the data is sent
-       as decoded with no marker and that ring corrections are not counted.
-     - not covered; upset campaigns inject single upsets
+     - None in the data path: two upsets in one word while it is held lie
+       outside the single-upset model, and the record length has gone out
+       before most words are read. The specification states that the data is
+       sent as stored with no marker, and every ring word read with an error,
+       single or double, counts as a staging disagreement.
+     - ``make test TEST=readout`` (``ring_upset``)
    * - 20
      - An uplink core reset with only the tag of a record header sent left it
        open whether the length and header CRC were sent or zeroed, while the
@@ -261,7 +263,8 @@ queue of bursts, and the new specification was reviewed in the same way.
        whether ``SRAM_DED`` counts one or both.
      - low
      - Every word of a cut burst is read and each error in it is counted.
-     - not covered; the bank error counters are not modelled at the top level
+     - not covered; a nonzero ``SRAM_DED`` depends on the scrub pass, so the
+       top-level tests read it only where it must be zero
    * - 25
      - Read responses in flight at an uplink core reset had no rule, and the
        staging engine's core clear was missing from the interface table.

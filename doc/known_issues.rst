@@ -14,42 +14,38 @@ Missing features and unfinished checks
 
    * - Item
      - Reason
-   * - ``make pnr`` gate-level step
-     - Every unit was laid out, routed without violations and proved equal to
-       its RTL, and the full synthesized netlist was proved equal to the RTL.
-       The last step of ``make pnr``, one top-level test on the synthesized
-       netlist, does not build yet: the testbench instantiates the top with its
-       ``CFG`` parameter and flips bank bits through the behavioral RAM array,
-       and the netlist has neither. The whole ``make pnr`` has not been run in
-       one go.
+   * - Layout sign-off in one run
+     - ``make pnr`` has not been run whole on the current RTL. Every unit was
+       laid out and proved equal to its RTL before the ingest input stage, the
+       staging ring and the new error flags were added, and the readout was
+       laid out again with the staging ring (8 channels, 512 B: setup slack
+       +595.6 ps and hold +59.1 ps at the slow corner, +847.6 ps and +16.4 ps
+       at the fast corner, every net routed, no DRC violation, equal to its
+       RTL).
    * - Gate-level run from an unknown start
-     - The RTL leaves reset with every control output known in four-state
-       simulation of ``e2e_one_channel``. The synthesized netlist was run from
-       unknown values for about 540 cycles of that test with no failing check,
-       but not to the end.
-   * - Row register of the large build's banks
-     - In builds with more than 2048 rows per bank, the voted register that
-       selects the macro row of a read has no reset and its disagreement bit is
-       not reported. It holds unknown values until the bank's first read.
-   * - Unvoted counter in the staging engine
-     - ``taken_q`` in the staging engine is an 8-bit control counter on the
-       voted reset that is neither voted nor a SEC-DED word.
-   * - Bounded formal proofs
-     - ``make formal`` passes, but the scheduler's proofs are bounded at 60
-       cycles (about six frame enables), the aligner's unlock bound at 70
-       cycles, and bounded service is proved only for transfers of one burst.
-       With longer transfers an eligible active channel takes every free slot
-       for its whole transfer count, as the grant rule says, so its service
-       bound grows with the transfer count. The scrambler, interleave, header
-       and gearbox of the encoder are left to simulation.
-   * - Line and branch coverage target
-     - ``make coverage`` collects Verilator coverage from the top-level list, but
-       the 90% figure and the exclusion list are not established.
-   * - PRBS and loopback payloads, downlink PRBS check
-     - Built and covered by unit tests only. The reference model does not model
-       them, so no top-level test checks them.
-   * - ``SCHED_STATUS`` and the bank error counters
-     - Not modelled, so top-level tests do not read them.
+     - The synthesized netlist of the full default build has not run
+       ``e2e_one_channel`` to its end from unknown values.
+   * - Record proof of the readout
+     - ``readout:records`` (each committed byte leaves in exactly one record,
+       in order, or is counted by a marker; 2 channels, no resets, 60 cycles)
+       and its cover reach no verdict within an hour on eight cores. They run
+       only in ``make formal-long``, not in CI. No failure was found up to
+       step 56 of 60. The bind file checks record order, lengths and marker
+       counts in every readout unit test, but not the byte values.
+   * - Bounded service depths
+     - For transfers of up to two and three bursts (``readout:service_2`` and
+       ``service_3``), the depths of 57 and 66 cycles reach the first step at
+       which the count can pass its bound of 5 and 7 enables with room, not
+       the worst case of the grant rule, which ends near enable 12 and
+       enable 22. The service check bound into simulation covers transfers of
+       one burst only.
+   * - Coverage of the small, large and odd builds
+     - ``make coverage`` collects line and branch data from every unit test
+       and the top-level CI list, but the figures in the verification
+       document were measured over the unit tests and the 20 CI tests of the
+       default and thresholds builds. Verilator places points on procedural
+       code only, so continuous assignments and the conditional operator are
+       not measured.
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase
@@ -64,43 +60,12 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - No changed uplink frame across 5,000 upsets
-     - The full ``seu_campaign`` (5,500 upsets in 5,000 events) changes no fast
-       command and no payload byte except the alarm flag of the status
-       messages, which reports ``seu_alarm_o`` as specified. The expected
-       vectors come from the run without upsets, where that flag is clear, so
-       the test fails and is marked as a known issue. The short campaign in CI
-       ends before the first status message and passes.
-   * - 360 MHz at full size before layout
-     - Timed without layout, the full default build (``make synth``) misses the
-       clock by 161 ps on the path from ``fe_data_i`` through the SEC-DED
-       encoder into the ingest's roll-back codeword. The ingest laid out alone
-       (``make pnr-unit UNIT=kk_ch_ingest``) meets the clock with 658 ps to
-       spare, and every other unit meets it after layout at both corners.
-
-Planted faults not killed
--------------------------
-
-``make mutants`` kills 25 of the 30 planted faults. Two are waived as
-equivalent in the table (``m09`` drives only the sink of unused signals, and
-``m13`` changes response data that the agent never uses for a write). The
-other three survive and stay listed here until a test kills them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Fault
-     - Reason
-   * - ``m16``
-     - A fault in the monitor's own disagreement output survives, because no
-       test upsets the monitor's cells and reads its counter.
-   * - ``m17``
-     - Saturating instead of wrapping the status sequence number survives,
-       because no test sends 256 status messages.
-   * - ``m25``
-     - A fault in the open-word row given to the scrubber survives, because
-       skipping the wrong row has no effect that a test observes at the ports.
+   * - CI time
+     - On eight cores CI aims at half an hour and takes about an hour (see the
+       verification document), most of it in the Verilator builds of
+       ``make coverage`` and in the readout proofs. On two cores the coverage
+       builds alone were projected at about 2.5 hours on a loaded machine, so
+       a two-core machine would exceed the two-hour limit of a CI run.
 
 Weaknesses
 ----------
@@ -111,30 +76,53 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Small bursts fill the link poorly
-     - Three staging slots with five frames of staging allow at most three
-       bursts per seven frames. At a burst size of 32 with all channels
-       backlogged, 52.7% of the payload carries channel data (top-level
-       ``burst32``). Fill bursts keep every free slot in use, but the slot count
-       bounds the rate. The 97% target is stated at the default burst of 128.
+   * - Channel-data share at small bursts
+     - With every channel backlogged, 91.11% of the payload carries channel
+       data at 32-byte bursts (``burst32``) and 95.34% at 64 (``burst64``),
+       with no idle fill. The three-byte record header per burst bounds the
+       share at 91.43% and 95.52%, so 97% is reachable only from bursts of
+       about 103 bytes. The share targets of these two tests are checked on
+       the default build only.
+   * - Double-bit errors in staging ring words and ingest words
+     - Two upsets in one staging ring word while its burst is held send the
+       data as stored, with no marker, because the record length goes out
+       before most words are read. Two upsets in one ingest open or roll-back
+       word leave the data uncorrected, and a committed byte carrying the
+       flip reaches the bank and the uplink unmarked. Both are counted as
+       disagreements, and both need two upsets in one word, outside the
+       single-upset model.
+   * - Ingest queued and bypass words
+     - The ingest does not decode its queued words or its bypass word, so an
+       upset there is counted in ``SRAM_SBE`` only if the word is later read
+       or scrubbed, and not at all if it is discarded first.
    * - Reset synchronizer upset window
      - An upset in one synchronizer holds copy k of every voted cell in reset
        for up to three cycles. A second upset in another copy of any cell in
-       that window defeats that cell's vote.
+       that window defeats that cell's vote. In the two cycles that the
+       monitor counts for the reset tree, a real upset in another unit raises
+       the alarm but is not counted in its ``SEU_*`` counter.
    * - Voted reset for SEC-DED registers
      - ``rst_vote_no`` is a combinational majority of the three reset nets used
        as a reset. Synthesis and layout must keep it free of glitches.
-   * - Downlink PRBS count after a gap
-     - A frame whose user bits are not checked leaves a gap in the checked
-       stream, so the next checked frame can be counted once without a real
-       error.
    * - Aligner tie rule untested
      - With header ``0xE4`` two exact matches can never fall in one check cycle,
        so the rule that the lowest offset wins a tie cannot be exercised.
-   * - SEC-DED corrections outside the counters
-     - Corrections in the priority queue entries and the stored request of the
-       slow-control agent are not counted as disagreements, because only voted
-       cells report them.
+   * - Points the specification leaves open
+     - Which good downlink frame loopback mode sends when a frame ends near
+       the enable, which payload a new ``UP_MODE`` first applies to, the
+       active channel in ``SCHED_STATUS`` outside a transfer and when its
+       saved-valid bit clears, the length of a scrub pass, and whether
+       ``ALIGN_RESYNC0`` to ``2`` count cells of the aligner outside its three
+       cores. The model refuses a read of each of these, and the tests avoid
+       them. A nonzero ``SRAM_DED`` depends on the scrub pass, so the tests
+       read it only where it must be zero. Bit 14 of ``SCHED_STATUS`` clears
+       within 36 cycles and cannot be seen set through slow control.
+   * - Readout protocol model
+     - The Murphi model of the readout leaves out the word-level bypass,
+       transfer counts above one, fill bursts, start flags, the region wrap,
+       pointer zeroing at resets, ring upsets and byte timing within a frame,
+       and it uses three data bytes per channel, one priority message, one of
+       each reset and one double-bit error, to stay under five minutes.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the

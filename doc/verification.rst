@@ -5,28 +5,31 @@ The block is verified against one transaction-level reference model,
 ``model/fel.py``, written from the specification without the RTL. The model
 generates the downlink stimulus and the front-end packet streams, and predicts
 every uplink frame, every fast command with its cycle, every change of the
-downlink lock and every slow-control reply. A directed SystemVerilog testbench
-drives the top from the model's vectors and compares every output cycle by
-cycle. The hardest units also have testbenches of their own, the protocols
-were model-checked, and formal proofs cover the voted cells, the Reed-Solomon
-encoder, the aligner and the scheduler.
+downlink lock and of ``seu_alarm_o``, and every slow-control reply. A directed
+SystemVerilog testbench drives the top from the model's vectors and compares
+every output cycle by cycle. The hardest units also have testbenches of their
+own, the protocols were model-checked, formal proofs cover the voted cells,
+the Reed-Solomon encoder, the aligner and the readout, and every proved
+property also runs as SVA in the unit tests.
 
 Reference model
 ---------------
 
 The model simulates at the level that the specification fixes: the ingest byte
-by byte, the scheduler, staging and record choice at frame enables, the encoder
-bit-exactly, the downlink receiver per offset and frame, and slow control per
-word. Its own tests (``python3 -m pytest -q model``) check it against worked
-cases from the specification: the CRC check values, Reed-Solomon parity
-computed by both reedsolo and galois, zero syndromes, the scrambler round trip,
-the downlink header's distance property, record headers, grant-rule cases and
-decoding of a model-built uplink stream.
+by byte, the scheduler, the staging ring and queue and record choice at frame
+enables, the encoder bit-exactly, the downlink receiver per offset and frame,
+and slow control per word. Its own tests (``python3 -m pytest -q model``)
+check it against worked cases from the specification: the CRC check values,
+Reed-Solomon parity computed by both reedsolo and galois, zero syndromes, the
+scrambler round trip, the downlink header's distance property, record headers,
+grant-rule cases, ring admission and wrap, a cut inside the ring, a channel
+reset with queued bursts, the PRBS recurrences, the alarm rule of the upset
+monitor and decoding of a model-built uplink stream.
 
-The model does not model the PRBS and loopback payloads, the downlink PRBS
-check, ``SCHED_STATUS``, the bank error counters or upsets. A read of a
-register that it does not model raises an error, so a test cannot read an
-unmodelled value by mistake.
+The model predicts the PRBS and loopback payloads, the downlink PRBS check,
+``SCHED_STATUS``, the bank error counters, ``seu_alarm_o``, ``SEU_STATUS`` and
+the ``SEU_*`` counters. A read whose value the specification leaves open (see
+the known issues) raises an error, so a test cannot read it by mistake.
 
 Top-level testbench
 -------------------
@@ -39,16 +42,31 @@ commands, user bits and lock, a bunch-counter checker written from the
 specification's rule, and an action player that flips bits in the banks. A
 cycle watchdog ends a hung run. The run starts from a random initial state.
 
-The upset campaign forces one copy of one voted flop, chosen at random from the
-list of all voted flops of the elaborated design (``dv/tb/gen_upset_list.py``
-writes it), to its inverted value for one cycle under full traffic, and
-requires every uplink frame and fast command to match the vectors of the same
-run without upsets. The list includes the flops of the three reset
-synchronizers.
+An upset test runs the testbench twice. The first pass draws the schedule from
+the seed and writes the cycle, unit, site, bit, copy, voter group, pair flag and
+synchronizer stage of every upset. The model reads it and predicts
+``seu_alarm_o`` in every cycle, the alarm flag of every status message,
+``SEU_STATUS`` and the ``SEU_*`` counters. The second pass checks that its own
+draw matches the file, forces each upset into one copy of one voted flop for
+one cycle under full traffic, and compares every uplink frame, fast command and
+change of ``seu_alarm_o`` with the model. The sites are the voted flops and the
+reset synchronizer flops of the design as synthesized, listed in
+``dv/tb/tb_upset_sites.svh``. ``make upset-sites`` regenerates that list from
+the RTL, and ``make lint`` fails if the committed list differs.
 
 The top-level tests are listed in ``dv/tests/tests.tsv``. ``make test`` runs
 the unit tests and every test marked for CI. ``make test TEST=name SEED=n``
-runs one.
+runs one. The CI list covers the five shipped builds (default, 8 channels with
+512 B, 32 channels with 4 KiB, 13 channels with 2 KiB, and the thresholds
+build). Besides the directed cases of the requirements it holds ``burst32``,
+``burst64`` and ``efficiency`` with their share targets, ``ded_burst32``,
+``core_reset_burst32`` and ``channel_reset_queued`` for the staging ring,
+``up_mode`` (records, PRBS and loopback switched by slow control in mid-traffic,
+every frame compared), ``dl_prbs`` and ``dl_prbs_gap`` (``DL_PRBS`` read back
+exactly, with gaps in the checked stream), ``sched_status``, ``sbe``,
+``status_wrap`` (263 status messages), ``seu_campaign_short`` (600 upsets,
+status messages with the alarm set and two alarm clears by slow control) and
+``seu_counters`` (``SEU_*`` counters read after upsets).
 
 Unit testbenches
 ----------------
@@ -63,6 +81,10 @@ Unit testbenches
      - voted cells, SEC-DED, RAM wrapper, reset tree
      - exhaustive single and double errors, forced upsets on every cell kind,
        illegal FSM states, pulses on one synchronizer
+   * - ``sram_rows``
+     - RAM wrapper with the macro model at 4096 rows
+     - reads from both macro rows, reset of the row register, an upset in each
+       copy reported, masked and repaired
    * - ``up_encoder``
      - frame timer, scrambler, RS encoders, gearbox
      - every frame against reedsolo and galois, zero syndromes of every
@@ -75,13 +97,18 @@ Unit testbenches
      - channel ingest, buffer manager
      - committed streams byte for byte through banks and bypass, roll-back,
        the write-wait bound at 32 channels, false resynchronization, bit flips
-       and scrub
+       and scrub, no scrub read of a row holding a partly filled word (from the
+       testbench's own receiver), single and double flips of the open and
+       roll-back words with the ingest disagreement in the cycle after
    * - ``readout``
      - scheduler, staging engine
      - every record and grant against a behavioral model: round-robin,
        transfer counts, shadow writes, enable, preemption, priority reset,
        overflow, double-bit cut, channel and core reset, consecutive grants,
-       fill bursts
+       fill bursts, a full ring and the read backlog, queue wrap, a cut past
+       the ring end, a channel reset with four bursts queued, no idle record
+       at 32, 64 and 128 bytes, and single and double upsets of ring words
+       with the cycle of every staging disagreement (``ring_upset``)
    * - ``dl_aligner``
      - aligner
      - lock from all 72 offsets, relock after every slip, 200,000 frames at a
@@ -89,11 +116,18 @@ Unit testbenches
    * - ``dl_decoder``
      - decoder
      - every single-byte error, random double-byte errors against an
-       independent decoder, descrambler and user-valid rule
+       independent decoder, descrambler, user-valid rule and the restart of
+       the PRBS check after a gap
    * - ``control``
      - fast-command unit, agent, register file, monitor
      - request round trips, duplicates and replay, aborts, CRC errors, queue
-       full, status timing, counters, bunch counter
+       full, status timing, counters, bunch counter, the alarm cycle by cycle
+       and every ``SEU_*`` counter after upsets of the monitor, register file,
+       agent SEC-DED words and one reset net, and the wrap of the status
+       sequence and frame numbers
+
+The aligner, readout and encoder unit tests also run the SVA bind files of
+their formal proofs.
 
 Protocol models
 ---------------
@@ -107,22 +141,28 @@ model lets the back end reuse a sequence number and must find the case where a
 new read is answered by the replay of an old one. That case is the reason the
 specification requires a new number for every new request.
 
-The readout model has two data channels and the priority queue at frame
-enables: commits, grants, two staging slots with a two-frame countdown,
-completion and read-pointer write-back, a double-bit cut, a channel reset, a
-priority reset and the record choice. It checks that each channel's bytes
-reach the back end in order with every gap announced by a marker, that no
-channel has two bursts staging, that a region never overfills, and that a
-channel with data is granted within ten frames. To stay within five minutes it
-leaves out the word-level bypass, transfer counts above one, fill bursts, start
-flags, the core reset and the exact byte timing within a frame, and it uses
-three data units per channel and one priority message.
+The readout model has two channels, a queue of three bursts and a ring of five
+two-byte words, bursts of up to two words, two enables of staging, one word
+request per enable with one enable of latency, a double-bit cut, a channel
+reset, a core reset and the record choice. It checks that every record byte
+comes from a ring word that its burst owns and that holds the right region
+word, that no ring word is given twice, that no burst completes before all its
+words are in the ring, that the specification's backlog recurrence equals the
+words still to be requested, that each channel's bytes reach the back end in
+order with every gap announced by a marker, that no channel has two bursts
+staging, that no region overfills, and that a channel with data is granted
+within nine enables. It explores about 4.3 million states in about 100 s, and
+a second run with one ring word fewer makes the ring limit bind on its own.
+Cover points show that each of the three room limits stops a grant alone. What
+it leaves out is listed in the known issues.
 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys. Each property is also written as concurrent
-SVA beside its harness.
+``make formal`` runs SymbiYosys, one task per job, as many at once as the
+cores found. Every task has a time limit, and a task that ends without a pass
+(a failure, an error, a time-out or an undecided proof) fails the run. A frame
+is nine cycles.
 
 .. list-table::
    :header-rows: 1
@@ -138,37 +178,86 @@ SVA beside its harness.
        bytes and any codeword length
      - ``kk_up_rs_enc``
      - unbounded (k-induction on a step lemma proved for every state)
-   * - exact headers at a free fixed offset lock within lock count plus one
-       frames, at the offset and not earlier
+   * - exact headers at a free fixed offset o lock by cycle (o + 151) / 8 + 1,
+       at most 28 cycles (3.1 frames), and within lock count plus one frames,
+       at the offset and not earlier
      - ``kk_dl_aligner`` (lock count 3, threshold 3, window 8)
-     - bounded, depth 40 cycles
+     - bounded, depth 38 cycles (4.2 frames)
+   * - every lock starts with an empty bad-frame history, no verdict due and a
+       phase fixed by its offset, so every later lock behaves as a first lock
+     - ``kk_dl_aligner`` (same size)
+     - unbounded (abc pdr)
    * - once locked, no bad verdict ever drops the lock or moves its offset
      - ``kk_dl_aligner`` (same size)
      - unbounded (abc pdr)
-   * - with every verdict bad, a lock lasts at most 29 cycles, inside the
-       window
+   * - with every verdict bad, a lock lasts at most 29 cycles (3.2 frames),
+       inside the window; a lock that broke this would show within 30 cycles
+       of its start, so the depth checks every lock that starts by cycle 38,
+       which with the lemma above covers every lock
      - ``kk_dl_aligner`` (same size)
-     - bounded, depth 70 cycles
+     - bounded, depth 70 cycles (7.8 frames)
    * - the read pointer moves only at completion, by the burst length or to
        the commit pointer seen at the grant on a cut; every burst starts where
        the last one ended; a grant covers min(active burst, K - P) bytes;
        completion exactly five enables after the grant; never two bursts of
        one channel staging; at most one grant per enable; configuration loads
        only outside a transfer
-     - ``kk_readout`` (3 channels, 64-byte regions)
-     - bounded, depth 60 cycles
-   * - an eligible channel is granted by its third enable with a free slot,
-       for transfers of one burst
-     - ``kk_readout`` (same size)
-     - bounded, depth 48 cycles
+     - ``kk_readout`` (3 channels, 64-byte regions, resets free)
+     - bounded, depth 60 cycles (6.7 frames)
+   * - with transfers of up to T bursts, a channel eligible at an enable with
+       room is granted within 2T + 1 such enables
+     - ``kk_readout`` (3 channels, no resets)
+     - bounded: T = 1 at 48 cycles, T = 2 at 57 cycles (6.3 frames), T = 3 at
+       66 cycles (7.3 frames)
+   * - held bursts leave in grant order, and each record carries exactly the
+       bytes of its grant with their committed values, or is cut and followed
+       by a marker whose count reaches the commit pointer seen at the grant
+     - ``kk_readout`` (2 channels, no resets)
+     - bounded, depth 60 cycles; in ``make formal-long`` only, no verdict yet
+       (see the known issues)
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level tests of the CI
+list in Verilator with line and user coverage and the cover points of the test
+plan bound from ``dv/coverage``, runs them at seed 1, merges the data with
+``verilator_coverage`` and annotates the sources. The figures per file and
+every uncovered line and branch are written to ``build/coverage/report.txt``.
+The target fails below 90% of the RTL's lines or branches, when the data of a
+unit or of the top level is missing or cannot be parsed, when an exclusion no
+longer matches its line, and when a cover point is not hit. Verilator places
+points on procedural code only, so continuous assignments and the conditional
+operator are not measured. Exclusions are listed with their reasons in
+``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
+constant functions used only for parameters, and the top's property
+declaration), and the report also gives the figures before them.
+
+The cover points, in ``dv/coverage/cover_points.tsv``, are a packet spanning a
+frame boundary while a priority message preempts, a bad frame from a slip in
+the middle of a slow-control request, a shadow write during a transfer, upsets
+of two units in one cycle, a double-bit cut followed by its marker, each reset
+alone under traffic followed by an access in the first cycle after it, a full
+buffer region, a full priority queue, a duplicate and a replay, and an
+uncorrectable downlink frame with a nonzero fast command.
 
 Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn
-once by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make
-mutants`` applies each to a copy of the RTL and runs its unit test. The table
-is never edited to suit a result.
+by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
+applies each to a copy of the RTL and runs its unit test in the team simulator
+(``--sim verilator`` selects Verilator), as many at once as there are cores. A
+fault is killed when its test fails or its cycle watchdog fires. Kills, waived
+faults, faults proved equivalent, known survivors, new survivors and errors are
+counted apart, and only kills count as passed. A new survivor, a build error, a
+wall-clock time-out or a row whose old text is not at its line fails the run.
+A row whose status says it is equivalent is proved so by
+``dv/mutants/prove_equivalent.py`` (Yosys ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` on the flattened module) whenever it survives. Rows whose
+line was removed by a redesign leave the table, and ``draw.py --add-control N
+--add-data M`` adds rows in their place without redrawing the others; four
+rows on the old staging slots were replaced so.
 
 Measured results
 ----------------
@@ -212,23 +301,44 @@ commands.
      - at least 97%
      - 97.58%
      - ``make test TEST=efficiency``
+   * - Channel-data share at 32-byte bursts
+     - no idle fill; at least 90.43% (header bound 91.43% less one point)
+     - 91.11%, no idle fill (91.11% to 91.13% at seeds 2 to 4)
+     - ``make test TEST=burst32``
+   * - Channel-data share at 64-byte bursts
+     - no idle fill; at least 94.52% (header bound 95.52% less one point)
+     - 95.34%, no idle fill
+     - ``make test TEST=burst64``
    * - Upsets without a changed frame or fast command
      - 5,000
-     - no fast command changed; only the status messages' alarm flag differs
-       (listed as a known issue)
-     - ``make test TEST=seu_campaign``
-   * - Planted faults killed
+     - 5,500 upsets in 5,000 events over 1,533 sites at seeds 1 to 3, every
+       frame, fast command and alarm change as predicted
+     - ``make test TEST=seu_campaign UPSETS=5000``
+   * - Line and branch coverage
+     - 90% each
+     - lines 100.0% (99.3% before exclusions), branches 100.0%, 14 of 14 cover
+       points hit, over the unit tests and the 20 CI tests of the default and
+       thresholds builds
+     - ``make coverage``
+   * - Planted faults
      - 30, at most two waived
-     - 25 killed, 2 waived, 3 listed as known issues
+     - 27 killed, 2 waived (``m09``, ``m13``), 1 proved equivalent (``m33``)
      - ``make mutants``
+   * - Clock at the slow corner, full size before layout
+     - 360 MHz
+     - worst setup slack +179.3 ps with an ideal clock, +37 ps with the
+       estimated clock tree and wires
+     - ``make synth``
 
 What was run
 ------------
 
-In this state of the design the following were run: ``make lint`` on the four
-builds, every unit test in Verilator and in the team simulator, the CI list of
-top-level tests in both simulators, the full ``ber`` and ``seu_campaign`` tests,
-``make model``, the proofs of the voted cells, ``make mutants``, ``make synth``
-and the unit-by-unit layout with equivalence proofs. Not run: line and branch
-coverage against its target, the whole ``make pnr`` in one go and the
-gate-level top-level test.
+In this state of the design the following were run: ``make lint`` on the five
+builds with the upset-site check, the model's tests, every unit test in the
+team simulator (and in Verilator for the units changed), the CI list of
+top-level tests in the team simulator, the full ``seu_campaign`` at seeds 1 to
+3, ``make model``, ``make formal`` without the record proofs, ``make mutants``,
+``make elab``, ``make synth``, and ``make coverage`` over the unit tests and the
+default and thresholds builds. Not run on this state: the whole ``make pnr`` in
+one go, the gate-level top-level test, the record proofs to a verdict, and the
+full ``ber`` test (unchanged downlink).

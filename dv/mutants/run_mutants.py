@@ -16,7 +16,7 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-COPY = ["rtl", "dv", "model", "tools", "Makefile"]
+COPY = ["rtl", "dv", "formal", "model", "tools", "Makefile"]
 KEYS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 LIMIT = 1800
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)

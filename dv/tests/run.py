@@ -11,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -175,8 +176,11 @@ def team_file_list(build_root, build, upsets):
     # the design's file lists name their files from the top of the repository
     lines = ["-f " + os.path.join("rtl", "build_%s.f" % build),
              "+incdir+" + TB_DIR] + variant_defines(upsets) + ["-F " + os.path.join(TB_DIR, "tb.f")]
-    with open(path, "w") as handle:
+    # tests of one build start side by side, so the list is replaced whole, never rewritten in place
+    temporary = "%s.%d.%d" % (path, os.getpid(), threading.get_ident())
+    with open(temporary, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    os.replace(temporary, path)
     return path
 
 

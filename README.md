@@ -13,7 +13,7 @@ or a fast command.
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
                                | commit, bypass               | reads
                                v                              v
-                         kk_rd_sched (round-robin, priority) --> kk_rd_stage (3 slots)
+                         kk_rd_sched (round-robin, priority) --> kk_rd_stage (64-word ring, 8 bursts)
                                                               | ready records
  kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback)
     ^    | register bus                                       | 26 bytes per frame
@@ -32,12 +32,16 @@ or a fast command.
 - Up to 32 channels of length-prefixed packets with CRC-16, idle hunt with a
   pseudo-random skip, roll-back of bad packets, and drop of packets that do not
   fit in the channel's circular region (512 B to 4 KiB).
+- A voted register stage on the front-end inputs ahead of the ingest logic.
 - Four single-port banks with SEC-DED and a background scrubber.
 - A readout scheduler after the DMA channel model of the TMS320F2837xD DMA
   register guide: burst size, transfer count, wrap region, shadow and active
   configuration, overflow flag, round-robin with fill bursts, and a priority
   channel for slow-control replies and status that preempts at record
   boundaries.
+- A staging engine whose capacity is counted in words: a ring of 64 SEC-DED
+  words shared by up to eight held bursts, so that small bursts keep the link
+  full.
 - A record stream with start offsets for resynchronization after a lost frame,
   markers for dropped data and resets, and idle fill.
 - Uplink scrambler x^58 + x^39 + 1 and two interleaved RS(17,13) codes (any
@@ -46,8 +50,9 @@ or a fast command.
   decoder, self-synchronizing descrambler, fixed fast-command latency, voted
   bunch counter, and slow control with sequence numbers, CRC-8, duplicate
   suppression and replay.
-- PRBS and loopback payloads, downlink PRBS check, per-unit upset counters and
-  a watchdog.
+- PRBS and loopback payloads, a downlink PRBS check that restarts after every
+  unchecked frame, per-unit upset counters that also count every corrected
+  SEC-DED register word, an alarm with specified timing, and a watchdog.
 
 The specification is [doc/interface.rst](doc/interface.rst). The C register
 header is [sw/kk_fel_regs.h](sw/kk_fel_regs.h).
@@ -63,10 +68,12 @@ make test
 It runs every unit testbench and the top-level test list. `make test
 TEST=aligner_slip SEED=5` runs one test, and `make test TEST=seu_campaign
 UPSETS=5000` runs the upset campaign. Other targets are `make lint` (Verilator
-and slang on every shipped build), `make elab` (the synthesis tool's
-elaboration check), `make model` (protocol models), `make formal`, `make
-mutants`, `make synth` and `make pnr`. The tools behind each step and their
-versions are listed in [tools/README.rst](tools/README.rst).
+and slang on every shipped build, and a check that the upset site list matches
+the RTL), `make upset-sites` (regenerates that list), `make elab` (the
+synthesis tool's elaboration check), `make coverage`, `make formal` (and `make
+formal-long` with the proofs that take over an hour), `make mutants`, `make
+model` (protocol models), `make synth` and `make pnr`. The tools behind each
+step and their versions are listed in [tools/README.rst](tools/README.rst).
 
 The model is driven as in these examples:
 
@@ -78,9 +85,9 @@ python3 model/fel.py sc write 0x0104 0x0003 --seq 12
 
 Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
 uses the team simulator by default (`SIM=verilator` selects Verilator). CI
-(`.ci/run`) runs `make lint`, the model's own tests, `make test`, `make elab`
-and `make mutants`, which took 23 minutes on eight cores, most of it in the
-planted-fault builds.
+(`.ci/run`) runs `make lint`, the model's own tests, `make test`, `make elab`,
+`make coverage`, `make formal` and `make mutants`, with parallelism taken from
+the cores found, and prints the time of each step.
 
 ## Measured results
 
@@ -93,8 +100,13 @@ planted-fault builds.
 | No unlock at BER 1e-3 | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=ber`, `TEST=dl_aligner` |
 | Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` |
 | Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events: no fast command changed, payload differs only in the alarm flag of status messages (see known issues) | `make test TEST=seu_campaign SIM=verilator` |
-| Clock at the slow corner | 360 MHz | every unit laid out alone meets setup and hold at both corners; full size before layout misses by 161 ps | `make pnr`, `make synth` |
+| Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` |
+| Channel data at 64-byte bursts | no idle fill | 95.34%, no idle fill (header bound 95.52%) | `make test TEST=burst64` |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
+| Line and branch coverage | 90% | 100.0% of lines, 100.0% of branches, 14 of 14 cover points (unit tests and the default and thresholds builds) | `make coverage` |
+| Planted faults | 30, at most two waived | 27 killed, 2 waived, 1 proved equivalent | `make mutants` |
+| Clock at the slow corner, full size before layout | 360 MHz | +179.3 ps worst setup slack (ideal clock), +37 ps with the estimated clock tree and wires | `make synth` |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold (see below) | `make pnr` |
 
 The full default build synthesizes to about 224,000 cells (about 45,900
 registers, 28,100 of them in 484 voted cells, every copy kept). `make pnr`
