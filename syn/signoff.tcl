@@ -6,6 +6,14 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold %s %.1f" $corner [sta::worst_slack -min -scene $corner]]
 }
 
+# ports without a minimum or a maximum delay, one line each and one per kind
+set port_file $::env(REPORTS_DIR)/port_delays.txt
+check_setup -verbose -no_input_delay -no_output_delay > $port_file
+set channel [open $port_file]
+set lines [llength [regexp -all -inline -line {^.*\S.*$} [read $channel]]]
+close $channel
+puts $report "undelayed $lines"
+
 # signal nets with two pins or more and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
@@ -36,5 +44,27 @@ if {[file exists $drc_file]} {
 } else {
   puts $report "drc none"
 }
+
+# cells and area, without fill, decap and tap cells
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {$type in {CORE_SPACER CORE_WELLTAP} || [string match ENDCAP* $type]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($micron * $micron)}]
+}
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report [format "area %.1f" $area]
 
 close $report
