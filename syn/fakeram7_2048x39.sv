@@ -10,7 +10,8 @@ module fakeram7_2048x39 (
   logic [38:0] mem[2048];
 
   // read data changes only on a read, and unknown controls make it unknown
-  always_ff @(posedge clk) begin
+  // A plain always block, because testbenches flip bits of mem from outside.
+  always @(posedge clk) begin
     if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
       rd_out <= 'x;
     end else if (ce_in) begin
