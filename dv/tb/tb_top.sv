@@ -64,9 +64,14 @@ module tb_top;
   logic                      seu_alarm_o;
   logic                      checking;
 
+  // the netlist is synthesized at the default configuration and takes no parameter
+`ifdef KK_GATES
+  kk_fel_top dut (
+`else
   kk_fel_top #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .fe_valid_i(fe_valid_i),
@@ -185,6 +190,35 @@ module tb_top;
     close_vector(fd, "act.hex", count);
   endtask
 
+`ifdef KK_GATES
+  // A bank word of the netlist lies across two fakeram7_2048x39 macros of one row,
+  // bits 0 to 38 in column 0 and the rest in column 1. The macro model holds the array.
+  localparam int MacroWidth = 39;
+  localparam int MacroDepth = 2048;
+
+  task automatic flip_macro_bit(input int bank, input int row, input int bit_index);
+    int column;
+    int macro_bit;
+    if (row >= MacroDepth) $fatal(1, "bank row %0d is past the one macro row of the netlist", row);
+    column = bit_index / MacroWidth;
+    macro_bit = bit_index % MacroWidth;
+    case (bank * 2 + column)
+      0: flip_word(dut.\u_buf.g_bank[0].u_sram.g_row[0].g_column[0].u_macro .mem[row], macro_bit);
+      1: flip_word(dut.\u_buf.g_bank[0].u_sram.g_row[0].g_column[1].u_macro .mem[row], macro_bit);
+      2: flip_word(dut.\u_buf.g_bank[1].u_sram.g_row[0].g_column[0].u_macro .mem[row], macro_bit);
+      3: flip_word(dut.\u_buf.g_bank[1].u_sram.g_row[0].g_column[1].u_macro .mem[row], macro_bit);
+      4: flip_word(dut.\u_buf.g_bank[2].u_sram.g_row[0].g_column[0].u_macro .mem[row], macro_bit);
+      5: flip_word(dut.\u_buf.g_bank[2].u_sram.g_row[0].g_column[1].u_macro .mem[row], macro_bit);
+      6: flip_word(dut.\u_buf.g_bank[3].u_sram.g_row[0].g_column[0].u_macro .mem[row], macro_bit);
+      default: flip_word(dut.\u_buf.g_bank[3].u_sram.g_row[0].g_column[1].u_macro .mem[row], macro_bit);
+    endcase
+  endtask
+
+  task automatic flip_word(ref logic [MacroWidth-1:0] word, input int bit_index);
+    word[bit_index] = ~word[bit_index];
+  endtask
+`endif
+
   // bank actions
   task automatic flip_bank_bit(input int word, input int bit_index);
     int channel;
@@ -196,12 +230,16 @@ module tb_top;
     if (channel >= Channels || bit_index >= KK_CODE_W) begin
       $fatal(1, "bank action out of range: word %0d bit %0d", word, bit_index);
     end
+`ifdef KK_GATES
+    flip_macro_bit(bank, row, bit_index);
+`else
     case (bank)
       0: `KK_BANK_MEM(0)[row][bit_index] = ~`KK_BANK_MEM(0)[row][bit_index];
       1: `KK_BANK_MEM(1)[row][bit_index] = ~`KK_BANK_MEM(1)[row][bit_index];
       2: `KK_BANK_MEM(2)[row][bit_index] = ~`KK_BANK_MEM(2)[row][bit_index];
       default: `KK_BANK_MEM(3)[row][bit_index] = ~`KK_BANK_MEM(3)[row][bit_index];
     endcase
+`endif
   endtask
 
   task automatic play_actions(input int now);
