@@ -191,6 +191,8 @@ module tb_top;
   endtask
 
 `ifdef KK_GATES
+  localparam int ProgressCycles = 500;
+
   // A bank word of the netlist lies across two fakeram7_2048x39 macros of one row,
   // bits 0 to 38 in column 0 and the rest in column 1. The macro model holds the array.
   localparam int MacroWidth = 39;
@@ -307,6 +309,9 @@ module tb_top;
       if (u_upsets.injected > 0 && seu_alarm_o) alarm_seen = 1'b1;
       play_actions(cycle);
       u_upsets.apply(cycle);
+`ifdef KK_GATES
+      if (cycle % ProgressCycles == 0) $display("cycle %0d of %0d", cycle, last);
+`endif
       @(posedge clk_i);
     end
     checking = 1'b0;
