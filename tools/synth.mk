@@ -3,7 +3,8 @@ FILE_LIST  ?= rtl/build_default.f
 BUILD_DIR  ?= build/synth
 UNIT       ?=
 EFFORT     ?= medium
-NUM_CORES  ?= $(shell nproc)
+CORES      ?= $(shell nproc)
+NUM_CORES  ?= $(CORES)
 PYTHON     ?= python3
 FLOW_HOME  ?= /opt/orfs/flow
 SEED       ?= 1
@@ -30,10 +31,9 @@ MACRO_MODEL  := syn/$(MACRO).sv
 DEFINES      := KK_SRAM_MACRO
 KEEP_MODULES := kk_tmr_* kk_reset_*
 
-# units laid out one by one, each at the default size unless it is named here
+# units laid out one by one, each from the default build unless UNIT_LIST_name names another
 UNITS := kk_frame_timer kk_ch_ingest kk_buf_mgr kk_readout kk_up_framer kk_up_encoder \
          kk_dl_aligner kk_dl_decoder kk_fc_timing kk_sc_agent kk_regfile kk_seu_monitor
-UNIT_LIST_kk_readout := rtl/build_small.f
 
 NETLIST     = $(BUILD_DIR)/$(1)/netlist/$(1).v
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
@@ -135,8 +135,8 @@ $(BUILD_DIR)/$(1)/equiv/$(2)/verdict.txt: $(BUILD_DIR)/$(1)/equiv/ref/ref.v $(3)
 	cd $$(@D) && eqcheck --config job.yaml > run.log 2>&1; status=$$$$?; \
 	echo "equivalence $$$$(( $$$$(date +%s) - start )) s" > time.txt; \
 	verdict=$$$$(grep -o 'Verdict: .*' run.log | tail -1); \
-	if [ $$$$status -ne 0 ]; then echo "eqcheck: $$$${verdict:-no verdict} (exit $$$$status)" >&2; exit 1; fi; \
-	echo "$(1) $(2) netlist: $$$$verdict" > verdict.txt
+	if [ $$$$status -ne 0 ]; then echo "eqcheck $(1) $(2): $$$${verdict:-no verdict} (exit $$$$status)" >&2; exit 1; fi; \
+	echo "$(1) $(2) netlist equal to the RTL" > verdict.txt
 endef
 
 comma := ,
@@ -146,7 +146,9 @@ $(eval $(call reference_rules,$(TOP),$(FILE_LIST)))
 $(foreach unit,$(filter-out $(TOP),$(UNITS)),$(eval $(call reference_rules,$(unit),$(or $(UNIT_LIST_$(unit)),rtl/build_default.f))))
 $(eval $(call equiv_rules,$(TOP),synth,$(call NETLIST,$(TOP))))
 
-# layout: the stock flow from the synthesized netlist, with the router's own sign-off figures
+# layout: the stock flow from the synthesized netlist, with the router's own sign-off figures.
+# The flow's make runs alone and without -k, because some of its .sdc files are side products
+# that a parallel or keep-going run asks for before they exist.
 FLOW_DIR     = $(abspath $(BUILD_DIR))/$(1)/flow
 FLOW_RESULTS = $(call FLOW_DIR,$(1))/results/asap7/$(1)/base
 FLOW_REPORTS = $(call FLOW_DIR,$(1))/reports/asap7/$(1)/base
@@ -163,21 +165,13 @@ $(call FLOW_RESULTS,$(1))/6_final.v: $(call NETLIST,$(1)) $(BUILD_DIR)/$(1)/repo
 	@cp syn/constraints.sdc $(call FLOW_RESULTS,$(1))/1_2_yosys.sdc
 	@echo "layout of $(1)"
 	@start=$$$$(date +%s); \
-	$(MAKE) --no-print-directory $(call FLOW_ARGS,$(1)) finish > $(BUILD_DIR)/$(1)/layout.log 2>&1; status=$$$$?; \
+	MAKEFLAGS= $(MAKE) -j1 --no-print-directory $(call FLOW_ARGS,$(1)) finish > $(BUILD_DIR)/$(1)/layout.log 2>&1; status=$$$$?; \
 	echo "layout $$$$(( $$$$(date +%s) - start )) s" > $(BUILD_DIR)/$(1)/reports/time_layout.txt; \
 	if [ $$$$status -ne 0 ]; then tail -30 $(BUILD_DIR)/$(1)/layout.log; exit 1; fi
 
 $(BUILD_DIR)/$(1)/reports/layout.txt: $(call FLOW_RESULTS,$(1))/6_final.v
 	@signoff=$(call FLOW_REPORTS,$(1))/signoff.txt; \
-	[ -s $$$$signoff ] || { echo "layout: no sign-off figures in $$$$signoff" >&2; exit 1; }; \
-	awk -v design=$(1) ' \
-	  $$$$1 == "setup" || $$$$1 == "hold" { seen[$$$$1 " " $$$$2] = 1; if ($$$$3 !~ /^-?[0-9.]+$$$$/ || $$$$3 < 0) bad = bad " " $$$$1 "@" $$$$2 "=" $$$$3 } \
-	  $$$$1 == "unrouted" || $$$$1 == "drc" { seen[$$$$1] = 1; if ($$$$2 !~ /^[0-9]+$$$$/ || $$$$2 > 0) bad = bad " " $$$$1 "=" $$$$2 } \
-	  END { \
-	    split("setup WC,setup BC,hold WC,hold BC,unrouted,drc", need, ","); \
-	    for (i in need) if (!(need[i] in seen)) bad = bad " " need[i] "=missing"; \
-	    if (bad != "") { print "layout of " design " fails:" bad > "/dev/stderr"; exit 1 } \
-	  }' $$$$signoff
+	[ -s $$$$signoff ] || { echo "layout: no sign-off figures in $$$$signoff" >&2; exit 1; }
 	@{ echo "layout of $(1)"; cat $(call FLOW_REPORTS,$(1))/signoff.txt; \
 	  cat $(BUILD_DIR)/$(1)/reports/time_layout.txt; } > $$@
 endef
@@ -193,38 +187,56 @@ pnr-unit:
 	  $(BUILD_DIR)/$(UNIT)/equiv/routed/verdict.txt
 	@cat $(BUILD_DIR)/$(UNIT)/reports/summary.txt $(BUILD_DIR)/$(UNIT)/reports/layout.txt \
 	  $(BUILD_DIR)/$(UNIT)/equiv/routed/verdict.txt
+	@$(PYTHON) syn/check_reports.py --build $(BUILD_DIR) $(UNIT)
 
 units-synth: $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt)
 	@for unit in $(UNITS); do awk 'NR <= 4' $(BUILD_DIR)/$$unit/reports/summary.txt; done
 
 # the synthesized netlist in the simulator, from unknown register values, through one top-level test
-gates: $(call NETLIST,$(TOP))
-	@rm -rf $(BUILD_DIR)/$(TOP)/gates && mkdir -p $(BUILD_DIR)/$(TOP)/gates/vec $(BUILD_DIR)/$(TOP)/gates/out
+GATES_DIR  := $(BUILD_DIR)/$(TOP)/gates
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) $(MACRO_MODEL) model/fel.py dv/tests/tests.tsv
+
+gates: $(GATES_DIR)/result.txt
+	@cat $<
+
+$(GATES_DIR)/result.txt: $(call NETLIST,$(TOP)) $(TB_SOURCES)
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/vec $(GATES_DIR)/out
+	@echo "gate-level $(GATE_TEST) on $(TOP)"
 	@model=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" {print $$2}' dv/tests/tests.tsv); \
 	plusargs=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" && $$4 != "-" {print $$4}' dv/tests/tests.tsv); \
 	[ -n "$$model" ] || { echo "gates: no test $(GATE_TEST) in dv/tests/tests.tsv" >&2; exit 1; }; \
-	$(PYTHON) model/fel.py vectors $$model --seed $(SEED) --out $(BUILD_DIR)/$(TOP)/gates/vec \
-	  > $(BUILD_DIR)/$(TOP)/gates/model.log 2>&1 || { tail $(BUILD_DIR)/$(TOP)/gates/model.log; exit 1; }; \
+	$(PYTHON) model/fel.py vectors $$model --seed $(SEED) --out $(GATES_DIR)/vec \
+	  > $(GATES_DIR)/model.log 2>&1 || { tail $(GATES_DIR)/model.log; exit 1; }; \
 	{ echo "+define+KK_GATES"; echo "+incdir+$(CURDIR)/dv/tb"; \
 	  echo "$(CURDIR)/rtl/kk_pkg.sv"; \
 	  for model in $(CELL_MODELS); do echo "-v $$model"; done; \
 	  echo "$(CURDIR)/$(MACRO_MODEL)"; \
 	  echo "$(abspath $(call NETLIST,$(TOP)))"; \
-	  echo "-F $(CURDIR)/dv/tb/tb.f"; } > $(BUILD_DIR)/$(TOP)/gates/sim.f; \
+	  echo "-F $(CURDIR)/dv/tb/tb.f"; } > $(GATES_DIR)/sim.f; \
 	start=$$(date +%s); \
-	cd $(BUILD_DIR)/$(TOP)/gates && poppy sim -f sim.f --top tb_top --seed $(SEED) -nospecify \
-	  +VEC=$(abspath $(BUILD_DIR))/$(TOP)/gates/vec +OUT=$(abspath $(BUILD_DIR))/$(TOP)/gates/out \
+	cd $(GATES_DIR) && poppy sim -f sim.f --top tb_top --seed $(SEED) -nospecify --threads $(NUM_CORES) --status status.txt \
+	  +VEC=$(abspath $(GATES_DIR))/vec +OUT=$(abspath $(GATES_DIR))/out \
 	  +SEED=$(SEED) $$plusargs > sim.log 2>&1; status=$$?; \
-	echo "gate-level test $$(( $$(date +%s) - start )) s" > time.txt; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' sim.log | tail -1); \
 	if [ $$status -ne 0 ] || [ -z "$$summary" ] || ! echo "$$summary" | grep -q ' 0 failed$$'; then \
 	  tail -20 sim.log; echo "gates: $(GATE_TEST) failed on the netlist (exit $$status)" >&2; exit 1; fi; \
-	echo "$(GATE_TEST) on the netlist from unknown state: $$summary"
+	{ echo "$(GATE_TEST) on the netlist from unknown state: $$summary"; \
+	  echo "gate-level test $$(( $$(date +%s) - start )) s"; } > result.txt
 
-# the block: the full design synthesized and proved, then each unit laid out and proved
-pnr: $(BUILD_DIR)/$(TOP)/reports/summary.txt $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt
-	@cat $^
-	@for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) UNIT=$$unit pnr-unit || exit 1; \
-	done
-	@$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) gates
+# the block: the full design synthesized, proved and simulated, and each unit laid out and proved.
+# Units run side by side, two threads each, within CORES.
+PNR_JOBS    := $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+PNR_THREADS := $(shell echo $$(( $(CORES) / $(PNR_JOBS) )))
+PNR_GOALS   := $(BUILD_DIR)/$(TOP)/reports/summary.txt $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt \
+               $(GATES_DIR)/result.txt \
+               $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt \
+                 $(BUILD_DIR)/$(unit)/reports/layout.txt $(BUILD_DIR)/$(unit)/equiv/routed/verdict.txt)
+
+pnr:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -f tools/synth.mk BUILD_DIR=$(BUILD_DIR) \
+	  NUM_CORES=$(PNR_THREADS) $(PNR_GOALS); status=$$?; \
+	echo "make pnr: $$(( $$(date +%s) - start )) s, $(PNR_JOBS) jobs of $(PNR_THREADS) threads"; \
+	$(PYTHON) syn/check_reports.py --build $(BUILD_DIR) --top $(TOP) --table $(BUILD_DIR)/units.md \
+	  $(UNITS) || status=1; \
+	exit $$status
