@@ -224,14 +224,14 @@ $(GATES_DIR)/result.txt: $(call NETLIST,$(TOP)) $(TB_SOURCES)
 	  echo "gate-level test $$(( $$(date +%s) - start )) s"; } > result.txt
 
 # the block: the full design synthesized, proved and simulated, and each unit laid out and proved.
-# Goals run side by side, two threads each, within CORES. The gate-level test is the longest
-# and goes first.
+# Goals run side by side, two threads each, within CORES. The units go first, and the
+# gate-level test, which runs for hours on the full netlist, goes last.
 PNR_JOBS    := $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 PNR_THREADS := $(shell echo $$(( $(CORES) / $(PNR_JOBS) )))
-PNR_GOALS   := $(GATES_DIR)/result.txt $(BUILD_DIR)/$(TOP)/reports/summary.txt \
-               $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt \
-               $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt \
-                 $(BUILD_DIR)/$(unit)/reports/layout.txt $(BUILD_DIR)/$(unit)/equiv/routed/verdict.txt)
+PNR_GOALS   := $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt \
+                 $(BUILD_DIR)/$(unit)/reports/layout.txt $(BUILD_DIR)/$(unit)/equiv/routed/verdict.txt) \
+               $(BUILD_DIR)/$(TOP)/reports/summary.txt $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt \
+               $(GATES_DIR)/result.txt
 
 pnr:
 	@start=$$(date +%s); \
