@@ -225,7 +225,7 @@ $(GATES_DIR)/result.txt: $(call NETLIST,$(TOP)) $(TB_SOURCES)
 
 # the block: the full design synthesized, proved and simulated, and each unit laid out and proved.
 # Goals run side by side, two threads each, within CORES. The units go first, and the
-# gate-level test, which runs for hours on the full netlist, goes last.
+# gate-level test, which takes far longer than any unit, goes last.
 PNR_JOBS    := $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 PNR_THREADS := $(shell echo $$(( $(CORES) / $(PNR_JOBS) )))
 PNR_GOALS   := $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt \
