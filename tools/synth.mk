@@ -6,12 +6,16 @@ EFFORT     ?= medium
 CORES      ?= $(shell nproc)
 NUM_CORES  ?= $(CORES)
 PYTHON     ?= python3
-FLOW_HOME  ?= /opt/orfs/flow
 SEED       ?= 1
 GATE_TEST  ?= e2e_one_channel
 EQUIV_WALL ?= 7200
 
 SHELL := /bin/bash
+
+# the machine's own flow installation, taken from the environment
+ifeq ($(strip $(FLOW_HOME)),)
+$(error FLOW_HOME must name the OpenROAD flow scripts' flow folder)
+endif
 
 # platform
 PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
