@@ -326,7 +326,7 @@ commands.
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +179.3 ps with an ideal clock, +37 ps with the
+     - worst setup slack +137.6 ps with an ideal clock, +24 ps with the
        estimated clock tree and wires
      - ``make synth``
 

@@ -105,19 +105,46 @@ the cores found, and prints the time of each step.
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Line and branch coverage | 90% | 100.0% of lines, 100.0% of branches, 14 of 14 cover points (unit tests and the default and thresholds builds) | `make coverage` |
 | Planted faults | 30, at most two waived | 27 killed, 2 waived, 1 proved equivalent | `make mutants` |
-| Clock at the slow corner, full size before layout | 360 MHz | +179.3 ps worst setup slack (ideal clock), +37 ps with the estimated clock tree and wires | `make synth` |
-| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold (see below) | `make pnr` |
+| Clock at the slow corner, full size before layout | 360 MHz | +137.6 ps worst setup slack (ideal clock), +24 ps with the estimated clock tree and wires | `make synth` |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +6.0 ps hold (see below) | `make pnr` |
 
-The full default build synthesizes to about 224,000 cells (about 45,900
-registers, 28,100 of them in 484 voted cells, every copy kept). `make pnr`
-therefore lays the design out unit by unit from one flow configuration
-(`syn/config.mk`) and one constraints file (`syn/constraints.sdc`): the frame
-timer, one channel ingest, the buffer manager with its eight bank macros, the
-readout (from the 8-channel, 512 B build, because it has about 53,000 cells at
-the default size), the frame builder and encoder, the aligner and decoder, the
-fast-command unit, the slow-control agent, the register file and the monitor.
-The top level's own logic is checked in the full-size synthesis and its
-equivalence proof.
+`make pnr` synthesizes the full default build (250,626 cells, 51,315
+registers, 564 voted cells with every copy kept), proves the netlist equal to
+the RTL and runs `e2e_one_channel` on the netlist from unknown register
+values. The block is past 40,000 cells, so each unit is laid out alone from one
+flow configuration (`syn/config.mk`) and one constraints file
+(`syn/constraints.sdc`), every unit at the default size: the frame timer, one
+channel ingest, the buffer manager with its eight bank macros, the readout, the
+frame builder, the encoder, the aligner, the decoder, the fast-command unit,
+the slow-control agent, the register file and the monitor. Each routed netlist
+is proved equal to its RTL, and `syn/check_reports.py` fails the run on a
+missing report or section, negative slack, a port without both delays, an
+unrouted net, a router violation or a failed gate-level run. The top level's
+own logic is checked in the full-size synthesis and its equivalence proof.
+
+Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
+corners). Cells exclude fill, decap and tap cells, and area includes macros.
+This was measured with the ingest input stage and the staging ring, before the
+ingest and ring error flags were added.
+
+| Unit | Cells | Area (µm²) | Setup slow | Setup fast | Hold slow | Hold fast |
+|---|---|---|---|---|---|---|
+| kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
+| kk_ch_ingest | 5022 | 770 | 662.4 | 970.4 | 7.8 | 13.7 |
+| kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
+| kk_readout | 91098 | 13026 | 425.2 | 764.0 | 70.2 | 22.0 |
+| kk_up_framer | 7731 | 1150 | 503.0 | 791.5 | 8.3 | 9.8 |
+| kk_up_encoder | 8201 | 1356 | 1032.9 | 1479.8 | 7.0 | 8.2 |
+| kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
+| kk_dl_decoder | 2633 | 398 | 963.1 | 1448.1 | 6.0 | 17.9 |
+| kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
+| kk_sc_agent | 4924 | 762 | 392.2 | 742.1 | 7.4 | 11.3 |
+| kk_regfile | 33586 | 4927 | 804.1 | 1359.9 | 60.9 | 27.3 |
+| kk_seu_monitor | 274 | 39 | 1339.9 | 1636.4 | 8.7 | 13.1 |
+
+The gate-level run had reached cycle 12,000 of 13,500 of `e2e_one_channel`
+with no failing check when it was stopped, so `make pnr` has not yet passed in
+one go (see the known issues).
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
