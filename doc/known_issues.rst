@@ -15,16 +15,20 @@ Missing features and unfinished checks
    * - Item
      - Reason
    * - Layout sign-off in one run
-     - ``make pnr`` has not been run whole on the current RTL. Every unit was
-       laid out and proved equal to its RTL before the ingest input stage, the
-       staging ring and the new error flags were added, and the readout was
-       laid out again with the staging ring (8 channels, 512 B: setup slack
-       +595.6 ps and hold +59.1 ps at the slow corner, +847.6 ps and +16.4 ps
-       at the fast corner, every net routed, no DRC violation, equal to its
-       RTL).
+     - ``make pnr`` ran in one command with the ingest input stage and the
+       staging ring: the full-size synthesis and its equivalence proof, and
+       the layout of all twelve units at the default size with every net
+       routed, no router violation, every port delayed, no negative slack at
+       either corner and each routed netlist equal to its RTL. Its last step,
+       the gate-level test, had not finished, so the run has not passed as a
+       whole. The error flags of the ingest words and the staging ring were
+       added after it, and their units were not laid out again.
    * - Gate-level run from an unknown start
-     - The synthesized netlist of the full default build has not run
-       ``e2e_one_channel`` to its end from unknown values.
+     - ``e2e_one_channel`` on the synthesized netlist of the full default
+       build, started from unknown register values, reached cycle 12,000 of
+       13,500 with no failing check and no unknown control output, at about
+       200 cycles a minute, and was stopped. Bank upsets through the macro
+       model build in the netlist mode but no netlist test uses them.
    * - Record proof of the readout
      - ``readout:records`` (each committed byte leaves in exactly one record,
        in order, or is counted by a marker; 2 channels, no resets, 60 cycles)
@@ -39,13 +43,10 @@ Missing features and unfinished checks
        the worst case of the grant rule, which ends near enable 12 and
        enable 22. The service check bound into simulation covers transfers of
        one burst only.
-   * - Coverage of the small, large and odd builds
-     - ``make coverage`` collects line and branch data from every unit test
-       and the top-level CI list, but the figures in the verification
-       document were measured over the unit tests and the 20 CI tests of the
-       default and thresholds builds. Verilator places points on procedural
-       code only, so continuous assignments and the conditional operator are
-       not measured.
+   * - Expression coverage
+     - Verilator places coverage points on procedural code only, so
+       continuous assignments and the conditional operator are not measured
+       by ``make coverage``.
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase

@@ -231,7 +231,9 @@ points on procedural code only, so continuous assignments and the conditional
 operator are not measured. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
 constant functions used only for parameters, and the top's property
-declaration), and the report also gives the figures before them.
+declaration), and the report also gives the figures before them. The five
+lines left uncovered are the cut cases of the function in ``kk_rd_head`` that
+decides which ring reads carry record bytes.
 
 The cover points, in ``dv/coverage/cover_points.tsv``, are a packet spanning a
 frame boundary while a priority message preempts, a bad frame from a slip in
@@ -316,9 +318,9 @@ commands.
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 100.0% (99.3% before exclusions), branches 100.0%, 14 of 14 cover
-       points hit, over the unit tests and the 20 CI tests of the default and
-       thresholds builds
+     - lines 99.6% (1299 of 1304; 98.9% before exclusions), branches 99.8%
+       (427 of 428), 14 of 14 cover points hit, over the unit tests and the
+       whole CI list of top-level tests
      - ``make coverage``
    * - Planted faults
      - 30, at most two waived
@@ -338,7 +340,6 @@ builds with the upset-site check, the model's tests, every unit test in the
 team simulator (and in Verilator for the units changed), the CI list of
 top-level tests in the team simulator, the full ``seu_campaign`` at seeds 1 to
 3, ``make model``, ``make formal`` without the record proofs, ``make mutants``,
-``make elab``, ``make synth``, and ``make coverage`` over the unit tests and the
-default and thresholds builds. Not run on this state: the whole ``make pnr`` in
+``make elab``, ``make synth`` and ``make coverage``. Not run on this state: the whole ``make pnr`` in
 one go, the gate-level top-level test, the record proofs to a verdict, and the
 full ``ber`` test (unchanged downlink).

@@ -103,7 +103,7 @@ the cores found, and prints the time of each step.
 | Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` |
 | Channel data at 64-byte bursts | no idle fill | 95.34%, no idle fill (header bound 95.52%) | `make test TEST=burst64` |
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
-| Line and branch coverage | 90% | 100.0% of lines, 100.0% of branches, 14 of 14 cover points (unit tests and the default and thresholds builds) | `make coverage` |
+| Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 27 killed, 2 waived, 1 proved equivalent | `make mutants` |
 | Clock at the slow corner, full size before layout | 360 MHz | +137.6 ps worst setup slack (ideal clock), +24 ps with the estimated clock tree and wires | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +6.0 ps hold (see below) | `make pnr` |
