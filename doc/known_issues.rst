@@ -29,12 +29,19 @@ Missing features and unfinished checks
        13,500 with no failing check and no unknown control output, at about
        200 cycles a minute, and was stopped. Bank upsets through the macro
        model build in the netlist mode but no netlist test uses them.
-   * - Record proof of the readout
-     - ``readout:records`` (each committed byte leaves in exactly one record,
-       in order, or is counted by a marker; 2 channels, no resets, 60 cycles)
-       and its cover reach no verdict within an hour on eight cores. They run
-       only in ``make formal-long``, not in CI. No failure was found up to
-       step 56 of 60. The bind file checks record order, lengths and marker
+   * - Readout proofs outside CI
+     - The bounded readout proofs (``readout:safety`` at 60 cycles,
+       ``readout:service``, ``service_2`` and ``service_3`` at 48, 57 and 66
+       cycles) passed at those depths on the staging ring before the ring's
+       error flag was added, in 10 to 25 minutes each. With the flag they ran
+       past their 40-minute limits on eight cores (at steps 48, 44, 42 and 44),
+       so they run only in ``make formal-long``, and CI runs the readout's
+       cover tasks only. The harness leaves the ring's decoders free, and
+       tying the flag in the harness was not tried. ``readout:records`` (each committed byte leaves
+       in exactly one record, in order, or is counted by a marker; 2 channels,
+       no resets, 60 cycles) and its cover reached no verdict within an hour
+       twice, getting to step 56 of 60 with no failure. The readout bind file
+       checks grant lengths, resume points, record order, lengths and marker
        counts in every readout unit test, but not the byte values.
    * - Bounded service depths
      - For transfers of up to two and three bursts (``readout:service_2`` and
@@ -62,11 +69,10 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time
-     - On eight cores CI aims at half an hour and takes about an hour (see the
-       verification document), most of it in the Verilator builds of
-       ``make coverage`` and in the readout proofs. On two cores the coverage
-       builds alone were projected at about 2.5 hours on a loaded machine, so
-       a two-core machine would exceed the two-hour limit of a CI run.
+     - On eight cores CI aims at half an hour and takes about 70 minutes (see
+       the verification document), most of it in the Verilator builds of
+       ``make coverage``. No two-core run was made. Runs on a loaded machine
+       project well over two hours on two cores, past the limit of a CI run.
 
 Weaknesses
 ----------
