@@ -402,7 +402,7 @@ granted before it, wrapping from word 63 to word 0. The queue and the ring are
 therefore first in, first out, in grant order.
 
 A burst is released in the cycle in which the frame builder takes the last
-byte of its record, or of the marker that follows a cut record. Its queue entry
+byte of its record, or of the marker that follows a cut or damaged record. Its queue entry
 and its w ring words are then free. A resource released in a cycle before a
 frame enable is free at that enable. The frame builder takes no bytes in the
 cycle of a frame enable, so a burst released while the payload of enable n is
@@ -493,8 +493,7 @@ grant. Records of other sources may be selected between the cut record and its
 marker, but no record of a later burst. At completion the channel's read
 pointer is set to ``K_g``, ``pkt_left`` to 0 and ``since_flag`` to 7. The start
 flag of a cut record is decided with its cut length. The cut burst keeps its
-entry and all w of its ring words until its marker has been taken. The back end
-discards the channel's packet in progress on a marker.
+entry and all w of its ring words until its marker has been taken.
 
 Ring errors
 ~~~~~~~~~~~
@@ -517,12 +516,26 @@ past the last record byte and every read in the cycle of an uplink core reset
 count nothing.
 
 A single-bit error is corrected and the record's bytes are unchanged. A word
-with a double-bit error is not corrected. Its 64 data bits are sent as stored,
-with no marker, and it is counted like a single-bit error. It cannot be cut
-like a bank word, because the record's length has been sent before words 2 and
-later are read, and a check of every word before the record starts would still
-miss an upset that comes after it. Two upsets in one ring word while its burst
-is held are outside the single-upset model of the block.
+with a double-bit error cannot be corrected, and its 64 data bits are sent as
+stored. The record can no longer be cut, because its length has gone out before
+words 2 and later are read, so the record is marked damaged instead. A word
+damages the record only if it holds bytes of the record (of the cut length for
+a cut record). A double-bit error in a word read past the last record byte, or
+read in the cycle of an uplink core reset, damages nothing.
+
+A damaged record is followed by a marker with reason ``0x04``. It is selected
+like the marker that follows a cut record: records of other sources may come
+between, no record of a later burst comes before it, and the burst keeps its
+queue entry and its ring words until the marker has been taken. A record that
+is both cut and damaged is followed by this one marker only, which carries the
+bytes dropped by the cut. The marker of a damaged record that was not cut
+carries zero bytes dropped. Damage changes neither the record's length and
+start flag nor the channel's ``pkt_left``, ``since_flag`` and read pointer,
+which were settled at completion.
+
+Damage is a protection against two upsets in one ring word while its burst is
+held, which is outside the single-upset model of the block. What the back end
+does with the marker is given under Back-end rules.
 
 Resets of held bursts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -586,8 +599,9 @@ final inversion (check value ``0xFB``).
      - 0
      - one priority message
 
-Marker reasons are ``0x01`` double-bit error, ``0x02`` channel reset and
-``0x03`` uplink core reset. The start flag is only ever set on data records.
+Marker reasons are ``0x01`` double-bit error in a bank word, ``0x02`` channel
+reset, ``0x03`` uplink core reset and ``0x04`` double-bit error in a staging
+ring word. The start flag is only ever set on data records.
 
 Record selection
 ~~~~~~~~~~~~~~~~
@@ -600,13 +614,33 @@ took. At each record boundary the next record is, in this order:
 2. the oldest queued priority message;
 3. a pending channel-reset marker, lowest channel first;
 4. the next record of the oldest held burst, once that burst has completed (a
-   data record, or the double-bit marker that follows a cut record);
+   data record, or the marker that follows a cut or damaged record);
 5. an idle record.
 
 A priority message queued in cycle t is available from the first enable after
 t. A burst is ready from the enable at which its staging completes. Whenever a
 priority record is chosen while a staged record was ready, the channel of that
 staged record is shown as the saved channel in ``SCHED_STATUS``.
+
+Back-end rules
+~~~~~~~~~~~~~~
+
+The back end follows each channel's packets through its data records by their
+length bytes, and uses the start flag and offset to find a packet start after
+a loss. Every burst gives at most one data record and at most one marker with
+reason ``0x01`` or ``0x04``, in that order, and no record of a later burst
+comes before them. Among the data records and the markers of these two
+reasons, the one that follows a data record is therefore either the marker of
+the same burst or a record of a later burst. The packets that end in a data
+record are whole once that next record has been seen and is not a marker with
+reason ``0x04``.
+
+On a marker with reason ``0x01``, ``0x02`` or ``0x03`` the back end discards the
+channel's packet in progress and expects the channel's next data to begin at a
+packet start. On a marker with reason ``0x04`` it discards every packet with a
+byte in the damaged record, and the channel's data after that record up to its
+next data record with the start flag, because a length byte in the damaged
+bytes cannot be trusted.
 
 Payload modes
 ~~~~~~~~~~~~~
@@ -670,6 +704,9 @@ Priority messages
      - 5
      - ``0x02``, status sequence number, frame number high, frame number low,
        flags (bit 0 ``dl_locked_o``, bit 1 ``seu_alarm_o``)
+   * - damaged
+     - 8
+     - ``0x00``, seven bytes as stored (see Poisoned words)
 
 A reply echoes the request's sequence number, command and address. Its data is
 the value written, or the value read. Its status is ``0x00``, or ``0x01`` for an
@@ -1053,24 +1090,18 @@ event in cycle d + 1. The latency is the same for every unit.
 
 The slow-control agent holds its four priority-queue entries and its stored
 request and reply as SEC-DED words, which are decoded and written back in every
-cycle. A word whose syndrome is not zero counts as a disagreement of unit 9 in
-that cycle, so a flipped bit is corrected at the edge that ends its cycle and
+cycle. A word whose syndrome is neither zero nor ``0x03`` counts as a
+disagreement of unit 9 in that cycle, so a flipped bit is corrected at the edge that ends its cycle and
 is counted once, like an upset of a voted copy.
 
 Every ingest channel holds its open word and its roll-back word as SEC-DED
 words, which are decoded and written back in every cycle, including cycles in
 which the channel clears, rolls back or no longer needs their bytes. A cycle in
-which the syndrome of either word of any channel is not zero is registered and
-counts as a disagreement of unit 0 in the next cycle. A bit flipped in cycle t
+which the syndrome of either word of any channel is neither zero nor ``0x03``
+is registered and counts as a disagreement of unit 0 in the next cycle. A bit flipped in cycle t
 is thus corrected at the edge that ends cycle t and counted once, for cycle
 t + 1, in the same way as a disagreement of an ingest cell in cycle t + 1.
 Flipped bits in several such words in one cycle count once.
-
-A double-bit upset of one of these words is counted in the same way, but its
-data is not corrected. The word is written back with its data bits as they were
-read and with new check bits, so a flipped data bit stays in the word and is no
-longer detectable. If the flipped byte belongs to a packet that is committed,
-it reaches the bank and the uplink changed and without a marker.
 
 The ingest passes its queued words and its bypass word on as codewords without
 decoding them. A flipped bit in one of these words is never a disagreement. It
@@ -1108,6 +1139,43 @@ on are counted.
 
 The staging unit also disagrees in the cycle after it reads a ring word with an
 error, as given under Ring errors in the staging engine section.
+
+Poisoned words
+~~~~~~~~~~~~~~
+
+A SEC-DED word that is rewritten every cycle cannot correct a double-bit
+error, and re-encoding the data as read would hide it. Such a word is written
+back poisoned instead: its data bits as read, with the check bits of that data
+with bits 0 and 1 inverted. Its syndrome is then ``0x03``, which every decoder
+of the block reads as a double-bit error. Codeword bits 0 to 63 hold the data,
+byte k of a word in bits 8k to 8k + 7, and bits 64 to 71 hold check bits 0 to
+7. Poisoning applies to the open and roll-back words of every ingest channel
+and to the entries of the priority queue.
+
+A double-bit upset of one of these words in cycle t is counted like a
+single-bit one, once, as a disagreement in the cycle given above. A word
+whose syndrome is exactly ``0x03`` is not counted again, so a poisoned word
+counts nothing while it stays poisoned. A word stays poisoned while bytes are
+written into it and when a commit or a roll-back copies it. It is clean again
+only when it is cleared, when a clean word replaces it, or, for an ingest open
+word, when the first byte of a new word is written into it, because the rest
+of the register then holds no byte that is used.
+
+A poisoned ingest word that is completed is queued and written to its bank as
+it is, and one read through the bypass is returned as it is. The staging engine
+therefore finds a double-bit error in it, counts it in ``SRAM_DED`` and cuts
+the burst before it, with a marker, as under Double-bit error cut. Every burst
+that reads the word is cut there until the word is written over in the next
+lap of the region.
+
+A priority queue entry that is poisoned when the frame builder takes it is sent
+as a damaged message: 8 bytes, byte 0 ``0x00`` and bytes 1 to 7 as stored. The
+back end discards it. A message that the entry held is thus lost but never sent
+changed, and it is not counted in ``SC_LOST``.
+
+The agent's stored request and reply are decoded and written back in every
+cycle too. A double-bit error there clears the stored request, as a reset
+does, so the next request executes.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -1307,6 +1375,9 @@ Concurrent requests
    * - double-bit errors in several words of one burst
      - the first one in stream order, from the word holding P and wrapping at
        the end of the channel's region, sets the cut
+   * - double-bit errors in several ring words of one record, or in a ring
+       word of a cut record
+     - one marker with reason ``0x04`` follows the record
    * - reply and status message queued in one cycle
      - the reply first
    * - pop and a new message meeting a full queue in one cycle

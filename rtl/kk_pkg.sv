@@ -136,10 +136,12 @@ package kk_pkg;
   localparam logic [7:0] KK_MARK_DED = 8'h01;
   localparam logic [7:0] KK_MARK_CHANNEL_RESET = 8'h02;
   localparam logic [7:0] KK_MARK_CORE_RESET = 8'h03;
+  localparam logic [7:0] KK_MARK_RING_DED = 8'h04;
   localparam int unsigned KK_MARK_BYTES = 3;
 
   localparam logic [7:0] KK_MSG_REPLY = 8'h01;
   localparam logic [7:0] KK_MSG_STATUS = 8'h02;
+  localparam logic [7:0] KK_MSG_DAMAGED = 8'h00;
   localparam int unsigned KK_REPLY_BYTES = 8;
   localparam int unsigned KK_STATUS_BYTES = 5;
   localparam int unsigned KK_PRIO_MAX_BYTES = 16;

@@ -3,6 +3,9 @@ package kk_secded_pkg;
   localparam int unsigned KK_SECDED_DATA_W = 64;
   localparam int unsigned KK_SECDED_CHECK_W = 8;
 
+  // check bits inverted in a poisoned word, read back as a double-bit error
+  localparam logic [KK_SECDED_CHECK_W-1:0] KK_SECDED_POISON = 8'h03;
+
   // Hsiao (72,64) parity-check columns: data bit i < 56 takes the i-th byte of weight three
   // in ascending order and data bit 56 + r takes 8'h1F rotated left by r, which gives every
   // row 26 ones, and check bit j has the unit column 1 << j

@@ -166,6 +166,7 @@
 /* priority messages */
 #define KK_FEL_MSG_REPLY          0x01u
 #define KK_FEL_MSG_STATUS         0x02u
+#define KK_FEL_MSG_DAMAGED        0x00u
 #define KK_FEL_MSG_REPLY_BYTES    8u
 #define KK_FEL_MSG_STATUS_BYTES   5u
 #define KK_FEL_REPLY_OK           0x00u
@@ -192,6 +193,7 @@
 #define KK_FEL_MARK_DED               0x01u
 #define KK_FEL_MARK_CHANNEL_RESET     0x02u
 #define KK_FEL_MARK_CORE_RESET        0x03u
+#define KK_FEL_MARK_RING_DED          0x04u
 
 /* downlink frame */
 #define KK_FEL_DL_HEADER              0xE4u
