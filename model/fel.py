@@ -14,6 +14,14 @@ from fel_stim import fe_lines
 
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
+# testbench action kinds: one bit of a bank word, a staging ring word, an ingest open
+# word, an ingest roll-back word or a priority-queue entry
+ACT_BANK = 1
+ACT_RING = 2
+ACT_OPEN = 3
+ACT_ROLLBACK = 4
+ACT_PRIO = 5
+
 
 def write_rows(path, rows):
     rows = np.asarray(rows, dtype=np.uint8)
@@ -57,11 +65,13 @@ def write_vectors(run, out):
         lock_rows[index, 4] = locked
     write_rows(os.path.join(out, "lock.hex"), lock_rows)
 
-    actions = sorted(run.flips)
+    # bank words are kind 1; ring, ingest and priority-queue words carry their own kind
+    actions = sorted([(cycle, ACT_BANK, word, bit) for cycle, word, bit in run.flips]
+                     + list(run.word_flips))
     act_rows = np.zeros((len(actions), 8), dtype=np.uint8)
-    for index, (cycle, word, bit) in enumerate(actions):
+    for index, (cycle, kind, word, bit) in enumerate(actions):
         act_rows[index, 0:4] = be_bytes(cycle, 4)[0]
-        act_rows[index, 4] = 1
+        act_rows[index, 4] = kind
         act_rows[index, 5:8] = be_bytes((word << 8) | bit, 3)[0]
     write_rows(os.path.join(out, "act.hex"), act_rows)
 

@@ -62,6 +62,7 @@ class Run:
         self.slips = []
         self.bursts = []
         self.flips = []
+        self.word_flips = []
         self.restarts = {}
         self.delays = {}
         self.upsets = list(upsets)
@@ -321,6 +322,7 @@ class Scenario:
         run.slips = []
         run.bursts = []
         run.flips = []
+        run.word_flips = []
         run.restarts = {}
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
         self.setup(run)

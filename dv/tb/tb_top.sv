@@ -48,6 +48,10 @@ module tb_top;
   } action_t;
 
   localparam logic [7:0] ActFlip = 8'd1;
+  localparam logic [7:0] ActRing = 8'd2;
+  localparam logic [7:0] ActOpen = 8'd3;
+  localparam logic [7:0] ActRollback = 8'd4;
+  localparam logic [7:0] ActPrio = 8'd5;
 
   logic                      clk_i;
   logic                      rst_ni;
@@ -187,7 +191,9 @@ module tb_top;
     actions = new[count];
     for (int i = 0; i < count; i++) begin
       if ($fscanf(fd, "%h", line) != 1) short_vector("act.hex", i, count);
-      if (line.kind != ActFlip) $fatal(1, "act.hex line %0d has unknown kind %0d", i, line.kind);
+      if (!(line.kind inside {ActFlip, ActRing, ActOpen, ActRollback, ActPrio})) begin
+        $fatal(1, "act.hex line %0d has unknown kind %0d", i, line.kind);
+      end
       if (i > 0 && line.cycle < actions[i-1].cycle) $fatal(1, "act.hex is not in cycle order at line %0d", i);
       actions[i] = line;
     end
@@ -248,11 +254,78 @@ module tb_top;
 `endif
   endtask
 
+  // register word actions: the bit is inverted in mid-cycle, so the word's decoder
+  // sees it in this cycle and the edge that ends the cycle writes the word back
+`ifndef KK_GATES
+  kk_code_t open_flips[Channels];
+  kk_code_t rollback_flips[Channels];
+  event     word_flips;
+
+  initial begin
+    for (int c = 0; c < Channels; c++) begin
+      open_flips[c] = '0;
+      rollback_flips[c] = '0;
+    end
+  end
+
+  for (genvar c = 0; c < Channels; c++) begin : g_word_flip
+    always @(word_flips) begin
+      if (open_flips[c] != '0) begin
+        dut.g_channel[c].u_ingest.open_code_q = dut.g_channel[c].u_ingest.open_code_q ^ open_flips[c];
+        open_flips[c] = '0;
+      end
+      if (rollback_flips[c] != '0) begin
+        dut.g_channel[c].u_ingest.rollback_code_q =
+            dut.g_channel[c].u_ingest.rollback_code_q ^ rollback_flips[c];
+        rollback_flips[c] = '0;
+      end
+    end
+  end
+`endif
+
+  task automatic flip_register_bit(input logic [7:0] kind, input int index, input int bit_index);
+    if (bit_index >= KK_CODE_W) $fatal(1, "word action out of range: bit %0d", bit_index);
+`ifdef KK_GATES
+    $fatal(1, "word action of kind %0d needs the RTL, not the netlist", kind);
+`else
+    case (kind)
+      ActRing: begin
+        if (index >= KK_RING_WORDS) $fatal(1, "ring action out of range: word %0d", index);
+        dut.u_readout.u_stage.u_ring.word_q[index][bit_index] =
+            ~dut.u_readout.u_stage.u_ring.word_q[index][bit_index];
+      end
+      ActPrio: begin
+        if (index >= KK_PRIO_DEPTH) $fatal(1, "priority action out of range: entry %0d", index);
+        dut.u_sc.u_queue.code_q[index][bit_index] = ~dut.u_sc.u_queue.code_q[index][bit_index];
+      end
+      ActOpen: begin
+        if (index >= Channels) $fatal(1, "open-word action out of range: channel %0d", index);
+        open_flips[index][bit_index] = ~open_flips[index][bit_index];
+      end
+      default: begin
+        if (index >= Channels) $fatal(1, "roll-back action out of range: channel %0d", index);
+        rollback_flips[index][bit_index] = ~rollback_flips[index][bit_index];
+      end
+    endcase
+`endif
+  endtask
+
   task automatic play_actions(input int now);
+    bit registers;
+    registers = 1'b0;
     while (next_action < actions.size() && int'(actions[next_action].cycle) == now) begin
-      flip_bank_bit(int'(actions[next_action].arg[23:8]), int'(actions[next_action].arg[7:0]));
+      if (actions[next_action].kind == ActFlip) begin
+        flip_bank_bit(int'(actions[next_action].arg[23:8]), int'(actions[next_action].arg[7:0]));
+      end else begin
+        flip_register_bit(actions[next_action].kind, int'(actions[next_action].arg[23:8]),
+                          int'(actions[next_action].arg[7:0]));
+        registers = 1'b1;
+      end
       next_action++;
     end
+`ifndef KK_GATES
+    if (registers) ->word_flips;
+`endif
   endtask
 
   // reset
