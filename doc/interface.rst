@@ -399,7 +399,9 @@ Allocation and release
 A burst is held from its grant until it is released. At the grant it takes the
 next queue entry and the w ring words that follow the last word of the burst
 granted before it, wrapping from word 63 to word 0. The queue and the ring are
-therefore first in, first out, in grant order.
+therefore first in, first out, in grant order. The first burst granted after
+``rst_ni``, or after the enable of an uplink core reset, takes ring word 0 and
+queue entry 0 onward.
 
 A burst is released in the cycle in which the frame builder takes the last
 byte of its record, or of the marker that follows a cut or damaged record. Its queue entry
