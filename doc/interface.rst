@@ -1149,9 +1149,11 @@ A SEC-DED word that is rewritten every cycle cannot correct a double-bit
 error, and re-encoding the data as read would hide it. Such a word is written
 back poisoned instead: its data bits as read, with the check bits of that data
 with bits 0 and 1 inverted. Its syndrome is then ``0x03``, which every decoder
-of the block reads as a double-bit error. Codeword bits 0 to 63 hold the data,
-byte k of a word in bits 8k to 8k + 7, and bits 64 to 71 hold check bits 0 to
-7. Poisoning applies to the open and roll-back words of every ingest channel
+of the block reads as a double-bit error. Codeword bits 0 to 63 hold the data
+and bits 64 to 71 hold check bits 0 to 7. In a bank, ingest or ring word the
+byte at region address 8w + k lies in bits 63 - 8k down to 56 - 8k. In a
+priority-queue entry message byte k lies in bits 8k + 7 down to 8k, and the
+bytes past a status message are zero. Poisoning applies to the open and roll-back words of every ingest channel
 and to the entries of the priority queue.
 
 A double-bit upset of one of these words in cycle t is counted like a
