@@ -15,6 +15,7 @@ from fel_sc import ADDR_SEU_BASE, ADDR_SEU_STATUS
 from fel_seu import ALARM_LATENCY, STAGE_COPY, UpsetMonitor
 from fel_sc import ADDR_DL_CONTROL, ADDR_SCHED_STATUS, ADDR_UP_MODE, COUNTERS
 from fel_prbs import prbs23_words
+from fel_poison import apply_word_flips
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
@@ -166,6 +167,7 @@ class Run:
                                       self.timeline, self.agent, self.receiver.periods)
         self.uplink.registers = self.registers
         self.monitor = UpsetMonitor(self.upsets)
+        apply_word_flips(self.uplink, self.monitor, self.word_flips)
         self.uplink.monitor = self.monitor
         self.registers.monitor = self.monitor
         self.uplink.run(self.frames)

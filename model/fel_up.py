@@ -202,6 +202,8 @@ class BankEpisode:
 
 
 class Uplink:
+    word_poison = None
+
     def __init__(self, channels, region_bytes, stimulus, accesses, timeline, flips=()):
         self.channels = channels
         self.region_bytes = region_bytes
@@ -409,6 +411,11 @@ class Uplink:
     # ingest
 
     def _ingest(self, channel, until):
+        if self.word_poison is not None:
+            self.word_poison.catch_up(channel, until)
+        self._ingest_bytes(channel, until)
+
+    def _ingest_bytes(self, channel, until):
         cycles = channel.cycles
         cursor = channel.cursor
         end = len(cycles)
@@ -473,6 +480,8 @@ class Uplink:
         channel.cursor = cursor
 
     def _packet_end(self, channel, cycle):
+        if self.word_poison is not None:
+            self.word_poison.packet_end(channel, cycle)
         if channel.crc_received == channel.crc:
             packet = bytes(channel.region[(channel.commit + index) % self.region_bytes]
                            for index in range(channel.write - channel.commit))
@@ -698,6 +707,13 @@ class Uplink:
         self.grants.append((n, index, start, length, fill, stores))
 
     def _cut(self, burst):
+        cuts = [self._bank_cut(burst)]
+        if self.word_poison is not None:
+            cuts.append(self.word_poison.cut(burst))
+        cuts = [cut for cut in cuts if cut is not None]
+        return min(cuts) if cuts else None
+
+    def _bank_cut(self, burst):
         if not self.corrupted:
             return None
         grant_cycle = FRAME_CYCLES * burst.grant

@@ -16,10 +16,13 @@ from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
 from fel_scen import SCENARIOS, Build, Run
 from fel_seu import PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, UpsetMonitor, Upset, read_plan
 from fel_prbs import DownlinkPrbsCheck, Prbs31, prbs23_words
+from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, COLUMNS, DamageQueue, apply_word_flips, counted,
+                        damaged_message, syndrome, word_flip_disagreements)
 from fel_stim import Segment, channel_stimulus
 from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
                     RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
                     skip_step)
+from fel_up import ModelError
 
 
 def crc8_bitwise(data):
@@ -992,3 +995,164 @@ def test_sched_status_shows_active_and_saved_channel():
     uplink.saved = (2, 17)
     with pytest.raises(UnmodelledRegister):
         uplink.sched_status(100)
+
+
+# poisoned ingest words and priority-queue entries
+
+def timed_bytes(*pieces):
+    cycles, data = [], []
+    for start, chunk in pieces:
+        cycles += range(start, start + len(chunk))
+        data += list(chunk)
+    return cycles, data
+
+
+def poison_uplink(flips, *pieces):
+    uplink = quiet_uplink(stimulus={0: timed_bytes(*pieces)})
+    monitor = UpsetMonitor([])
+    uplink.monitor = monitor
+    apply_word_flips(uplink, monitor, flips)
+    return uplink, monitor
+
+
+def data_records(uplink):
+    return [(kind, length) for _, kind, channel, length in uplink.records if kind in (KIND_DATA, KIND_MARKER)]
+
+
+def test_action_kinds_match_the_vector_writer():
+    assert (fel.ACT_OPEN, fel.ACT_ROLLBACK, fel.ACT_PRIO) == (ACT_OPEN, ACT_ROLLBACK, ACT_PRIO)
+
+
+def test_hsiao_columns_and_the_poison_syndrome():
+    assert len(set(COLUMNS)) == 72 and all(column for column in COLUMNS)
+    assert all(sum((column >> row) & 1 for column in COLUMNS[:64]) == 26 for row in range(8))
+    assert all(bin(column).count("1") in (3, 5) for column in COLUMNS[:64])
+    assert syndrome([64, 65]) == 0x03 and not counted([64, 65])
+    pairs = [(a, b) for a in range(72) for b in range(a + 1, 72) if syndrome([a, b]) == 0x03]
+    assert (2, 3) in pairs and all(not counted(pair) for pair in pairs)
+    assert all(counted([bit]) for bit in range(72))
+
+
+def test_open_word_double_flip_cuts_the_bursts_that_read_it():
+    # the first packet leaves three bytes in word 1, the flip poisons it and the second fills it
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    second = packet_bytes([0x21, 0x22, 0x23, 0x24, 0x25])
+    third = packet_bytes([0x31, 0x32])
+    uplink, monitor = poison_uplink([(100, ACT_OPEN, 0, 5), (100, ACT_OPEN, 0, 70)],
+                                    (0, first), (200, second), (400, third))
+    uplink.run(70)
+    assert uplink.word_poison.log == [(100, 0, ACT_OPEN, "poisoned", 11)]
+    assert [grant[:4] for grant in uplink.grants] == [(2, 0, 0, 11), (24, 0, 11, 6), (46, 0, 17, 3)]
+    assert uplink.ded_cuts == [(29, 0, 0, 6)]
+    assert data_records(uplink) == [(KIND_DATA, 15), (KIND_MARKER, 6), (KIND_DATA, 7)]
+    assert monitor.count(0, -1, 102) == 0 and monitor.count(0, -1, 103) == 1
+    assert not monitor.alarm(102) and monitor.alarm(103)
+
+
+def test_first_byte_of_a_new_word_cleans_the_open_word():
+    first = b"\x00" + packet_bytes(list(range(1, 8)))
+    second = packet_bytes([0x21, 0x22, 0x23])
+    uplink, _ = poison_uplink([(100, ACT_OPEN, 0, 5), (100, ACT_OPEN, 0, 6)], (0, first), (200, second))
+    uplink.run(40)
+    assert uplink.word_poison.log == [(100, 0, ACT_OPEN, "empty", 8)]
+    assert not uplink.ded_cuts and uplink.channel_states[0].read == 12
+
+
+def test_bad_packet_discards_a_poisoned_open_word():
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    bad = packet_bytes(list(range(20, 40)), good=False)
+    again = b"\x00" + packet_bytes([0x41, 0x42])
+    uplink, _ = poison_uplink([(100, ACT_OPEN, 0, 1), (100, ACT_OPEN, 0, 2)],
+                              (0, first), (110, bad), (150, again))
+    uplink.run(50)
+    assert uplink.word_poison.log == [(100, 0, ACT_OPEN, "poisoned", 11)]
+    assert not uplink.ded_cuts and uplink.channel_states[0].read == 14
+
+
+@pytest.mark.parametrize("second_good, cut", [(True, False), (False, True)])
+def test_roll_back_word_poison_matters_only_at_a_roll_back(second_good, cut):
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    second = packet_bytes([0x21, 0x22, 0x23], good=second_good)
+    third = b"\x00" + packet_bytes([0x31, 0x32, 0x33, 0x34, 0x35])
+    uplink, monitor = poison_uplink([(100, ACT_ROLLBACK, 0, 9), (100, ACT_ROLLBACK, 0, 40)],
+                                    (0, first), (200, second), (300, third))
+    uplink.run(60)
+    log = uplink.word_poison.log
+    assert log[0] == (100, 0, ACT_ROLLBACK, "poisoned", 11)
+    assert (log[1:] == [(205, 0, ACT_ROLLBACK, "rolled back", 11)]) == cut
+    assert bool(uplink.ded_cuts) == cut
+    if cut:
+        assert uplink.ded_cuts == [(uplink.ded_cuts[0][0], 0, 0, 6)]
+    assert monitor.count(0, -1, 200) == 1
+
+
+def test_double_flip_refused_where_timing_decides():
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    uplink, _ = poison_uplink([(16, ACT_OPEN, 0, 1), (16, ACT_OPEN, 0, 2)], (0, first))
+    with pytest.raises(ModelError):
+        uplink.run(10)
+
+    # poisoned while its burst stages: the read may come before or after the flip
+    second = packet_bytes(list(range(1, 12)))
+    uplink, _ = poison_uplink([(240, ACT_OPEN, 0, 1), (240, ACT_OPEN, 0, 2)], (0, first), (200, second))
+    with pytest.raises(ModelError):
+        uplink.run(40)
+
+    uplink, _ = poison_uplink([(100, ACT_OPEN, 0, 1), (100, ACT_OPEN, 0, 2), (150, ACT_OPEN, 0, 7)],
+                              (0, first))
+    with pytest.raises(ModelError):
+        uplink.run(20)
+
+
+def test_single_flips_change_nothing_but_the_counter():
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    second = packet_bytes([0x21, 0x22, 0x23])
+    flips = [(15, ACT_OPEN, 0, 3), (15, ACT_ROLLBACK, 0, 66), (100, ACT_ROLLBACK, 0, 50), (130, ACT_PRIO, 2, 7)]
+    uplink, monitor = poison_uplink(flips, (0, first), (200, second))
+    plain = quiet_uplink(stimulus={0: timed_bytes((0, first), (200, second))})
+    assert uplink.run(40) == plain.run(40)
+    assert [entry[3] for entry in uplink.word_poison.log] == ["corrected"] * 3
+    assert monitor.unit_cycles == {11: [], 0: [16, 101], 9: [130]}
+
+
+def test_priority_entries_damage_every_queued_message():
+    reply = bytes([0x01, 0x07, 0x02, 0x00, 0x05, 0x12, 0x34, 0x00])
+    status = bytes([0x02, 0x01, 0x00, 0x10, 0x01])
+    queue = DamageQueue([(500, ACT_PRIO, entry, bit) for entry in range(4) for bit in (3, 17)])
+    queue.push(100, reply)
+    queue.push(200, status)
+    queue.push(600, reply)
+    assert [queue.pop_available(900) for _ in range(4)] == [
+        bytes([0x00, 0x07, 0x00, 0x00, 0x05, 0x12, 0x34, 0x00]),
+        bytes([0x00, 0x01, 0x02, 0x10, 0x01, 0x00, 0x00, 0x00]), reply, None]
+    assert queue.damaged == [(500, 2)] and not queue.lost_cycles
+    assert damaged_message(status, [66, 60]) == bytes([0x00, 0x01, 0x00, 0x10, 0x01, 0x00, 0x00, 0x10])
+
+
+@pytest.mark.parametrize("flips, moves", [
+    ([(500, ACT_PRIO, entry, bit) for entry in range(3) for bit in (3, 17)], [(100, "push")]),
+    ([(500, ACT_PRIO, entry, bit) for entry in range(4) for bit in (3, 17 + entry)], [(100, "push")]),
+    ([(500, ACT_PRIO, entry, bit) for entry in range(4) for bit in (3, 17)], [(498, "push")]),
+    ([(500, ACT_PRIO, entry, bit) for entry in range(4) for bit in (3, 17)], [(100, "push"), (495, "pop")]),
+    ([(500, ACT_PRIO, entry, bit) for entry in range(4) for bit in (3, 17)] + [(700, ACT_PRIO, 1, 4)],
+     [(100, "push")]),
+])
+def test_priority_flips_refused_where_the_entry_decides(flips, moves):
+    queue = DamageQueue(flips)
+    with pytest.raises(ModelError):
+        for cycle, kind in moves + [(900, "push")]:
+            if kind == "push":
+                queue.push(cycle, b"\x02\x00\x00\x00\x00")
+            else:
+                assert queue.pop_available(cycle) is not None
+
+
+def test_word_flip_disagreements_count_once_per_cycle():
+    flips = [(50, ACT_OPEN, 1, 3), (50, ACT_ROLLBACK, 4, 8), (60, ACT_OPEN, 2, 64), (60, ACT_OPEN, 2, 65),
+             (70, ACT_PRIO, 0, 1), (70, ACT_PRIO, 3, 1), (80, ACT_OPEN, 0, 9), (80, ACT_OPEN, 0, 9)]
+    assert word_flip_disagreements(flips) == {0: [51], 9: [70]}
+    monitor = UpsetMonitor([upset(70, unit=9)])
+    for unit, cycles in word_flip_disagreements(flips).items():
+        monitor.add_disagreements(unit, cycles)
+    assert monitor.events == [51, 70] and monitor.count(9, -1, 80) == 1 and monitor.count(0, -1, 53) == 1
+
