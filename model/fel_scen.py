@@ -15,7 +15,9 @@ from fel_sc import ADDR_SEU_BASE, ADDR_SEU_STATUS
 from fel_seu import ALARM_LATENCY, STAGE_COPY, UpsetMonitor
 from fel_sc import ADDR_DL_CONTROL, ADDR_SCHED_STATUS, ADDR_UP_MODE, COUNTERS
 from fel_prbs import prbs23_words
-from fel_poison import apply_word_flips
+from fel_up import ModelError
+from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, BYTE_GUARD, INGEST_UNIT, POISON, SC_UNIT,
+                        apply_word_flips, syndrome)
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
@@ -1227,6 +1229,191 @@ class Sbe(Scenario):
         run.flips.append((first, self.blank * words + 7, int(bits[1])))
         run.flips.append((first, self.blank * words + 7, int(bits[2])))
         return True
+
+
+# poisoned ingest words and priority-queue entries
+
+def flip_pair(rng, poison=False):
+    while True:
+        bits = sorted(int(bit) for bit in rng.choice(72, 2, replace=False))
+        if (syndrome(bits) == POISON) == poison:
+            return bits
+
+
+class DedIngest(Scenario):
+    name = "ded_ingest"
+    frames = 3000
+    # channel, first frame and whether the pair reads as poisoned without being counted
+    open_flips = ((2, 500, False), (9, 1000, True))
+    rollback_flip = (5, 1400)
+    # channel, kind and frame of flips of one bit
+    single_flips = ((13, ACT_OPEN, 1700), (13, ACT_ROLLBACK, 1760), (20, ACT_OPEN, 1820),
+                    (6, ACT_ROLLBACK, 1880), (2, ACT_ROLLBACK, 1940))
+    candidates = 40
+
+    def profile(self, run, channel):
+        if channel in (flip[0] for flip in self.open_flips):
+            return "light"
+        if channel == self.rollback_flip[0]:
+            return "light_bad"
+        return ("random", "backlogged", "light", "dirty")[channel % 4]
+
+    def setup(self, run):
+        run.read(100, ADDR_SEU_BASE + INGEST_UNIT, "read SEU_INGEST before the flips")
+        run.read(run.frames - 60, ADDR_SEU_BASE + INGEST_UNIT, "read SEU_INGEST after the flips")
+        run.read(run.frames - 54, ADDR_SEU_STATUS)
+
+    def _quiet(self, run, channel, first):
+        """Cycles from cycle first with no byte of the channel nearby and no burst of it staging."""
+        arrivals = np.asarray(run.front_end[channel][0], dtype=np.int64)
+        staging = [FRAME_CYCLES * n for n, index, *_ in run.uplink.grants if index == channel]
+        cycle = first
+        found = 0
+        while cycle < run.cycles - FRAME_CYCLES * 200 and found < self.candidates:
+            near = np.abs(arrivals - cycle) <= BYTE_GUARD + 1
+            busy = any(start - 2 <= cycle <= start + FRAME_CYCLES * STAGE_FRAMES + 2 for start in staging)
+            if not near.any() and not busy:
+                yield cycle
+                found += 1
+                cycle += 4 * FRAME_CYCLES
+            else:
+                cycle += 1
+
+    def _try(self, run, flips):
+        run.word_flips = flips
+        try:
+            run.simulate_uplink()
+        except ModelError:
+            return False
+        return True
+
+    def _cut_after(self, run, channel, cycle):
+        return any(index == channel and FRAME_CYCLES * n > cycle for n, index, _ in run.uplink.word_poison.cuts)
+
+    def _open_works(self, run, channel, cycle):
+        log = run.uplink.word_poison.log
+        return ((cycle, channel, ACT_OPEN, "poisoned") in [entry[:4] for entry in log]
+                and self._cut_after(run, channel, cycle))
+
+    def _rollback_works(self, run, channel, cycle):
+        copied = [entry for entry in run.uplink.word_poison.log
+                  if entry[1:4] == (channel, ACT_ROLLBACK, "rolled back") and entry[0] > cycle]
+        return bool(copied) and copied[0][4] % 8 != 0 and self._cut_after(run, channel, copied[0][0])
+
+    def second_pass(self, run):
+        if run.word_flips:
+            return False
+        rng = np.random.default_rng([run.seed, 14])
+        placed = []
+        self.placed = []
+        for channel, first, poison in self.open_flips:
+            bits = flip_pair(rng, poison)
+            for cycle in self._quiet(run, channel, FRAME_CYCLES * first):
+                flips = placed + [(cycle, ACT_OPEN, channel, bit) for bit in bits]
+                if self._try(run, flips) and self._open_works(run, channel, cycle):
+                    placed = flips
+                    self.placed.append((cycle, ACT_OPEN, channel))
+                    break
+            else:
+                raise RuntimeError(f"no cycle to poison the open word of channel {channel}")
+
+        # the roll-back word is poisoned between a packet end and a bad packet
+        channel, first = self.rollback_flip
+        bits = flip_pair(rng)
+        state = run.uplink.channel_states[channel]
+        ends = sorted(state.commit_cycles + state.bad_events)
+        tried = 0
+        for bad in state.bad_events:
+            if bad < FRAME_CYCLES * first or tried >= self.candidates:
+                continue
+            before = [end for end in ends if end < bad]
+            if not before:
+                continue
+            cycle = next(self._quiet(run, channel, before[-1] + 1), None)
+            if cycle is None or not before[-1] < cycle < bad:
+                continue
+            tried += 1
+            flips = placed + [(cycle, ACT_ROLLBACK, channel, bit) for bit in bits]
+            if self._try(run, flips) and self._rollback_works(run, channel, cycle):
+                placed = flips
+                self.placed.append((cycle, ACT_ROLLBACK, channel))
+                break
+        else:
+            raise RuntimeError(f"no bad packet to copy a poisoned roll-back word of channel {channel}")
+
+        for channel, kind, frame in self.single_flips:
+            placed.append((FRAME_CYCLES * frame + int(rng.integers(0, FRAME_CYCLES)), kind, channel,
+                           int(rng.integers(0, 72))))
+        run.word_flips = sorted(placed)
+        run.simulate_uplink()
+        for cycle, kind, channel in self.placed:
+            works = self._open_works if kind == ACT_OPEN else self._rollback_works
+            if not works(run, channel, cycle):
+                raise RuntimeError(f"the flip of channel {channel} in cycle {cycle} no longer cuts a burst")
+        return False
+
+    def summary(self, run):
+        poison = run.uplink.word_poison
+        return {"measured": {"flips": [list(flip) for flip in self.placed],
+                             "poison_log": [list(entry) for entry in poison.log],
+                             "poison_cuts": [list(cut) for cut in poison.cuts],
+                             "ded_cuts": len(run.uplink.ded_cuts)}}
+
+
+class DedPrio(Scenario):
+    name = "ded_prio"
+    frames = 1600
+    # the record stream pauses around the status message of enable 1023
+    pause_frame = 1005
+    held_frame = 1011
+    resume_frame = 1030
+    single_flips = ((400, 1), (700, 3))
+
+    def profile(self, run, channel):
+        return ("random", "backlogged", "light", "quiet")[channel % 4]
+
+    def setup(self, run):
+        run.read(100, ADDR_SEU_BASE + SC_UNIT, "read SEU_SC before the flips")
+        run.write(self.pause_frame, ADDR_UP_MODE, 1, "pause the record stream")
+        run.read(self.held_frame, ADDR_ID, "reply held in the pause")
+        self.resume = run.write(self.resume_frame, ADDR_UP_MODE, 0, "resume the record stream")
+        run.read(self.resume_frame + 20, counter_address("SC_LOST"))
+        run.read(run.frames - 60, ADDR_SEU_BASE + SC_UNIT, "read SEU_SC after the flips")
+
+    def second_pass(self, run):
+        if run.word_flips:
+            return False
+        rng = np.random.default_rng([run.seed, 15])
+        flips = []
+        for frame, entry in self.single_flips:
+            flips.append((FRAME_CYCLES * frame + int(rng.integers(0, FRAME_CYCLES)), ACT_PRIO, entry,
+                          int(rng.integers(0, 72))))
+
+        # the double flip of every entry goes halfway between the last push before the resume and the resume
+        resume = next(access.cycle for access in run.accesses if access.sequence == self.resume.sequence)
+        pushes = [cycle for cycle, _ in run.uplink.replies if cycle < resume]
+        pushes += [FRAME_CYCLES * n for n, _ in run.uplink.statuses if FRAME_CYCLES * n < resume]
+        cycle = (max(pushes) + resume) // 2
+        bits = flip_pair(rng)
+        while not any(bit < 64 for bit in bits):
+            bits = flip_pair(rng)
+        flips += [(cycle, ACT_PRIO, entry, bit) for entry in range(4) for bit in bits]
+        self.double = (cycle, bits)
+        run.word_flips = sorted(flips)
+        return True
+
+    def retry(self, run):
+        damaged = run.uplink.queue.damaged
+        if damaged != [(self.double[0], 3)]:
+            raise RuntimeError(f"the double flip damaged {damaged}, not a reply, a status message and a reply")
+        return None
+
+    def summary(self, run):
+        return {"measured": {"double_flip": list(self.double), "damaged": run.uplink.queue.damaged,
+                             "sc_lost": len(run.uplink.queue.lost_cycles)}}
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (DedIngest, DedPrio)})
 
 
 class StatusWrap(Scenario):

@@ -1156,3 +1156,11 @@ def test_word_flip_disagreements_count_once_per_cycle():
         monitor.add_disagreements(unit, cycles)
     assert monitor.events == [51, 70] and monitor.count(9, -1, 80) == 1 and monitor.count(0, -1, 53) == 1
 
+
+def test_poison_scenarios_write_their_flips(tmp_path):
+    out = tmp_path / "vec"
+    assert fel.main(["vectors", "--scenario", "ded_prio", "--seed", "2", "--out", str(out)]) == 0
+    actions = [line for line in (out / "act.hex").read_text().split()]
+    kinds = [int(line[8:10], 16) for line in actions]
+    assert kinds == [ACT_PRIO] * 10
+    assert len({line[:8] for line in actions}) == 3
