@@ -73,13 +73,6 @@ class UpsetMonitor:
                 units.setdefault(upset.unit, set()).add(upset.cycle)
         self.unit_cycles = {unit: sorted(cycles) for unit, cycles in units.items()}
 
-    def add_disagreements(self, unit, cycles):
-        """Disagreements of a unit that come from no upset of the plan, such as flipped SEC-DED words."""
-        held = set(self.unit_cycles.get(MONITOR_UNIT, ())) if unit != MONITOR_UNIT else set()
-        self.events = sorted(set(self.events).union(cycles))
-        counted = set(self.unit_cycles.get(unit, ())).union(cycle for cycle in cycles if cycle not in held)
-        self.unit_cycles[unit] = sorted(counted)
-
     def clear(self, cycle):
         if self.clears and cycle < self.clears[-1]:
             raise ValueError("alarm clears out of order")
@@ -113,3 +106,10 @@ class UpsetMonitor:
                 out.append((cycle, int(now)))
                 value = now
         return out
+
+    def add_disagreements(self, unit, cycles):
+        """Disagreements of a unit that come from no upset of the plan, such as flipped SEC-DED words."""
+        held = set(self.unit_cycles.get(MONITOR_UNIT, ())) if unit != MONITOR_UNIT else set()
+        self.events = sorted(set(self.events).union(cycles))
+        counted = set(self.unit_cycles.get(unit, ())).union(cycle for cycle in cycles if cycle not in held)
+        self.unit_cycles[unit] = sorted(counted)

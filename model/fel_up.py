@@ -202,8 +202,6 @@ class BankEpisode:
 
 
 class Uplink:
-    word_poison = None
-
     def __init__(self, channels, region_bytes, stimulus, accesses, timeline, flips=()):
         self.channels = channels
         self.region_bytes = region_bytes
@@ -213,6 +211,7 @@ class Uplink:
         self.timeline = timeline
         self.flips = sorted(flips)
         self.corrupted = {}
+        self.word_poison = None
         self.queue = PriorityQueue()
         self.registers = None
         self.held = deque()
