@@ -16,13 +16,12 @@ from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
 from fel_scen import SCENARIOS, Build, Run
 from fel_seu import PLAN_HEADER, STAGE_SYNC_FIRST, STAGE_SYNC_SECOND, UpsetMonitor, Upset, read_plan
 from fel_prbs import DownlinkPrbsCheck, Prbs31, prbs23_words
-from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, COLUMNS, DamageQueue, apply_word_flips, counted,
-                        damaged_message, syndrome, word_flip_disagreements)
+from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, COLUMNS, DamageQueue, ModelError, apply_word_flips,
+                        counted, damaged_message, syndrome, word_flip_disagreements)
 from fel_stim import Segment, channel_stimulus
 from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
                     RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
                     skip_step)
-from fel_up import ModelError
 
 
 def crc8_bitwise(data):
