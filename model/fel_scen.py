@@ -1243,8 +1243,9 @@ def flip_pair(rng, poison=False):
 class DedIngest(Scenario):
     name = "ded_ingest"
     frames = 3000
-    # channel, first frame and whether the pair reads as poisoned without being counted
-    open_flips = ((2, 500, False), (9, 1000, True))
+    # channel, first frame, whether the pair reads as poisoned without being counted, and the
+    # bursts that the word must cut
+    open_flips = ((2, 500, False, 1), (9, 1000, True, 1), (17, 1100, False, 2))
     rollback_flip = (5, 1400)
     # channel, kind and frame of flips of one bit
     single_flips = ((13, ACT_OPEN, 1700), (13, ACT_ROLLBACK, 1760), (20, ACT_OPEN, 1820),
@@ -1253,7 +1254,8 @@ class DedIngest(Scenario):
 
     def profile(self, run, channel):
         if channel in (flip[0] for flip in self.open_flips):
-            return "light"
+            # packets of a few bytes leave a word open across several commits
+            return "tiny" if channel == self.open_flips[-1][0] else "light"
         if channel == self.rollback_flip[0]:
             return "light_bad"
         return ("random", "backlogged", "light", "dirty")[channel % 4]
@@ -1287,18 +1289,18 @@ class DedIngest(Scenario):
             return False
         return True
 
-    def _cut_after(self, run, channel, cycle):
-        return any(index == channel and FRAME_CYCLES * n > cycle for n, index, _ in run.uplink.word_poison.cuts)
+    def _cuts_after(self, run, channel, cycle):
+        return sum(1 for n, index, _ in run.uplink.word_poison.cuts if index == channel and FRAME_CYCLES * n > cycle)
 
-    def _open_works(self, run, channel, cycle):
+    def _open_works(self, run, channel, cycle, cuts):
         log = run.uplink.word_poison.log
         return ((cycle, channel, ACT_OPEN, "poisoned") in [entry[:4] for entry in log]
-                and self._cut_after(run, channel, cycle))
+                and self._cuts_after(run, channel, cycle) >= cuts)
 
     def _rollback_works(self, run, channel, cycle):
         copied = [entry for entry in run.uplink.word_poison.log
                   if entry[1:4] == (channel, ACT_ROLLBACK, "rolled back") and entry[0] > cycle]
-        return bool(copied) and copied[0][4] % 8 != 0 and self._cut_after(run, channel, copied[0][0])
+        return bool(copied) and copied[0][4] % 8 != 0 and self._cuts_after(run, channel, copied[0][0]) > 0
 
     def second_pass(self, run):
         if run.word_flips:
@@ -1306,13 +1308,13 @@ class DedIngest(Scenario):
         rng = np.random.default_rng([run.seed, 14])
         placed = []
         self.placed = []
-        for channel, first, poison in self.open_flips:
+        for channel, first, poison, cuts in self.open_flips:
             bits = flip_pair(rng, poison)
             for cycle in self._quiet(run, channel, FRAME_CYCLES * first):
                 flips = placed + [(cycle, ACT_OPEN, channel, bit) for bit in bits]
-                if self._try(run, flips) and self._open_works(run, channel, cycle):
+                if self._try(run, flips) and self._open_works(run, channel, cycle, cuts):
                     placed = flips
-                    self.placed.append((cycle, ACT_OPEN, channel))
+                    self.placed.append((cycle, ACT_OPEN, channel, cuts))
                     break
             else:
                 raise RuntimeError(f"no cycle to poison the open word of channel {channel}")
@@ -1336,7 +1338,7 @@ class DedIngest(Scenario):
             flips = placed + [(cycle, ACT_ROLLBACK, channel, bit) for bit in bits]
             if self._try(run, flips) and self._rollback_works(run, channel, cycle):
                 placed = flips
-                self.placed.append((cycle, ACT_ROLLBACK, channel))
+                self.placed.append((cycle, ACT_ROLLBACK, channel, 1))
                 break
         else:
             raise RuntimeError(f"no bad packet to copy a poisoned roll-back word of channel {channel}")
@@ -1346,9 +1348,10 @@ class DedIngest(Scenario):
                            int(rng.integers(0, 72))))
         run.word_flips = sorted(placed)
         run.simulate_uplink()
-        for cycle, kind, channel in self.placed:
-            works = self._open_works if kind == ACT_OPEN else self._rollback_works
-            if not works(run, channel, cycle):
+        for cycle, kind, channel, cuts in self.placed:
+            works = self._open_works(run, channel, cycle, cuts) if kind == ACT_OPEN else \
+                self._rollback_works(run, channel, cycle)
+            if not works:
                 raise RuntimeError(f"the flip of channel {channel} in cycle {cycle} no longer cuts a burst")
         return False
 
