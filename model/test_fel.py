@@ -1048,6 +1048,31 @@ def test_open_word_double_flip_cuts_the_bursts_that_read_it():
     assert not monitor.alarm(102) and monitor.alarm(103)
 
 
+def test_poisoned_word_cuts_every_burst_until_it_is_passed():
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    flips = [(100, ACT_OPEN, 0, 12), (100, ACT_OPEN, 0, 33)]
+    pieces = [(0, first), (200, packet_bytes([1, 2])), (300, packet_bytes([3, 4, 5, 6])), (400, packet_bytes([7, 8]))]
+    uplink, _ = poison_uplink(flips, *pieces)
+    uplink.run(60)
+    assert uplink.ded_cuts == [(29, 0, 0, 3), (40, 0, 0, 5)]
+    assert data_records(uplink) == [(KIND_DATA, 15), (KIND_MARKER, 6), (KIND_MARKER, 6), (KIND_DATA, 7)]
+
+
+def test_channel_reset_clears_a_poisoned_open_word():
+    first = b"\x00" + packet_bytes(list(range(1, 11)))
+    again = b"\x00" + packet_bytes(list(range(20, 32)))
+    uplink, _ = poison_uplink([(100, ACT_OPEN, 0, 12), (100, ACT_OPEN, 0, 33)], (0, first), (200, again))
+    uplink._access_index = uplink._flip_index = 0
+    for n in range(50):
+        cycle = FRAME_CYCLES * n
+        uplink._ingest_all(cycle)
+        uplink._enable(n)
+        uplink._ingest_all(cycle + FRAME_CYCLES - 1)
+        if n == 16:
+            uplink.request_channel_reset(0, 150)
+    assert uplink.channel_resets == [(17, 0, 0)]
+    assert not uplink.ded_cuts and uplink.channel_states[0].read == 13
+
 def test_first_byte_of_a_new_word_cleans_the_open_word():
     first = b"\x00" + packet_bytes(list(range(1, 8)))
     second = packet_bytes([0x21, 0x22, 0x23])
