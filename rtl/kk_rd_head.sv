@@ -13,6 +13,7 @@ module kk_rd_head
     output kk_ring_index_t [2:0] ring_index_o,
     input  kk_word_t       [2:0] ring_data_i,
     input  logic           [2:0] ring_error_i,
+    input  logic           [2:0] ring_double_i,
     output kk_rec_head_t         rec_head_o,
     input  kk_rec_pull_t         rec_pull_i,
     output logic                 loaded_o,
@@ -27,6 +28,7 @@ module kk_rd_head
   typedef struct packed {
     logic           loaded;
     logic           marker;
+    logic           damaged;
     kk_word_t       current;
     kk_word_t       upcoming;
     logic [2:0]     offset;
@@ -76,7 +78,8 @@ module kk_rd_head
 
   assign head_due = frame_en_i && !head_i.ready && head_i.age == LAST_AGE;
   assign head_valid = window_q.loaded && head_i.held && (head_i.ready || head_due);
-  assign release_o = head_valid && rec_pull_i.done && (window_q.marker || !head_i.cut);
+  assign release_o = head_valid && rec_pull_i.done &&
+      (window_q.marker || !head_i.cut && !window_q.damaged);
   assign loaded_o = window_q.loaded;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,6 +87,7 @@ module kk_rd_head
     window_t window;
     window.loaded = 1'b1;
     window.marker = burst.cut && burst.cut_length == '0;
+    window.damaged = 1'b0;
     window.current = first;
     window.upcoming = second;
     window.offset = window.marker ? '0 : burst.start[2:0];
@@ -140,6 +144,10 @@ module kk_rd_head
         ring_take[2] = carries(head_i, window_q.fetch - head_i.first);
       end
     end
+
+    // a double-bit word of the record marks it damaged, and a marker follows it
+    window_d.damaged = window_d.damaged || |(ring_take & ring_double_i);
+
     if (core_clear_i) begin
       window_d  = '0;
       ring_take = '0;
@@ -150,15 +158,19 @@ module kk_rd_head
 
   // record head
   logic [7:0] record_length;
+  logic [7:0] marker_reason;
+  kk_bptr_t marker_dropped;
 
   assign record_length = window_q.marker ? 8'(KK_MARK_BYTES) :
                          head_i.cut      ? head_i.cut_length : head_i.length;
+  assign marker_reason = window_q.damaged ? KK_MARK_RING_DED : KK_MARK_DED;
+  assign marker_dropped = head_i.cut ? head_i.dropped : '0;
 
   always_comb begin
     logic [2*KK_WORD_W-1:0] pair;
     logic [           31:0] marker_bytes;
     pair = {window_q.current, window_q.upcoming};
-    marker_bytes = {KK_MARK_DED, head_i.dropped, 8'h00} << (8 * window_q.offset);
+    marker_bytes = {marker_reason, marker_dropped, 8'h00} << (8 * window_q.offset);
     rec_head_o = '{
         valid: head_valid,
         kind: window_q.marker ? KK_REC_MARKER : KK_REC_DATA,
@@ -199,6 +211,14 @@ module kk_rd_head
   a_pull_done :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       head_valid && rec_pull_i.done |-> taken + 9'(rec_pull_i.take) == 9'(rec_head_o.length));
+
+  a_damaged_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      release_o && window_q.damaged |-> window_q.marker);
+
+  a_damage_in_record :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      !window_q.damaged && window_d.damaged |-> window_d.loaded && !window_d.marker);
 
   a_window_in_burst :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

@@ -10,7 +10,8 @@ module kk_rd_ring
     input  kk_word_t                   write_data_i,
     input  kk_ring_index_t [READS-1:0] read_index_i,
     output kk_word_t       [READS-1:0] read_data_o,
-    output logic           [READS-1:0] read_error_o
+    output logic           [READS-1:0] read_error_o,
+    output logic           [READS-1:0] read_double_o
 );
 
   kk_code_t word_q[KK_RING_WORDS];
@@ -54,6 +55,16 @@ module kk_rd_ring
         code[KK_WORD_W-1:0]
     );
     assign read_error_o[r] = syndrome != '0;
+
+    // uncorrectable: nonzero and naming no single bit, so the data goes out as stored
+    always_comb begin
+      logic single;
+      single = $onehot(syndrome);
+      for (int unsigned i = 0; i < KK_WORD_W; i++) begin
+        single |= syndrome == kk_secded_pkg::KK_SECDED_COLUMN[i];
+      end
+      read_double_o[r] = syndrome != '0 && !single;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -233,6 +233,7 @@ module kk_rd_stage
   kk_ring_index_t [2:0] ring_index;
   kk_word_t       [2:0] ring_data;
   logic           [2:0] ring_error;
+  logic           [2:0] ring_double;
   logic                 head_loaded;
   logic                 release_head;
 
@@ -246,25 +247,27 @@ module kk_rd_stage
       .write_data_i (rd_rsp_i.data),
       .read_index_i (ring_index),
       .read_data_o  (ring_data),
-      .read_error_o (ring_error)
+      .read_error_o (ring_error),
+      .read_double_o(ring_double)
   );
 
   kk_rd_head u_head (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .frame_en_i  (frame_en_i),
-      .core_clear_i(core_clear_i),
-      .head_i      (burst_q[head]),
-      .next_i      (burst_q[head+kk_queue_index_t'(1)]),
-      .ring_index_o(ring_index),
-      .ring_data_i (ring_data),
-      .ring_error_i(ring_error),
-      .rec_head_o  (rec_head_o),
-      .rec_pull_i  (rec_pull_i),
-      .loaded_o    (head_loaded),
-      .release_o   (release_head),
-      .ring_error_o(ring_error_taken),
-      .mismatch_o  (misc_mismatch[5])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_en_i   (frame_en_i),
+      .core_clear_i (core_clear_i),
+      .head_i       (burst_q[head]),
+      .next_i       (burst_q[head+kk_queue_index_t'(1)]),
+      .ring_index_o (ring_index),
+      .ring_data_i  (ring_data),
+      .ring_error_i (ring_error),
+      .ring_double_i(ring_double),
+      .rec_head_o   (rec_head_o),
+      .rec_pull_i   (rec_pull_i),
+      .loaded_o     (head_loaded),
+      .release_o    (release_head),
+      .ring_error_o (ring_error_taken),
+      .mismatch_o   (misc_mismatch[5])
   );
 
   // packet starts
