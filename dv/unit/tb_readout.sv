@@ -40,6 +40,7 @@ module tb_readout;
     longint    ready_cycle;
     bit        complete;
     bit        cut;
+    bit        damaged;
     int        kept;
     bit        flag;
     bit [15:0] dropped;
@@ -175,6 +176,7 @@ module tb_readout;
   int                  dut_grants_to       [     N];
   longint              last_grant_cycle    [     N];
   int                  markers_ded;
+  int                  markers_ring;
   int                  markers_reset       [     N];
   int                  core_clears;
   int                  event_pulses        [     N];
@@ -197,9 +199,12 @@ module tb_readout;
   int                  min_stage_slack;
   longint              staged_cycle        [BURSTS];
 
-  // ring upsets: flipped words not yet read, and the disagreement pulses due and seen
+  // ring upsets: flipped words not yet read, those of them with two bits flipped, reads of
+  // those past the record, and the disagreement pulses due and seen
   bit                  ring_watch;
   bit                  ring_flipped        [int];
+  bit                  ring_double         [int];
+  int                  double_reads_past;
   longint              ring_pulses_due     [     $];
   longint              ring_pulses_seen    [     $];
 
@@ -395,6 +400,7 @@ module tb_readout;
     slot.complete = 1'b0;
     slot.data_done = 1'b0;
     slot.cut = 1'b0;
+    slot.damaged = 1'b0;
     slot.kept = slot.length;
     words = (int'(slot.start[2:0]) + slot.length + 7) / 8;
     slot.words = words;
@@ -638,13 +644,21 @@ module tb_readout;
     return m_slots[0].data_done || m_slots[0].kept == 0;
   endfunction
 
+  // a cut or damaged record is followed by a marker from the same burst
+  function automatic bit marker_follows(model_slot_t slot);
+    return slot.cut || slot.damaged;
+  endfunction
+
   function automatic int head_length();
     return head_is_marker() ? KK_MARK_BYTES : m_slots[0].kept;
   endfunction
 
   function automatic bit [7:0] head_byte(int index);
     bit [23:0] marker;
-    marker = {KK_MARK_DED, m_slots[0].dropped};
+    marker = {
+      m_slots[0].damaged ? KK_MARK_RING_DED : KK_MARK_DED,
+      m_slots[0].cut ? m_slots[0].dropped : 16'h0000
+    };
     if (head_is_marker()) return marker[23-8*index-:8];
     return stream[m_slots[0].channel][m_slots[0].start+16'(index)];
   endfunction
@@ -769,14 +783,18 @@ module tb_readout;
     taken += take;
   endtask
 
-  // ring words that the record head reads in this cycle
-  task automatic note_ring_read(model_slot_t slot, int word);
+  // ring words that the record head reads in this cycle; a double-bit word of the record
+  // damages it
+  task automatic note_ring_read(int slot, int word);
     int index;
     bit carries;
-    index   = (slot.first + word) % RING_WORDS;
-    carries = slot.kept > 0 && 8 * word < int'(slot.start[2:0]) + slot.kept;
+    index = (m_slots[slot].first + word) % RING_WORDS;
+    carries = m_slots[slot].kept > 0 && 8 * word < int'(m_slots[slot].start[2:0]) + m_slots[slot].kept;
+    if (ring_double.exists(index) && !carries) double_reads_past++;
     if (!ring_flipped.exists(index) || !carries) return;
+    if (ring_double.exists(index)) m_slots[slot].damaged = 1'b1;
     ring_flipped.delete(index);
+    ring_double.delete(index);
     if (ring_pulses_due.size() == 0 || ring_pulses_due[$] != cycle + 1) begin
       ring_pulses_due.push_back(cycle + 1);
     end
@@ -788,10 +806,11 @@ module tb_readout;
 
     // a release loads the next burst's first two words
     if (done) begin
-      if ((head_is_marker() || !m_slots[0].cut) && m_slots.size() > 1 &&
-          m_slots[1].ready_cycle <= cycle) begin
-        note_ring_read(m_slots[1], 0);
-        note_ring_read(m_slots[1], 1);
+      if ((head_is_marker() || !marker_follows(
+              m_slots[0]
+          )) && m_slots.size() > 1 && m_slots[1].ready_cycle <= cycle) begin
+        note_ring_read(1, 0);
+        note_ring_read(1, 1);
       end
       return;
     end
@@ -799,8 +818,7 @@ module tb_readout;
     // a take into word k - 1 fetches word k
     if (head_is_marker()) return;
     position = int'(m_slots[0].start[2:0]) + previous;
-    if ((position + take) / 8 != position / 8)
-      note_ring_read(m_slots[0], (position + take) / 8 + 1);
+    if ((position + take) / 8 != position / 8) note_ring_read(0, (position + take) / 8 + 1);
   endtask
 
   // outputs that are not records
@@ -1013,6 +1031,18 @@ module tb_readout;
     check_outputs();
     buffer_act();
 
+    // release with the last byte of the record, or of the marker that follows it
+    if (pull_done && dut.u_stage.release_head !== (pull_marker || !marker_follows(
+            m_slots[0]
+        ))) begin
+      fail($sformatf(
+           "release %0b at the end of a %s of channel %0d",
+           dut.u_stage.release_head,
+           pull_marker ? "marker" : "record",
+           m_slots[0].channel
+           ));
+    end
+
     // model of the edge that ends this cycle
     if (chm_pop) begin
       for (int c = 0; c < N; c++) begin
@@ -1022,9 +1052,10 @@ module tb_readout;
     if (frame_en) model_enable();
     if (pull_done) begin
       in_record = 1'b0;
-      if (!pull_marker && m_slots[0].cut) m_slots[0].data_done = 1'b1;
+      if (!pull_marker && marker_follows(m_slots[0])) m_slots[0].data_done = 1'b1;
       else begin
-        if (pull_marker) markers_ded++;
+        if (pull_marker && m_slots[0].damaged) markers_ring++;
+        else if (pull_marker) markers_ded++;
         void'(m_slots.pop_front());
       end
     end
@@ -1148,12 +1179,15 @@ module tb_readout;
     measure_slots = 1'b0;
     idle_slot_enables = 0;
     markers_ded = 0;
+    markers_ring = 0;
     core_clears = 0;
     min_stage_slack = 1000;
     ring_watch = 1'b0;
     ring_pulses_due.delete();
     ring_pulses_seen.delete();
     ring_flipped.delete();
+    ring_double.delete();
+    double_reads_past = 0;
     for (int c = 0; c < N; c++) begin
       grants_to[c] = 0;
       dut_grants_to[c] = 0;
@@ -1757,8 +1791,8 @@ module tb_readout;
     end
   endtask
 
-  // flip one or two bits of a ring word of a held burst; data bits flipped by a double-bit
-  // error are expected in the record as stored
+  // flip one or two bits of a ring word of a held burst; record bytes under a double-bit error
+  // are expected as stored
   task automatic flip_ring(model_slot_t slot, int word, int first_bit, int second_bit = -1);
     int       index;
     int       bits  [2];
@@ -1771,11 +1805,14 @@ module tb_readout;
       if (second_bit >= 0 && bits[i] >= 0 && bits[i] < KK_WORD_W) begin
         bit [15:0] position;
         position = (slot.start & 16'hFFF8) + 16'(8 * word + 7 - bits[i] / 8);
-        stream[slot.channel][position][bits[i]%8] = !stream[slot.channel][position][bits[i]%8];
+        if (int'(16'(position - slot.start)) < slot.kept) begin
+          stream[slot.channel][position][bits[i]%8] = !stream[slot.channel][position][bits[i]%8];
+        end
       end
     end
     dut.u_stage.u_ring.word_q[index] = code;
     ring_flipped[index] = 1'b1;
+    if (second_bit >= 0) ring_double[index] = 1'b1;
   endtask
 
   // single and double upsets in the ring words of four held bursts, queued as A (channel 1),
@@ -1849,7 +1886,129 @@ module tb_readout;
     drain();
   endtask
 
-  localparam int DIRECTED_CASES = 18;
+  // hold ready bursts of the given channels behind a paused framer, one packet each
+  task automatic hold_bursts(int channels[], int lengths[], output bit ok);
+    int wait_cycles;
+    for (int c = 0; c < N; c++) enable[c] = 1'b0;
+    pause_until = cycle + 40 * FRAME;
+    foreach (channels[i]) begin
+      enable[channels[i]] = 1'b1;
+      set_config(channels[i], 128, 1);
+      add_packet(channels[i], lengths[i]);
+    end
+    wait_cycles = 0;
+    while (!(m_slots.size() == channels.size() && m_slots[$].ready_cycle <= cycle) &&
+           wait_cycles < 30 * FRAME) begin
+      step();
+      wait_cycles++;
+    end
+    ok = m_slots.size() == channels.size() && m_slots[$].ready_cycle <= cycle &&
+        cycle < pause_until;
+    foreach (channels[i]) begin
+      if (ok && m_slots[i].channel != channels[i]) ok = 1'b0;
+    end
+    if (!ok) fail("bursts not held behind the paused framer as planned");
+  endtask
+
+  // let the held records out and compare the markers and disagreements with the model
+  task automatic release_bursts(int ring_markers, int cut_markers, int pulses);
+    pause_until = 0;
+    for (int i = 0; i < 30 * FRAME && m_slots.size() != 0; i++) step();
+    step();
+    if (m_slots.size() != 0) fail("held records not sent");
+    if (markers_ring != ring_markers || markers_ded != cut_markers) begin
+      fail($sformatf(
+           "%0d ring and %0d cut markers, expected %0d and %0d",
+           markers_ring,
+           markers_ded,
+           ring_markers,
+           cut_markers
+           ));
+    end
+    if (ring_pulses_due.size() != pulses) begin
+      fail($sformatf(
+           "%0d ring reads with an error seen by the model, expected %0d",
+           ring_pulses_due.size(),
+           pulses
+           ));
+    end
+    if (ring_pulses_seen != ring_pulses_due) begin
+      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
+           ));
+    end
+    ring_watch = 1'b0;
+    ring_flipped.delete();
+    ring_double.delete();
+  endtask
+
+  // double-bit ring words in four held bursts: P (channel 1) at a take, Q (channel 2) in word 0
+  // and R (channel 3) in words 1 and 3 before their loads, and S (channel 4) with two corrected
+  // words and a double-bit error in the free word after it. The last fetches of P and S read
+  // Q's word 0 and the free word past their records.
+  task automatic case_ring_damage();
+    bit ok;
+    start_case(32);
+    hold_bursts('{1, 2, 3, 4}, '{100, 30, 40, 20}, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (m_slots[0].words != 13 || m_slots[1].words != 4 || m_slots[2].words != 6 ||
+        m_slots[3].words != 3) begin
+      fail("ring damage setup gave other bursts than planned");
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 4, 10, 50);
+    flip_ring(m_slots[1], 0, 3, 68);
+    flip_ring(m_slots[2], 1, 8, 9);
+    flip_ring(m_slots[2], 3, 0, 63);
+    flip_ring(m_slots[3], 0, 30);
+    flip_ring(m_slots[3], 2, 64);
+    flip_ring(m_slots[3], 3, 12, 44);
+    release_bursts(3, 0, 6);
+    if (double_reads_past != 2) begin
+      fail($sformatf("%0d reads of a double-bit word past a record, expected 2", double_reads_past
+           ));
+    end
+    $display("ring damage: staging mismatch in cycles %p", ring_pulses_seen);
+
+    // the channels go on after the damaged records
+    for (int c = 1; c <= 4; c++) add_packet(c, 25);
+    drain();
+  endtask
+
+  // bursts of channels 5 and 6 cut at word 4 by a bank error: channel 5 damaged in word 2,
+  // which gives one marker of reason 0x04 with the cut's count, and channel 6 with a double-bit
+  // ring word past the cut, which its last fetch reads and which leaves the marker of the cut
+  task automatic case_ring_damage_cut();
+    bit ok;
+    start_case(33);
+    for (int c = 5; c <= 6; c++) begin
+      enable[c] = 1'b0;
+      add_packet(c, 30);
+      poison_next[c] = 1'b1;
+    end
+    hold_bursts('{5, 6}, '{40, 40}, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (!m_slots[0].cut || m_slots[0].kept != 32 || !m_slots[1].cut || m_slots[1].kept != 32) begin
+      fail("ring damage cut setup gave other cuts than planned");
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 20, 21);
+    flip_ring(m_slots[1], 4, 5, 70);
+    release_bursts(1, 1, 1);
+    if (double_reads_past != 1) begin
+      fail($sformatf("%0d reads of a double-bit word past a cut, expected 1", double_reads_past));
+    end
+    drain();
+  endtask
+
+  localparam int DIRECTED_CASES = 20;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -1868,7 +2027,9 @@ module tb_readout;
       "ring_cut",
       "reset_queued",
       "link_fill",
-      "ring_upset"
+      "ring_upset",
+      "ring_damage",
+      "ring_damage_cut"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -1894,6 +2055,8 @@ module tb_readout;
       15: case_reset_queued();
       16: case_link_fill();
       17: case_ring_upset();
+      18: case_ring_damage();
+      19: case_ring_damage_cut();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
