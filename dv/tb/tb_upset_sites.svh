@@ -74,7 +74,7 @@ localparam int UpsetWidth[UpsetSites] = '{
     16, 16, 16, 21, 21, 21, 22, 22, 22, 51, 51, 51, 34, 34, 34, 57,
     57, 57, 133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 133,
     133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 10, 10, 10, 14, 14, 14,
-    15, 15, 15, 20, 20, 20, 76, 76, 76, 139, 139, 139, 1, 1, 1, 81,
+    15, 15, 15, 20, 20, 20, 76, 76, 76, 140, 140, 140, 1, 1, 1, 81,
     81, 81, 81, 81, 81, 9, 9, 9, 4, 4, 4, 47, 47, 47, 128, 128,
     128, 16, 16, 16, 31, 31, 31, 208, 208, 208, 9, 9, 9, 4, 4, 4,
     208, 208, 208, 58, 58, 58, 32, 32, 32, 32, 32, 32, 256, 256, 256, 33,
@@ -1669,9 +1669,9 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1110: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_tag.u_copy0.q, 75, )
     1111: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_tag.u_copy1.q, 75, )
     1112: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_tag.u_copy2.q, 75, )
-    1113: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy0.q, 138, )
-    1114: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy1.q, 138, )
-    1115: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy2.q, 138, )
+    1113: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy0.q, 139, )
+    1114: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy1.q, 139, )
+    1115: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_window.u_copy2.q, 139, )
     1116: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_ring_error.u_copy0.q, 0, )
     1117: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_ring_error.u_copy1.q, 0, )
     1118: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_head.u_ring_error.u_copy2.q, 0, )
