@@ -2008,7 +2008,52 @@ module tb_readout;
     drain();
   endtask
 
-  localparam int DIRECTED_CASES = 20;
+  // an uplink core reset between a damaged record and its marker discards the burst and the
+  // marker, and the channels start again from a clean ring
+  task automatic case_ring_damage_reset();
+    bit ok;
+    int wait_cycles;
+    start_case(34);
+    hold_bursts('{7, 8}, '{60, 30}, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 3, 1, 2);
+    flip_ring(m_slots[1], 1, 40, 41);
+    pause_until = 0;
+    wait_cycles = 0;
+    while (!(m_slots.size() != 0 && m_slots[0].data_done) && wait_cycles < 10 * FRAME) begin
+      step();
+      wait_cycles++;
+    end
+    if (m_slots.size() == 0 || !m_slots[0].data_done || !m_slots[0].damaged) begin
+      fail("damaged record of channel 7 not sent as planned");
+    end
+    pause_until = cycle + 20 * FRAME;
+    pulse_core  = 1'b1;
+    step();
+    run_to_enable();
+    step();
+    if (m_slots.size() != 0 || core_clears != 1) fail("core reset did not discard the held bursts");
+    pause_until = 0;
+    run_frames(2);
+    if (markers_ring != 0) fail("marker of a discarded burst sent");
+    if (ring_pulses_seen != ring_pulses_due) begin
+      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
+           ));
+    end
+    ring_watch = 1'b0;
+    ring_flipped.delete();
+    ring_double.delete();
+
+    for (int c = 7; c <= 8; c++) add_packet(c, 45);
+    drain();
+  endtask
+
+  localparam int DIRECTED_CASES = 21;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -2029,7 +2074,8 @@ module tb_readout;
       "link_fill",
       "ring_upset",
       "ring_damage",
-      "ring_damage_cut"
+      "ring_damage_cut",
+      "ring_damage_reset"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -2057,6 +2103,7 @@ module tb_readout;
       17: case_ring_upset();
       18: case_ring_damage();
       19: case_ring_damage_cut();
+      20: case_ring_damage_reset();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
