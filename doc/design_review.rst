@@ -222,12 +222,13 @@ queue of bursts, and the new specification was reviewed in the same way.
        gave a double-bit error after its header had gone out, with no stated
        outcome.
      - medium
-     - None in the data path: two upsets in one word while it is held lie
-       outside the single-upset model, and the record length has gone out
-       before most words are read. The specification states that the data is
-       sent as stored with no marker, and every ring word read with an error,
+     - The record length has gone out before most words are read, so the
+       record cannot be cut. A double-bit word that holds record bytes marks
+       the record damaged instead, and a marker with reason ``0x04`` follows
+       it before the burst is released. Every ring word read with an error,
        single or double, counts as a staging disagreement.
-     - ``make test TEST=readout`` (``ring_upset``)
+     - ``make test TEST=readout`` (``ring_upset``, ``ring_damage``,
+       ``ring_damage_cut``, ``ring_damage_reset``)
    * - 20
      - An uplink core reset with only the tag of a record header sent left it
        open whether the length and header CRC were sent or zeroed, while the
