@@ -252,6 +252,7 @@ module kk_readout_sva
   logic            [                8:0]      taken;
   held_t                                      oldest;
   logic                                       oldest_cut;
+  logic                                       damaged;
   logic                                       pulled;
   logic                                       pulled_last;
   logic                                       pop;
@@ -264,9 +265,16 @@ module kk_readout_sva
       (done_valid && held_entry[done_channel] == held_head && cut[done_channel]);
   assign pulled = rec_head_o.valid && (rec_pull_i.take != '0 || rec_pull_i.done);
   assign pulled_last = pulled && rec_pull_i.done;
-  assign pop = pulled_last && !(rec_head_o.kind == KK_REC_DATA && oldest_cut);
+  // the record being sent, marked by a double-bit ring word
+  assign damaged = u_stage.u_head.window_q.damaged;
+  assign pop = pulled_last && !(rec_head_o.kind == KK_REC_DATA && (oldest_cut || damaged));
   assign dropped = oldest.commit - oldest.start - kk_bptr_t'(data_sent);
-  assign marker_bytes = {KK_MARK_DED, dropped[15:8], dropped[7:0], 8'h00};
+  assign marker_bytes = {
+    damaged ? KK_MARK_RING_DED : KK_MARK_DED,
+    oldest_cut ? dropped[15:8] : 8'h00,
+    oldest_cut ? dropped[7:0] : 8'h00,
+    8'h00
+  };
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -334,7 +342,7 @@ module kk_readout_sva
   a_marker_cut :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n || core_clear_o)
       rec_head_o.valid && rec_head_o.kind == KK_REC_MARKER |->
-      oldest_cut && rec_head_o.length == 8'(KK_MARK_BYTES) && marker_ok == '1);
+      (oldest_cut || damaged) && rec_head_o.length == 8'(KK_MARK_BYTES) && marker_ok == '1);
 
 endmodule
 
