@@ -246,7 +246,11 @@ Buffer banks
 ------------
 
 Four single-port banks hold 72-bit words: 64 data bits and 8 check bits of a
-Hsiao (72,64) SEC-DED code. Each bank serves at most one access per cycle in
+Hsiao (72,64) SEC-DED code. Check bit j has the unit column ``1 << j``. Data bit i,
+for i below 56, has the i-th eight-bit value of weight three in ascending
+order (``0x07``, ``0x0B``, ``0x0D``, ...), and data bit 56 + r has ``0x1F``
+rotated left by r bits. The syndrome is the XOR of the columns of the flipped
+bits. Each bank serves at most one access per cycle in
 this order: the staging engine's read, then one ingest write (round-robin over
 the channels whose oldest queued word maps to that bank), then the scrubber.
 
@@ -528,7 +532,10 @@ read in the cycle of an uplink core reset, damages nothing.
 A damaged record is followed by a marker with reason ``0x04``. It is selected
 like the marker that follows a cut record: records of other sources may come
 between, no record of a later burst comes before it, and the burst keeps its
-queue entry and its ring words until the marker has been taken. A record that
+queue entry and its ring words until the marker has been taken. The damage is
+found while the record is sent, but because the burst stays the oldest held
+burst, step 4 of record selection chooses its marker at the first boundary
+after the record at which steps 1 to 3 choose nothing. A record that
 is both cut and damaged is followed by this one marker only, which carries the
 bytes dropped by the cut. The marker of a damaged record that was not cut
 carries zero bytes dropped. Damage changes neither the record's length and
@@ -633,13 +640,18 @@ a loss. Every burst gives at most one data record and at most one marker with
 reason ``0x01`` or ``0x04``, in that order, and no record of a later burst
 comes before them. Among the data records and the markers of these two
 reasons, the one that follows a data record is therefore either the marker of
-the same burst or a record of a later burst. The packets that end in a data
-record are whole once that next record has been seen and is not a marker with
-reason ``0x04``.
+the same burst or a record of a later burst. An idle record is chosen only
+when no marker is due. The packets that end in a data record are whole once
+the next data record, marker with reason ``0x01``, or idle record has been
+seen. They are discarded if a marker with reason ``0x04`` or ``0x03`` comes
+first.
 
-On a marker with reason ``0x01``, ``0x02`` or ``0x03`` the back end discards the
+On a marker with reason ``0x01`` or ``0x02`` the back end discards the
 channel's packet in progress and expects the channel's next data to begin at a
-packet start. On a marker with reason ``0x04`` it discards every packet with a
+packet start. On the markers with reason ``0x03`` it does the same for every
+channel and also discards every packet that is not yet whole, because the data
+record in flight at an uplink core reset is completed with zero bytes and the
+marker of a damaged record that has not begun is dropped with its burst. On a marker with reason ``0x04`` it discards every packet with a
 byte in the damaged record, and the channel's data after that record up to its
 next data record with the start flag, because a length byte in the damaged
 bytes cannot be trusted.
@@ -1149,21 +1161,32 @@ A SEC-DED word that is rewritten every cycle cannot correct a double-bit
 error, and re-encoding the data as read would hide it. Such a word is written
 back poisoned instead: its data bits as read, with the check bits of that data
 with bits 0 and 1 inverted. Its syndrome is then ``0x03``, which every decoder
-of the block reads as a double-bit error. Codeword bits 0 to 63 hold the data
-and bits 64 to 71 hold check bits 0 to 7. In a bank, ingest or ring word the
-byte at region address 8w + k lies in bits 63 - 8k down to 56 - 8k. In a
-priority-queue entry message byte k lies in bits 8k + 7 down to 8k, and the
-bytes past a status message are zero. Poisoning applies to the open and roll-back words of every ingest channel
-and to the entries of the priority queue.
+of the block reads as a double-bit error. Poisoning applies to the open and
+roll-back words of every ingest channel and to the entries of the priority
+queue.
 
-A double-bit upset of one of these words in cycle t is counted like a
-single-bit one, once, as a disagreement in the cycle given above. A word
-whose syndrome is exactly ``0x03`` is not counted again, so a poisoned word
-counts nothing while it stays poisoned. A word stays poisoned while bytes are
-written into it and when a commit or a roll-back copies it. It is clean again
-only when it is cleared, when a clean word replaces it, or, for an ingest open
-word, when the first byte of a new word is written into it, because the rest
-of the register then holds no byte that is used.
+Codeword bits 0 to 63 hold the data and bits 64 to 71 hold check bits 0 to 7.
+In a bank, ingest or ring word the byte at region address 8w + k lies in bits
+63 - 8k down to 56 - 8k. In a priority-queue entry message byte k lies in bits
+8k + 7 down to 8k, and the bytes past a status message are zero. The code's
+parity-check columns are given under Buffer banks.
+
+A word whose syndrome in cycle t shows a double-bit error is poisoned at the
+edge that ends cycle t, whatever that cycle writes into it, and so is every
+copy taken from it in cycle t (a commit or a roll-back between the two ingest
+words, or a priority message taken by the frame builder). A word stays
+poisoned while bytes are written into it and when a commit or a roll-back
+copies it. It is clean again only when it is cleared, when a clean word
+replaces it, or, for an ingest open word, when the first byte of a new word is
+written into it, because the rest of the register then holds no byte that is
+used.
+
+A double-bit upset in cycle t is counted as a disagreement once, like a
+single-bit one, in the cycle given above. A word whose syndrome is exactly
+``0x03`` is never counted, so a poisoned word counts nothing while it stays
+poisoned. A double-bit upset whose two columns add up to ``0x03`` (check bits
+0 and 1, or data bits 2 and 3, for example) therefore poisons the word without
+being counted.
 
 A poisoned ingest word that is completed is queued and written to its bank as
 it is, and one read through the bypass is returned as it is. The staging engine
@@ -1172,14 +1195,22 @@ the burst before it, with a marker, as under Double-bit error cut. Every burst
 that reads the word is cut there until the word is written over in the next
 lap of the region.
 
-A priority queue entry that is poisoned when the frame builder takes it is sent
-as a damaged message: 8 bytes, byte 0 ``0x00`` and bytes 1 to 7 as stored. The
-back end discards it. A message that the entry held is thus lost but never sent
+The frame builder copies a priority message whole, and pops its entry, in the
+cycle in which it chooses the message's record, and the header's length is
+taken from that copy. An entry that is poisoned in that cycle is sent as a
+damaged message: 8 bytes, byte 0 ``0x00`` and bytes 1 to 7 as stored. The back
+end discards it. A message that the entry held is thus lost but never sent
 changed, and it is not counted in ``SC_LOST``.
 
 The agent's stored request and reply are decoded and written back in every
-cycle too. A double-bit error there clears the stored request, as a reset
-does, so the next request executes.
+cycle too. A double-bit error there in cycle t clears both at the edge that
+ends cycle t, as a reset does, and is counted once. A request checked for a
+duplicate in cycle t is then executed as a new request, never answered from
+the damaged store.
+
+A further upset of a poisoned word can turn its syndrome into that of a
+single-bit error, which is then corrected into a clean word with the wrong
+data. That takes three upsets in one word, as it does for a bank word.
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -1379,9 +1410,13 @@ Concurrent requests
    * - double-bit errors in several words of one burst
      - the first one in stream order, from the word holding P and wrapping at
        the end of the channel's region, sets the cut
-   * - double-bit errors in several ring words of one record, or in a ring
-       word of a cut record
-     - one marker with reason ``0x04`` follows the record
+   * - double-bit errors in several ring words that hold bytes of one record
+       (of the cut length for a cut record)
+     - one marker with reason ``0x04`` follows the record, with the cut's
+       bytes dropped if it was cut
+   * - damaged record whose marker has not begun, and an uplink core reset
+     - the marker is dropped with the burst, and the back end discards the
+       record's packets on the core-reset markers
    * - reply and status message queued in one cycle
      - the reply first
    * - pop and a new message meeting a full queue in one cycle
