@@ -1244,8 +1244,8 @@ class DedIngest(Scenario):
     name = "ded_ingest"
     frames = 3000
     # channel, first frame, whether the pair reads as poisoned without being counted, and the
-    # bursts that the word must cut
-    open_flips = ((2, 500, False, 1), (9, 1000, True, 1), (17, 1100, False, 2))
+    # bursts that the word must cut (none for a flip between words, which the next byte cleans)
+    open_flips = ((2, 500, False, 1), (9, 1000, True, 1), (10, 1050, False, 0), (17, 1100, False, 2))
     rollback_flip = (5, 1400)
     # channel, kind and frame of flips of one bit
     single_flips = ((13, ACT_OPEN, 1700), (13, ACT_ROLLBACK, 1760), (20, ACT_OPEN, 1820),
@@ -1293,9 +1293,10 @@ class DedIngest(Scenario):
         return sum(1 for n, index, _ in run.uplink.word_poison.cuts if index == channel and FRAME_CYCLES * n > cycle)
 
     def _open_works(self, run, channel, cycle, cuts):
-        log = run.uplink.word_poison.log
-        return ((cycle, channel, ACT_OPEN, "poisoned") in [entry[:4] for entry in log]
-                and self._cuts_after(run, channel, cycle) >= cuts)
+        outcome = (cycle, channel, ACT_OPEN, "poisoned" if cuts else "empty")
+        found = self._cuts_after(run, channel, cycle)
+        return (outcome in [entry[:4] for entry in run.uplink.word_poison.log]
+                and (found >= cuts if cuts else found == 0))
 
     def _rollback_works(self, run, channel, cycle):
         copied = [entry for entry in run.uplink.word_poison.log
