@@ -273,3 +273,90 @@ queue of bursts, and the new specification was reviewed in the same way.
      - No request after T, data of every earlier request dropped, backlog 0 at
        T, and the core clear listed as an input of the staging engine.
      - ``make test TEST=readout`` (``core_reset``)
+
+Double-bit handling review
+--------------------------
+
+Double-bit errors in the staging ring, the ingest's open and roll-back words
+and the priority queue were passed on as stored. The specification was changed
+to mark them (a damaged-record marker, poisoned words and a damaged priority
+message, with rules for the back end), and the new text was reviewed in the
+same way before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - A damaged record, or the zero-filled record in flight at an uplink
+       core reset, was followed only by core-reset markers and then by a new
+       data record, which made its packets whole under the back-end rules.
+     - high
+     - On the core-reset markers the back end discards every packet that is
+       not yet whole, of every channel.
+     - ``python3 -m pytest model/test_fel.py`` (back-end rules)
+   * - 27
+     - A double-bit upset in the cycle of a commit, of a byte write or of a
+       duplicate request had no outcome, and one reading sent the stored reply
+       changed.
+     - high
+     - A word with a double-bit error in cycle t is poisoned at the end of t,
+       and so is every copy taken from it in t. A duplicate checked in that
+       cycle executes as a new request.
+     - ``make test TEST=ingest_buf``, ``make test TEST=control``
+   * - 28
+     - Record selection works from the state sampled at the enable, so it
+       could not choose the marker of a record found damaged later in the same
+       payload.
+     - medium
+     - The burst stays the oldest held burst, so step 4 chooses its marker at
+       the first boundary at which steps 1 to 3 choose nothing.
+     - ``make test TEST=readout`` (``ring_damage``); top-level ``ded_ring``
+   * - 29
+     - A channel whose last record is followed only by idle records never had
+       its packets made whole.
+     - medium
+     - An idle record also makes earlier packets whole, because it is chosen
+       only when no marker is due.
+     - ``python3 -m pytest model/test_fel.py`` (back-end rules)
+   * - 30
+     - Many double-bit upsets (data bits 2 and 3, for example) give syndrome
+       ``0x03``, which the text both counted once and never counted, and the
+       parity-check columns were not given.
+     - medium
+     - Syndrome ``0x03`` is never counted, and the columns are given under
+       Buffer banks. A third upset in a poisoned word can still be corrected
+       into a wrong clean word, as for a bank word.
+     - ``make test TEST=ingest_buf``, ``make test TEST=control``
+   * - 31
+     - A priority entry poisoned between the choice of its record and the take
+       of its payload would have sent an 8-byte payload under a 5-byte header.
+     - medium
+     - The builder copies the whole message, and pops it, in the cycle in
+       which it chooses the record, and the length comes from that copy.
+     - ``make test TEST=control``; top-level ``ded_prio``
+   * - 32
+     - The table of requests that meet said that any double-bit ring word of a
+       cut record gives a ``0x04`` marker, against the text.
+     - medium
+     - The row names ring words that hold bytes of the cut length.
+     - ``make test TEST=readout`` (``ring_damage_cut``)
+   * - 33
+     - After a double-bit error in the agent's stored words their write-back
+       and count were not stated, so the error could count in every cycle.
+     - medium
+     - Both words are cleared at the end of the cycle, and the error counts
+       once.
+     - ``make test TEST=control``
+   * - 34
+     - After a damaged record the back end waits for the channel's next start
+       flag, up to seven more records (about 1 KiB at 128-byte bursts).
+     - low
+     - None. This is lost data, never changed data, after two upsets in one
+       ring word.
+     - listed in the known issues
