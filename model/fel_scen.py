@@ -536,10 +536,12 @@ class Ded(Scenario):
     name = "ded"
     frames = 3000
     late_clear = None
+    first_read = 400
+    flips_after = (600, 1500)
 
     def setup(self, run):
-        run.read(400, counter_address("SRAM_SBE"))
-        run.read(406, counter_address("SRAM_DED"))
+        run.read(self.first_read, counter_address("SRAM_SBE"))
+        run.read(self.first_read + 6, counter_address("SRAM_DED"))
         run.read(run.frames - 60, counter_address("SRAM_SBE"))
         if self.late_clear:
             run.write(self.late_clear, counter_address("SRAM_DED"), 0, "clear SRAM_DED")
@@ -558,7 +560,8 @@ class Ded(Scenario):
         return None
 
     def targets(self, run):
-        return ((run.build.channels - 3, 600, 0), (1, 1500, 2))
+        light, backlogged = self.flips_after
+        return ((run.build.channels - 3, light, 0), (1, backlogged, 2))
 
     def profile(self, run, channel):
         return "light" if channel == run.build.channels - 3 else "backlogged"
@@ -794,6 +797,14 @@ class DedBurst32(Ded):
         configure_bursts(run, 32)
 
 
+# short enough for the synthesized netlist
+class DedShort(Ded):
+    name = "ded_short"
+    frames = 300
+    first_read = 20
+    flips_after = (40, 100)
+
+
 class CoreResetBurst32(CoreReset):
     name = "core_reset_burst32"
 
@@ -985,7 +996,7 @@ class SeuCounters(AllChannels):
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    Burst64, DedBurst32, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign, SeuAlarm,
+    Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign, SeuAlarm,
     SeuCounters)}
 
 
