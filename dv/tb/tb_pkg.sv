@@ -7,10 +7,11 @@ package tb_pkg;
     CheckBcnt,
     CheckReset,
     CheckAlarm,
+    CheckKnown,
     CheckFigure
   } check_e;
 
-  localparam int CheckKinds = 7;
+  localparam int CheckKinds = 8;
   localparam int MessageLimit = 30;
 
   // meta.hex entries
@@ -40,6 +41,7 @@ package tb_pkg;
       CheckBcnt: return "bunch counter";
       CheckReset: return "reset outputs";
       CheckAlarm: return "upset alarm";
+      CheckKnown: return "known outputs";
       default: return "figures";
     endcase
   endfunction

@@ -335,6 +335,22 @@ module tb_top;
                     up_data_o, fc_o, dl_user_valid_o));
   endtask
 
+  // The netlist starts from unknown register values, so every output is checked
+  // in reset and in every cycle from the release of rst_ni to the end of a pass.
+  // The user bits count only while they are valid.
+  task automatic check_outputs_known(input int at);
+    bit known;
+    known = !$isunknown({up_data_o, up_frame_o, fc_o, bcnt_o, dl_user_valid_o, dl_locked_o, seu_alarm_o})
+        && !(dl_user_valid_o && $isunknown(dl_user_o));
+    if (known) begin
+      check(CheckKnown, 1'b1, "");
+    end else begin
+      check(CheckKnown, 1'b0, $sformatf(
+            "cycle %0d: output unknown: frame %b data %h fc %h bcnt %h user %b/%h locked %b alarm %b", at,
+            up_frame_o, up_data_o, fc_o, bcnt_o, dl_user_valid_o, dl_user_o, dl_locked_o, seu_alarm_o));
+    end
+  endtask
+
   // Inputs go on with the vectors after a reset in mid-traffic, so the block must
   // ignore them until cycle 0. rst_ni is released in mid-cycle, and cycle 0
   // starts at the second rising edge after it.
@@ -351,9 +367,11 @@ module tb_top;
       end
     end
     reset_outputs_quiet();
+    check_outputs_known(-2);
     rst_ni = 1'b1;
     @(posedge clk_i);
     @(negedge clk_i);
+    check_outputs_known(-1);
     if (traffic_from >= 0) begin
       u_fe.drive(traffic_from + ResetCycles);
       u_dl.drive(traffic_from + ResetCycles);
@@ -378,6 +396,7 @@ module tb_top;
     checking = 1'b1;
     for (cycle = 0; cycle < last; cycle++) begin
       @(negedge clk_i);
+      check_outputs_known(cycle);
       u_up.sample(cycle);
       if (cycle < cycles) begin
         u_fc.sample(cycle);
