@@ -41,7 +41,9 @@ EQUIVALENCE = {
 
 GATES = {
     "result": r"(\S+) on the netlist from unknown state: (\d+) passed, (\d+) failed",
-    "time": r"gate-level test (\d+) s",
+    "known": r"known outputs (\d+) passed, (\d+) failed",
+    "cells": r"cell models (from Liberty, equal to the kit's in [1-9]\d* four-state checks|of the kit)",
+    "time": r"gate-level test (\d+) s, (\d+) cycles, (\d+) cycles a minute",
 }
 
 
@@ -123,6 +125,10 @@ def check_top(build, top, problems):
         passed, failed = int(value(gates, "result", 1)), int(value(gates, "result", 2))
         if failed > 0 or passed == 0:
             problems.add(gates_path, "%d passed, %d failed" % (passed, failed))
+    if gates is not None and value(gates, "known") is not None:
+        passed, failed = int(value(gates, "known", 0)), int(value(gates, "known", 1))
+        if failed > 0 or passed == 0:
+            problems.add(gates_path, "known outputs %d passed, %d failed" % (passed, failed))
     return summary, gates
 
 
