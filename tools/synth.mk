@@ -7,7 +7,7 @@ CORES      ?= $(shell nproc)
 NUM_CORES  ?= $(CORES)
 PYTHON     ?= python3
 SEED       ?= 1
-GATE_TEST  ?= e2e_one_channel
+GATE_TEST  ?= ded_short
 EQUIV_WALL ?= 7200
 
 SHELL := /bin/bash
@@ -196,40 +196,69 @@ pnr-unit:
 units-synth: $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt)
 	@for unit in $(UNITS); do awk 'NR <= 4' $(BUILD_DIR)/$$unit/reports/summary.txt; done
 
-# the synthesized netlist in the simulator, from unknown register values, through one top-level test
-GATES_DIR  := $(BUILD_DIR)/$(TOP)/gates
-TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) $(MACRO_MODEL) model/fel.py dv/tests/tests.tsv
+# the synthesized netlist in the simulator, from unknown register values, through one top-level test.
+# GATE_CELLS=liberty simulates each cell by its Liberty function, once syn/cell_models.py's
+# bench has found those models equal to the kit's in four states; GATE_CELLS=kit takes the
+# kit's own models.
+GATE_CELLS   ?= liberty
+GATE_THREADS ?= $(NUM_CORES)
+GATES_DIR    := $(BUILD_DIR)/$(TOP)/gates
+TB_SOURCES   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f model/*.py) $(MACRO_MODEL) dv/tests/tests.tsv \
+                syn/cell_models.py
 
 gates: $(GATES_DIR)/result.txt
 	@cat $<
 
 $(GATES_DIR)/result.txt: $(call NETLIST,$(TOP)) $(TB_SOURCES)
-	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/vec $(GATES_DIR)/out
-	@echo "gate-level $(GATE_TEST) on $(TOP)"
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/vec $(GATES_DIR)/out $(GATES_DIR)/cells
+	@echo "gate-level $(GATE_TEST) on $(TOP), $(GATE_CELLS) cell models"
 	@model=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" {print $$2}' dv/tests/tests.tsv); \
 	plusargs=$$(awk -F'\t' '$$1 == "$(GATE_TEST)" && $$4 != "-" {print $$4}' dv/tests/tests.tsv); \
 	[ -n "$$model" ] || { echo "gates: no test $(GATE_TEST) in dv/tests/tests.tsv" >&2; exit 1; }; \
 	$(PYTHON) model/fel.py vectors $$model --seed $(SEED) --out $(GATES_DIR)/vec \
 	  > $(GATES_DIR)/model.log 2>&1 || { tail $(GATES_DIR)/model.log; exit 1; }; \
+	case "$(GATE_CELLS)" in \
+	  liberty) \
+	    $(PYTHON) syn/cell_models.py --liberty $(SLOW_LIBS) --netlist $(call NETLIST,$(TOP)) \
+	      --out $(GATES_DIR)/cells/cells.v --bench $(GATES_DIR)/cells/check.sv \
+	      > $(GATES_DIR)/cells/models.log 2>&1 || { cat $(GATES_DIR)/cells/models.log; exit 1; }; \
+	    ( cd $(GATES_DIR)/cells && poppy sim check.sv $(addprefix -v ,$(CELL_MODELS)) --top cell_models_check \
+	      -nospecify --seed $(SEED) > check.log 2>&1 ); status=$$?; \
+	    checks=$$(sed -n 's/^cell models: \([0-9]*\) checks, 0 differences$$/\1/p' $(GATES_DIR)/cells/check.log); \
+	    if [ $$status -ne 0 ] || [ -z "$$checks" ] || [ "$$checks" -eq 0 ]; then \
+	      grep -v warning $(GATES_DIR)/cells/check.log | tail -20; \
+	      echo "gates: the Liberty cell models differ from the kit's (exit $$status)" >&2; exit 1; fi; \
+	    cells="cell models from Liberty, equal to the kit's in $$checks four-state checks";; \
+	  kit) cells="cell models of the kit";; \
+	  *) echo "gates: GATE_CELLS must be liberty or kit" >&2; exit 1;; \
+	esac; \
 	{ echo "+define+KK_GATES"; echo "+incdir+$(CURDIR)/dv/tb"; \
 	  echo "$(CURDIR)/rtl/kk_pkg.sv"; \
-	  for model in $(CELL_MODELS); do echo "-v $$model"; done; \
+	  if [ "$(GATE_CELLS)" = liberty ]; then echo "$(abspath $(GATES_DIR))/cells/cells.v"; \
+	  else for model in $(CELL_MODELS); do echo "-v $$model"; done; fi; \
 	  echo "$(CURDIR)/$(MACRO_MODEL)"; \
 	  echo "$(abspath $(call NETLIST,$(TOP)))"; \
 	  echo "-F $(CURDIR)/dv/tb/tb.f"; } > $(GATES_DIR)/sim.f; \
 	start=$$(date +%s); \
-	cd $(GATES_DIR) && poppy sim -f sim.f --top tb_top --seed $(SEED) -nospecify --threads $(NUM_CORES) --status status.txt \
-	  +VEC=$(abspath $(GATES_DIR))/vec +OUT=$(abspath $(GATES_DIR))/out \
+	cd $(GATES_DIR) && poppy sim -f sim.f --top tb_top --seed $(SEED) -nospecify --threads $(GATE_THREADS) \
+	  --status status.txt +VEC=$(abspath $(GATES_DIR))/vec +OUT=$(abspath $(GATES_DIR))/out \
 	  +SEED=$(SEED) $$plusargs > sim.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' sim.log | tail -1); \
-	if [ $$status -ne 0 ] || [ -z "$$summary" ] || ! echo "$$summary" | grep -q ' 0 failed$$'; then \
+	known=$$(sed -n 's/^  known outputs: \([0-9]* passed, [0-9]* failed\)$$/\1/p' sim.log | tail -1); \
+	cycles=$$(sed -n 's/^vectors: \([0-9]*\) cycles,.*/\1/p' sim.log | head -1); \
+	if [ $$status -ne 0 ] || [ -z "$$summary" ] || [ -z "$$known" ] || [ -z "$$cycles" ] || \
+	  ! echo "$$summary" | grep -q ' 0 failed$$'; then \
 	  tail -20 sim.log; echo "gates: $(GATE_TEST) failed on the netlist (exit $$status)" >&2; exit 1; fi; \
 	{ echo "$(GATE_TEST) on the netlist from unknown state: $$summary"; \
-	  echo "gate-level test $$(( $$(date +%s) - start )) s"; } > result.txt
+	  echo "known outputs $$known"; \
+	  echo "$$cells"; \
+	  echo "gate-level test $$seconds s, $$cycles cycles, $$(( cycles * 60 / (seconds > 0 ? seconds : 1) )) cycles a minute"; \
+	} > result.txt
 
 # the block: the full design synthesized, proved and simulated, and each unit laid out and proved.
-# Goals run side by side, two threads each, within CORES. The units go first, and the
-# gate-level test, which takes far longer than any unit, goes last.
+# Goals run side by side, two threads each, within CORES. The units go first and the
+# gate-level test last.
 PNR_JOBS    := $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 PNR_THREADS := $(shell echo $$(( $(CORES) / $(PNR_JOBS) )))
 PNR_GOALS   := $(foreach unit,$(UNITS),$(BUILD_DIR)/$(unit)/reports/summary.txt \
