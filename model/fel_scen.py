@@ -996,8 +996,8 @@ class SeuCounters(AllChannels):
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign, SeuAlarm,
-    SeuCounters)}
+    Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign,
+    SeuAlarm, SeuCounters)}
 
 
 # payload modes, downlink PRBS check and bank counters
