@@ -24,10 +24,12 @@ module kk_prio_queue
   localparam int unsigned EntryBytes = KK_WORD_BYTES;
   localparam int unsigned FillBytes = 3;
   localparam int unsigned FillFirst = KK_REPLY_BYTES - FillBytes;
+  localparam int unsigned DamagedBytes = EntryBytes;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [EntryBytes-1:0][7:0] entry_t;
+  typedef logic [KK_CHECK_W-1:0] check_t;
 
   typedef struct packed {
     index_t head;
@@ -50,9 +52,12 @@ module kk_prio_queue
   kk_code_t              code_q            [Depth];
   kk_code_t              code_d            [Depth];
   entry_t                entry             [Depth];
-  entry_t                entry_next        [Depth];
+  entry_t                entry_kept        [Depth];
   logic      [Depth-1:0] entry_sbe;
   logic      [Depth-1:0] entry_ded;
+  logic      [Depth-1:0] entry_error;
+  kk_code_t              reply_code;
+  kk_code_t              status_code;
 
   index_t                tail;
   index_t                status_slot;
@@ -61,6 +66,7 @@ module kk_prio_queue
   logic      [      1:0] drops;
   logic                  pop;
   entry_t                head_entry;
+  logic                  head_damaged;
 
   // admission
   // a message that finds the queue full is dropped even when a pop happens in the same
@@ -110,10 +116,25 @@ module kk_prio_queue
 
   assign lost_o = drops != '0 || pending_q.lost_extra;
 
+  // new messages, encoded before the slot is chosen
+  kk_secded_enc u_reply_enc (
+      .data_i(reply_i),
+      .code_o(reply_code)
+  );
+
+  kk_secded_enc u_status_enc (
+      .data_i(status_i),
+      .code_o(status_code)
+  );
+
   // message store, rewritten every cycle to repair single upsets
+  // an entry read with a double-bit error is written back poisoned, fill bytes included, until a
+  // new message replaces it
   for (genvar k = 0; k < Depth; k++) begin : g_entry
     kk_word_t data;
-    kk_code_t code;
+    kk_code_t kept_code;
+    check_t   syndrome;
+    check_t   poison;
 
     kk_secded_dec u_dec (
         .code_i(code_q[k]),
@@ -123,28 +144,36 @@ module kk_prio_queue
     );
 
     assign entry[k] = entry_t'(data);
+    assign syndrome = code_q[k][KK_WORD_W+:KK_CHECK_W] ^ kk_secded_pkg::kk_secded_check(
+        code_q[k][KK_WORD_W-1:0]
+    );
+    assign entry_error[k] = syndrome != '0 && syndrome != kk_secded_pkg::KK_SECDED_POISON;
 
     always_comb begin
-      entry_next[k] = entry[k];
+      entry_kept[k] = entry[k];
       if (pending_q.armed && pending_q.slot == index_t'(k)) begin
         for (int unsigned b = 0; b < FillBytes; b++) begin
-          entry_next[k][FillFirst+b] = fill_i[8*(FillBytes-1-b)+:8];
+          entry_kept[k][FillFirst+b] = fill_i[8*(FillBytes-1-b)+:8];
         end
-      end
-      if (reply_take && tail == index_t'(k)) begin
-        entry_next[k] = entry_t'(reply_i);
-      end
-      if (status_take && status_slot == index_t'(k)) begin
-        entry_next[k] = entry_t'(status_i);
       end
     end
 
     kk_secded_enc u_enc (
-        .data_i(kk_word_t'(entry_next[k])),
-        .code_o(code)
+        .data_i(kk_word_t'(entry_kept[k])),
+        .code_o(kept_code)
     );
 
-    assign code_d[k] = code;
+    assign poison = entry_ded[k] ? kk_secded_pkg::KK_SECDED_POISON : '0;
+
+    always_comb begin
+      code_d[k] = kept_code ^ {poison, KK_WORD_W'(0)};
+      if (reply_take && tail == index_t'(k)) begin
+        code_d[k] = reply_code;
+      end
+      if (status_take && status_slot == index_t'(k)) begin
+        code_d[k] = status_code;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_vote_ni) begin
       if (!rst_vote_ni) begin
@@ -165,18 +194,32 @@ module kk_prio_queue
     end
   end
 
+  // a poisoned head goes out whole as a damaged message, whatever its type byte reads
+  assign head_damaged = entry_ded[pointers_q.head];
+
   always_comb begin
     msg_o = '0;
-    msg_o.length = head_entry[0] == KK_MSG_STATUS ? 5'(KK_STATUS_BYTES) : 5'(KK_REPLY_BYTES);
     for (int unsigned b = 0; b < EntryBytes; b++) begin
       msg_o.bytes[b] = head_entry[b];
+    end
+    if (head_damaged) begin
+      msg_o.length   = 5'(DamagedBytes);
+      msg_o.bytes[0] = KK_MSG_DAMAGED;
+    end else if (head_entry[0] == KK_MSG_STATUS) begin
+      msg_o.length = 5'(KK_STATUS_BYTES);
+    end else begin
+      msg_o.length = 5'(KK_REPLY_BYTES);
     end
   end
 
   assign valid_o = pointers_q.count != '0;
   assign count_o = pointers_q.count;
-  // a corrected entry is an upset like a disagreeing copy
-  assign mismatch_o = pointers_mismatch || pending_mismatch || (|entry_sbe) || (|entry_ded);
+  // a corrected or newly poisoned entry is an upset like a disagreeing copy
+  assign mismatch_o = pointers_mismatch || pending_mismatch || (|entry_error);
+
+  // every nonzero syndrome is already in entry_error
+  logic unused_queue;
+  assign unused_queue = ^entry_sbe;
 
 `ifndef SYNTHESIS
   logic rst_vote_n;
@@ -196,8 +239,33 @@ module kk_prio_queue
   a_lost_extra_alone :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) pending_q.lost_extra |-> drops == '0);
 
-  a_no_double_upset :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) entry_ded == '0);
+  a_damaged_head :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      valid_o && head_damaged |-> msg_o.length == 5'(DamagedBytes) &&
+      msg_o.bytes[0] == KK_MSG_DAMAGED);
+
+  a_message_type :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      valid_o |-> msg_o.bytes[0] inside {KK_MSG_REPLY, KK_MSG_STATUS, KK_MSG_DAMAGED});
+
+  for (genvar k = 0; k < Depth; k++) begin : g_entry_check
+    check_t written_syndrome;
+    logic   replaced;
+
+    assign written_syndrome = code_d[k][KK_WORD_W+:KK_CHECK_W] ^ kk_secded_pkg::kk_secded_check(
+        code_d[k][KK_WORD_W-1:0]
+    );
+    assign replaced = reply_take && tail == index_t'(k) ||
+        status_take && status_slot == index_t'(k);
+
+    a_written_poisoned :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        entry_ded[k] && !replaced |-> written_syndrome == kk_secded_pkg::KK_SECDED_POISON);
+
+    a_written_clean :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        !entry_ded[k] || replaced |-> written_syndrome == '0);
+  end
 
   a_order :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

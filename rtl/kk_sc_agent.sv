@@ -93,6 +93,7 @@ module kk_sc_agent
   logic        [              7:0] crc;
   logic                            check_valid;
   logic                            execute;
+  logic                            replay;
   logic                            access;
   logic                            matches_stored;
 
@@ -103,6 +104,8 @@ module kk_sc_agent
   stored_t                         stored_next;
   logic                            stored_sbe;
   logic                            stored_ded;
+  logic        [   KK_CHECK_W-1:0] stored_syndrome;
+  logic                            stored_error;
 
   logic        [             15:0] status_timer;
   logic        [             15:0] frame_number;
@@ -199,7 +202,7 @@ module kk_sc_agent
     if (access) begin
       exec_d.fill = 1'b1;
     end
-    events_d.duplicate = execute && exec_q.duplicate;
+    events_d.duplicate = replay;
   end
 
   kk_tmr_fsm #(
@@ -250,9 +253,11 @@ module kk_sc_agent
   assign duplicate_o = events_q.duplicate;
 
   // register access
-  // the duplicate test runs one cycle ahead to keep the codeword decode off the bus path
+  // the duplicate test runs one cycle ahead to keep the codeword decode off the bus path, and a
+  // stored request lost to a double-bit error in the issue cycle turns a replay into an access
   assign execute = exec_q.wait_count == ExecIssue;
-  assign access = execute && !exec_q.duplicate;
+  assign replay = execute && exec_q.duplicate && !stored_ded;
+  assign access = execute && !replay;
   assign matches_stored = stored.valid && stored.request == request_q;
 
   always_comb begin
@@ -271,8 +276,13 @@ module kk_sc_agent
       .ded_o (stored_ded)
   );
 
-  // a codeword with two flipped bits is dropped, and the next request then executes
+  // a codeword with two flipped bits is dropped and written back clean, as after a reset
   assign stored = stored_ded ? '0 : stored_t'(stored_data);
+
+  assign stored_syndrome = stored_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_pkg::kk_secded_check(
+      stored_code_q[KK_WORD_W-1:0]
+  );
+  assign stored_error = stored_syndrome != '0 && stored_syndrome != kk_secded_pkg::KK_SECDED_POISON;
 
   always_comb begin
     stored_next = stored;
@@ -396,8 +406,7 @@ module kk_sc_agent
   );
 
   assign mismatch_o = state_mismatch || request_mismatch || exec_mismatch || events_mismatch ||
-      timer_mismatch || frame_mismatch || seq_mismatch || queue_mismatch || stored_sbe ||
-      stored_ded;
+      timer_mismatch || frame_mismatch || seq_mismatch || queue_mismatch || stored_error;
 
   logic unused_agent;
   assign unused_agent = state_illegal ^ stored_sbe ^ reg_rsp_i.valid ^ (^stored.pad) ^
@@ -407,6 +416,11 @@ module kk_sc_agent
 `ifndef SYNTHESIS
   logic rst_vote_n;
   assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+
+  logic [KK_CHECK_W-1:0] written_syndrome;
+  assign written_syndrome = stored_code_d[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_pkg::kk_secded_check(
+      stored_code_d[KK_WORD_W-1:0]
+  );
 
   a_response_follows :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) access |=> reg_rsp_i.valid);
@@ -422,8 +436,12 @@ module kk_sc_agent
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       exec_q.wait_count != '0 || exec_q.fill |-> request_d == request_q);
 
-  a_no_stored_double :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) !stored_ded);
+  a_stored_written_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) written_syndrome == '0);
+
+  a_stored_double_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      stored_ded && !exec_q.fill |-> stored_code_d == '0);
 
   a_events_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) !(crc_error_o && abort_o));

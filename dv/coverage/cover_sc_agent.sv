@@ -25,5 +25,5 @@ bind kk_sc_agent cover_sc_agent u_cover_sc_agent (
     .in_request_i(state_q == ADDRESS || state_q == DATA || state_q == CHECK),
     .bad_frame_i (bad_frame),
     .duplicate_i (duplicate_o),
-    .replay_i    (execute && exec_q.duplicate)
+    .replay_i    (replay)
 );
