@@ -217,7 +217,7 @@ module kk_prio_queue
   // a corrected or newly poisoned entry is an upset like a disagreeing copy
   assign mismatch_o = pointers_mismatch || pending_mismatch || (|entry_error);
 
-  // every nonzero syndrome is already in entry_error
+  // single-bit errors are counted through entry_error
   logic unused_queue;
   assign unused_queue = ^entry_sbe;
 
