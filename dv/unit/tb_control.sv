@@ -398,6 +398,7 @@ module tb_control;
   longint unsigned access_cycle[$];
   bit alarm_trace[longint unsigned];
   longint unsigned reset_split_cycle[$];
+  int unsigned sc_mismatch_cycles = 0;
   msg_t none[$];
 
   // reference model of the agent, queue, register file, fast commands and monitor
@@ -995,6 +996,9 @@ module tb_control;
     end
     if (mon_reset_mismatch) begin
       reset_split_cycle.push_back(cycle);
+    end
+    if (sc_mismatch) begin
+      sc_mismatch_cycles++;
     end
   endtask
 
@@ -1799,44 +1803,67 @@ module tb_control;
     upset_active = 1'b0;
   endtask
 
-  // one flipped bit in a SEC-DED word of the agent, which rewrites it at the next edge
+  // flipped bits in a SEC-DED word of the agent, which rewrites it at the next edge
+  // words 0 to 3 are the queue's slots and word 4 the stored request, and the reference learns
+  // of a double-bit error as the word is read
   kk_code_t word_value;
 
-  task automatic upset_word(int word, int bit_index, longint unsigned target);
+  // a queued message whose word is read with two flipped bits goes out damaged, bytes as stored
+  function automatic msg_t damaged_message(msg_t message, kk_code_t flips);
+    msg_t damaged;
+    damaged = '0;
+    damaged.length = 5'd8;
+    for (int b = 1; b < 8; b++) begin
+      damaged.bytes[b] = (b < int'(message.length) ? message.bytes[b] : 8'h00) ^ flips[8*b+:8];
+    end
+    return damaged;
+  endfunction
+
+  task automatic upset_word_bits(int word, kk_code_t flips, longint unsigned target);
+    int position;
     at_cycle(target);
+    if ($countones(flips) == 2) begin
+      if (word < 4) begin
+        position = (word - int'(u_agent.u_queue.pointers_q.head) + 4) % 4;
+        if (position < m_queue.size()) begin
+          m_queue[position] = damaged_message(m_queue[position], flips);
+        end
+      end else begin
+        m_stored_valid = 1'b0;
+      end
+    end
     case (word)
       0: begin
-        word_value = u_agent.u_queue.code_q[0];
-        word_value[bit_index] ^= 1'b1;
+        word_value = u_agent.u_queue.code_q[0] ^ flips;
         force u_agent.u_queue.code_q[0] = word_value;
         #2 release u_agent.u_queue.code_q[0];
       end
       1: begin
-        word_value = u_agent.u_queue.code_q[1];
-        word_value[bit_index] ^= 1'b1;
+        word_value = u_agent.u_queue.code_q[1] ^ flips;
         force u_agent.u_queue.code_q[1] = word_value;
         #2 release u_agent.u_queue.code_q[1];
       end
       2: begin
-        word_value = u_agent.u_queue.code_q[2];
-        word_value[bit_index] ^= 1'b1;
+        word_value = u_agent.u_queue.code_q[2] ^ flips;
         force u_agent.u_queue.code_q[2] = word_value;
         #2 release u_agent.u_queue.code_q[2];
       end
       3: begin
-        word_value = u_agent.u_queue.code_q[3];
-        word_value[bit_index] ^= 1'b1;
+        word_value = u_agent.u_queue.code_q[3] ^ flips;
         force u_agent.u_queue.code_q[3] = word_value;
         #2 release u_agent.u_queue.code_q[3];
       end
       default: begin
-        word_value = u_agent.stored_code_q;
-        word_value[bit_index] ^= 1'b1;
+        word_value = u_agent.stored_code_q ^ flips;
         force u_agent.stored_code_q = word_value;
         #2 release u_agent.stored_code_q;
       end
     endcase
     upset_active = 1'b0;
+  endtask
+
+  task automatic upset_word(int word, int bit_index, longint unsigned target);
+    upset_word_bits(word, kk_code_t'(1) << bit_index, target);
   endtask
 
   // expected alarm values from cycle from on, one character per cycle
@@ -1954,6 +1981,223 @@ module tb_control;
 
     seu_loop = 1'b0;
     record_mode = 1'b1;
+    end_test();
+  endtask
+
+  // double-bit errors in the agent's SEC-DED words
+  localparam kk_code_t FlipsReply = (kk_code_t'(1) << 13) | (kk_code_t'(1) << 45);
+  localparam kk_code_t FlipsStatus = (kk_code_t'(1) << 20) | (kk_code_t'(1) << 33);
+  localparam kk_code_t FlipsPoison = (kk_code_t'(1) << 64) | (kk_code_t'(1) << 65);
+  localparam kk_code_t FlipsHeader = (kk_code_t'(1) << 10) | (kk_code_t'(1) << 28);
+  localparam kk_code_t FlipsEmpty = (kk_code_t'(1) << 3) | (kk_code_t'(1) << 50);
+  localparam kk_code_t FlipsStored = (kk_code_t'(1) << 5) | (kk_code_t'(1) << 40);
+  localparam kk_code_t FlipSingle = kk_code_t'(1) << 27;
+
+  function automatic int unsigned queue_slot(int position);
+    return (int'(u_agent.u_queue.pointers_q.head) + position) % QueueDepth;
+  endfunction
+
+  // messages popped since the mark, status messages left out unless asked for
+  task automatic take_messages(output msg_t messages[$], input bit with_status);
+    messages.delete();
+    for (int i = log_mark; i < popped.size(); i++) begin
+      if (with_status || popped[i].bytes[0] != 8'h02) begin
+        messages.push_back(popped[i]);
+      end
+    end
+  endtask
+
+  task automatic expect_counted(int unsigned from, int unsigned expected, string what);
+    expect_true(sc_mismatch_cycles - from == expected, $sformatf(
+                "%s: unit 9 disagreed in %0d cycles, expected %0d", what, sc_mismatch_cycles - from,
+                expected));
+  endtask
+
+  // a reply and three status messages held in the queue: two go out damaged and one is
+  // corrected, and the word poisoned through check bits 0 and 1 alone is never counted
+  task automatic test_poisoned_messages();
+    msg_t held[$];
+    msg_t expected[$];
+    msg_t got[$];
+    kk_code_t flips[4];
+    int reply_position;
+    int status_seen;
+    int unsigned counted;
+    logic [15:0] lost;
+    logic [15:0] value;
+    logic [7:0] status;
+    begin_test("poisoned_queue_messages");
+    hw_random = 1'b0;
+    monitor_random = 1'b0;
+    pop_enable = 1'b1;
+    write_register(AddrInterval, 16'd64);
+    read_register(AddrCounters + 16'(CntScLost), lost, status);
+    pop_enable = 1'b0;
+    mark_log();
+    send_request(4'h2, next_seq, AddrVersion, 16'h0000);
+    next_seq++;
+    drain();
+    while (m_queue.size() < QueueDepth) begin
+      @(posedge clk);
+    end
+
+    // one upset per message, in queue order
+    held = m_queue;
+    reply_position = -1;
+    status_seen = 0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (held[i].bytes[0] == 8'h01) begin
+        reply_position = i;
+        flips[i] = FlipsReply;
+      end else begin
+        flips[i] = status_seen == 0 ? FlipsStatus : status_seen == 1 ? FlipsPoison : FlipSingle;
+        status_seen++;
+      end
+    end
+    expect_true(reply_position >= 0 && status_seen == 3, "a reply and three status messages held");
+    counted = sc_mismatch_cycles;
+    for (int i = 0; i < QueueDepth; i++) begin
+      upset_word_bits(queue_slot(i), flips[i], cycle + 2);
+    end
+    wait_cycles(5 * FrameCycles);
+    expect_counted(counted, 3, "three upsets outside check bits 0 and 1");
+
+    for (int i = 0; i < QueueDepth; i++) begin
+      expected.push_back($countones(flips[i]) == 2 ? damaged_message(held[i], flips[i]) :
+                         held[i]);
+    end
+    pop_enable = 1'b1;
+    wait_cycles(6 * FrameCycles);
+    take_messages(got, 1'b1);
+    expect_true(got.size() >= QueueDepth, $sformatf("%0d messages sent", got.size()));
+    for (int i = 0; i < QueueDepth && i < got.size(); i++) begin
+      expect_true(got[i] == expected[i], $sformatf(
+                  "message %0d is %0d bytes %h, expected %0d bytes %h", i, got[i].length,
+                  got[i].bytes, expected[i].length, expected[i].bytes));
+    end
+    expect_true(got.size() > reply_position && got[reply_position].bytes[0] == 8'h00 &&
+                got[reply_position].length == 5'd8, "the reply went out as a damaged message");
+    read_register(AddrCounters + 16'(CntScLost), value, status);
+    expect_true(value == lost, $sformatf("SC_LOST %0d, was %0d", value, lost));
+    write_register(AddrInterval, 16'd1024);
+    end_test();
+  endtask
+
+  // the reply's fill bytes are written into an entry poisoned in the cycle after the access
+  task automatic test_poisoned_fill();
+    msg_t got[$];
+    msg_t reply;
+    longint unsigned w;
+    int unsigned counted;
+    int unsigned slot;
+    begin_test("poisoned_entry_with_fill_pending");
+    pop_enable = 1'b0;
+    drain();
+    mark_log();
+    reply = reply_bytes(next_seq, 4'h2, AddrId, 16'h4B46, 8'h00);
+    send_request(4'h2, next_seq, AddrId, 16'h0000);
+    next_seq++;
+    while (!m_exec_valid) begin
+      @(posedge clk);
+    end
+    w = m_exec_cycle;
+    slot = queue_slot(m_queue.size());
+    counted = sc_mismatch_cycles;
+    upset_word_bits(slot, FlipsHeader, w + 1);
+    expect_true(u_agent.u_queue.pending_q.armed && u_agent.u_queue.pending_q.slot == slot,
+                "the upset met the pending fill");
+    drain();
+    expect_counted(counted, 1, "double-bit error in the reply being filled");
+    pop_enable = 1'b1;
+    wait_cycles(4 * FrameCycles);
+    take_messages(got, 1'b0);
+    expect_true(got.size() == 1 && got[0] == damaged_message(reply, FlipsHeader), $sformatf(
+                "%0d messages, first %h", got.size(), got.size() != 0 ? got[0].bytes : '0));
+    end_test();
+  endtask
+
+  // an entry poisoned while empty is clean again once a new message replaces it
+  task automatic test_poisoned_empty_entry();
+    msg_t expected[$];
+    msg_t got[$];
+    int unsigned counted;
+    begin_test("poisoned_empty_entry_overwritten");
+    pop_enable = 1'b1;
+    drain();
+    expect_true(m_queue.size() == 0, "queue empty");
+    counted = sc_mismatch_cycles;
+    upset_word_bits(queue_slot(0), FlipsEmpty, cycle + 2);
+    wait_cycles(3 * FrameCycles);
+    expect_counted(counted, 1, "double-bit error in an empty entry");
+    mark_log();
+    expected.push_back(reply_bytes(next_seq, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    send_request(4'h2, next_seq, AddrVersion, 16'h0000);
+    next_seq++;
+    drain();
+    expect_replies(expected);
+    take_messages(got, 1'b1);
+    for (int i = 0; i < got.size(); i++) begin
+      expect_true(got[i].bytes[0] != 8'h00, $sformatf("message %0d went out damaged", i));
+    end
+    expect_counted(counted, 1, "nothing counted after the upset");
+    end_test();
+  endtask
+
+  // a double-bit error in the stored request clears it, so a retry executes again
+  task automatic test_stored_double_error();
+    msg_t got[$];
+    msg_t first;
+    longint unsigned w;
+    int unsigned counted;
+    int unsigned accesses;
+    logic [15:0] addr;
+    begin_test("stored_request_double_error");
+    pop_enable = 1'b1;
+    write_register(AddrCounters + 16'(CntScDuplicate), 16'h0000);
+    addr = AddrCounters + 16'(CntDlCorrected);
+    first = reply_bytes(next_seq, 4'h1, addr, 16'h5A5A, 8'h00);
+    mark_log();
+    send_request(4'h1, next_seq, addr, 16'h5A5A);
+    drain();
+    hw_saturate = 1'b1;
+    wait_cycles(20);
+    hw_saturate = 1'b0;
+    counted = sc_mismatch_cycles;
+    upset_word_bits(4, FlipsStored, cycle + 2);
+    send_request(4'h1, next_seq, addr, 16'h5A5A);
+    next_seq++;
+    drain();
+    take_replies(got);
+    expect_true(got.size() == 2 && got[0] == first && got[1] == first, "both replies");
+    expect_counted(counted, 1, "double-bit error in the stored request");
+    expect_read(addr, 16'd0, "counter cleared again, so the retry executed");
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'd0, "no duplicate counted");
+
+    // around the duplicate test and the access, the retry executes unless its replay came first
+    for (int offset = -2; offset <= 1; offset++) begin
+      send_request(4'h2, next_seq, AddrId, 16'h0000);
+      drain();
+      mark_log();
+      send_request(4'h2, next_seq, AddrId, 16'h0000);
+      next_seq++;
+      while (!m_exec_valid) begin
+        @(posedge clk);
+      end
+      w = m_exec_cycle;
+      accesses = access_cycle.size();
+      counted = sc_mismatch_cycles;
+      upset_word_bits(4, FlipsStored, w + longint'(offset));
+      drain();
+      expect_true((access_cycle.size() == accesses + 1 && access_cycle[$] == w) == (offset <= 0),
+                  $sformatf("upset %0d cycles from the access: retry executed %b", offset,
+                            access_cycle[$] == w));
+      expect_counted(counted, 1, $sformatf("upset %0d cycles from the access", offset));
+      take_replies(got);
+      expect_true(got.size() == 1 && got[0] == reply_bytes(next_seq - 8'd1, 4'h2, AddrId,
+                                                           16'h4B46, 8'h00), $sformatf(
+                  "reply with the upset %0d cycles from the access", offset));
+    end
+    expect_read(AddrCounters + 16'(CntScDuplicate), 16'd1, "only the late upset left a replay");
     end_test();
   endtask
 
@@ -2115,6 +2359,10 @@ module tb_control;
     test_monitor();
     test_reset_net_glitch();
     test_upset_counting();
+    test_poisoned_messages();
+    test_poisoned_fill();
+    test_poisoned_empty_entry();
+    test_stored_double_error();
     test_status_wrap();
     test_random(1500);
 
