@@ -49,11 +49,12 @@ module kk_prio_queue
   logic                  pointers_mismatch;
   logic                  pending_mismatch;
 
-  kk_code_t              code_q            [Depth];
-  kk_code_t              code_d            [Depth];
-  entry_t                entry             [Depth];
-  entry_t                entry_kept        [Depth];
+  kk_code_t              code_q              [Depth];
+  kk_code_t              code_d              [Depth];
+  entry_t                entry               [Depth];
+  entry_t                entry_kept          [Depth];
   logic      [Depth-1:0] entry_sbe;
+  logic      [Depth-1:0] entry_uncorrectable;
   logic      [Depth-1:0] entry_ded;
   logic      [Depth-1:0] entry_error;
   kk_code_t              reply_code;
@@ -140,7 +141,7 @@ module kk_prio_queue
         .code_i(code_q[k]),
         .data_o(data),
         .sbe_o (entry_sbe[k]),
-        .ded_o (entry_ded[k])
+        .ded_o (entry_uncorrectable[k])
     );
 
     assign entry[k] = entry_t'(data);
@@ -148,6 +149,10 @@ module kk_prio_queue
         code_q[k][KK_WORD_W-1:0]
     );
     assign entry_error[k] = syndrome != '0 && syndrome != kk_secded_pkg::KK_SECDED_POISON;
+
+    // every column of the code has odd weight, so a double-bit error leaves an even-weight
+    // syndrome, found without waiting for the column match that sets ded_o
+    assign entry_ded[k] = syndrome != '0 && !(^syndrome);
 
     always_comb begin
       entry_kept[k] = entry[k];
@@ -217,9 +222,9 @@ module kk_prio_queue
   // a corrected or newly poisoned entry is an upset like a disagreeing copy
   assign mismatch_o = pointers_mismatch || pending_mismatch || (|entry_error);
 
-  // single-bit errors are counted through entry_error
+  // errors are counted and judged from the syndrome
   logic unused_queue;
-  assign unused_queue = ^entry_sbe;
+  assign unused_queue = ^{entry_sbe, entry_uncorrectable};
 
 `ifndef SYNTHESIS
   logic rst_vote_n;

@@ -103,6 +103,7 @@ module kk_sc_agent
   stored_t                         stored;
   stored_t                         stored_next;
   logic                            stored_sbe;
+  logic                            stored_uncorrectable;
   logic                            stored_ded;
   logic        [   KK_CHECK_W-1:0] stored_syndrome;
   logic                            stored_error;
@@ -273,7 +274,7 @@ module kk_sc_agent
       .code_i(stored_code_q),
       .data_o(stored_data),
       .sbe_o (stored_sbe),
-      .ded_o (stored_ded)
+      .ded_o (stored_uncorrectable)
   );
 
   // a codeword with two flipped bits is dropped and written back clean, as after a reset
@@ -283,6 +284,10 @@ module kk_sc_agent
       stored_code_q[KK_WORD_W-1:0]
   );
   assign stored_error = stored_syndrome != '0 && stored_syndrome != kk_secded_pkg::KK_SECDED_POISON;
+
+  // every column of the code has odd weight, so a double-bit error leaves an even-weight
+  // syndrome, and testing that keeps the decoder's column match off the bus path
+  assign stored_ded = stored_syndrome != '0 && !(^stored_syndrome);
 
   always_comb begin
     stored_next = stored;
@@ -411,7 +416,7 @@ module kk_sc_agent
   logic unused_agent;
   assign unused_agent = state_illegal ^ stored_sbe ^ reg_rsp_i.valid ^ (^stored.pad) ^
       fields_i.locked ^ fields_i.uncorrectable ^ fields_i.corrected ^ fields_i.user_valid ^
-      (^fields_i.user) ^ (^fields_i.fc) ^ (CFG.channels == '0);
+      (^fields_i.user) ^ (^fields_i.fc) ^ (CFG.channels == '0) ^ stored_uncorrectable;
 
 `ifndef SYNTHESIS
   logic rst_vote_n;
