@@ -56,6 +56,7 @@ module kk_prio_queue
   logic      [Depth-1:0] entry_sbe;
   logic      [Depth-1:0] entry_uncorrectable;
   logic      [Depth-1:0] entry_ded;
+  logic      [Depth-1:0] entry_upset;
   logic      [Depth-1:0] entry_error;
   kk_code_t              reply_code;
   kk_code_t              status_code;
@@ -129,13 +130,15 @@ module kk_prio_queue
   );
 
   // message store, rewritten every cycle to repair single upsets
-  // an entry read with a double-bit error is written back poisoned, fill bytes included, until a
-  // new message replaces it
+  // An entry read with a double-bit error is written back poisoned, fill bytes included, until a
+  // new message replaces it. A new upset, one not yet poisoned, also poisons a message written in
+  // its cycle, so that the write cannot hide it.
   for (genvar k = 0; k < Depth; k++) begin : g_entry
     kk_word_t data;
     kk_code_t kept_code;
     check_t   syndrome;
-    check_t   poison;
+    check_t   kept_poison;
+    check_t   new_poison;
 
     kk_secded_dec u_dec (
         .code_i(code_q[k]),
@@ -153,6 +156,7 @@ module kk_prio_queue
     // every column of the code has odd weight, so a double-bit error leaves an even-weight
     // syndrome, found without waiting for the column match that sets ded_o
     assign entry_ded[k] = syndrome != '0 && !(^syndrome);
+    assign entry_upset[k] = entry_ded[k] && syndrome != kk_secded_pkg::KK_SECDED_POISON;
 
     always_comb begin
       entry_kept[k] = entry[k];
@@ -168,15 +172,16 @@ module kk_prio_queue
         .code_o(kept_code)
     );
 
-    assign poison = entry_ded[k] ? kk_secded_pkg::KK_SECDED_POISON : '0;
+    assign kept_poison = entry_ded[k] ? kk_secded_pkg::KK_SECDED_POISON : '0;
+    assign new_poison  = entry_upset[k] ? kk_secded_pkg::KK_SECDED_POISON : '0;
 
     always_comb begin
-      code_d[k] = kept_code ^ {poison, KK_WORD_W'(0)};
+      code_d[k] = kept_code ^ {kept_poison, KK_WORD_W'(0)};
       if (reply_take && tail == index_t'(k)) begin
-        code_d[k] = reply_code;
+        code_d[k] = reply_code ^ {new_poison, KK_WORD_W'(0)};
       end
       if (status_take && status_slot == index_t'(k)) begin
-        code_d[k] = status_code;
+        code_d[k] = status_code ^ {new_poison, KK_WORD_W'(0)};
       end
     end
 
@@ -265,11 +270,12 @@ module kk_prio_queue
 
     a_written_poisoned :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-        entry_ded[k] && !replaced |-> written_syndrome == kk_secded_pkg::KK_SECDED_POISON);
+        entry_upset[k] || entry_ded[k] && !replaced |->
+        written_syndrome == kk_secded_pkg::KK_SECDED_POISON);
 
     a_written_clean :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-        !entry_ded[k] || replaced |-> written_syndrome == '0);
+        !entry_upset[k] && (!entry_ded[k] || replaced) |-> written_syndrome == '0);
   end
 
   a_order :
