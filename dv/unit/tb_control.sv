@@ -411,6 +411,8 @@ module tb_control;
   request_t m_stored_req;
   msg_t m_stored_msg;
   msg_t m_queue[$];
+  int m_fresh_position;
+  longint unsigned m_fresh_cycle;
   bit m_lost_carry;
   int unsigned m_timer;
   int unsigned m_frame;
@@ -466,6 +468,8 @@ module tb_control;
     m_stored_req = '0;
     m_stored_msg = '0;
     m_queue.delete();
+    m_fresh_position = -1;
+    m_fresh_cycle = 0;
     m_lost_carry = 1'b0;
     m_timer = 0;
     m_frame = 0;
@@ -659,11 +663,44 @@ module tb_control;
                   m_mon_event, m_mon_watchdog, m_mon_alarm))
   endtask
 
+  // (72,64) code as the register map gives it: weight-three bytes in ascending order for data
+  // bits 0 to 55, 0x1F rotated left for data bits 56 to 63, unit columns for the check bits
+  function automatic logic [7:0] ref_syndrome(kk_code_t flips);
+    logic [7:0] columns[72];
+    logic [7:0] syndrome;
+    int n;
+    n = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(8'(value)) == 3) begin
+        columns[n] = 8'(value);
+        n++;
+      end
+    end
+    for (int r = 0; r < 8; r++) begin
+      columns[56+r] = 8'((16'h1F << r) | (16'h1F << r >> 8));
+      columns[64+r] = 8'h01 << r;
+    end
+    syndrome = '0;
+    for (int i = 0; i < 72; i++) begin
+      if (flips[i]) syndrome ^= columns[i];
+    end
+    return syndrome;
+  endfunction
+
+  function automatic msg_t fresh_damage(msg_t message, int position);
+    if (m_fresh_position == position && m_fresh_cycle == cycle) begin
+      return damaged_message(message, '0);
+    end
+    return message;
+  endfunction
+
   // one cycle of the reference
   task automatic model_step();
     bit duplicate;
     bit executing;
     int unsigned room;
+    int unsigned start_size;
+    int unsigned pushed;
     int drops;
     logic [2:0] next_pulse;
     logic [1:0] next_ch_pulse[Channels];
@@ -816,14 +853,18 @@ module tb_control;
     end
 
     // queue, judged on its count at the start of the cycle
+    // a message written into an entry in the cycle of a new double-bit upset goes out damaged
     room  = QueueDepth - m_queue.size();
+    start_size = m_queue.size();
+    pushed = 0;
     drops = 0;
     if (prio_pop && m_queue.size() != 0) begin
       void'(m_queue.pop_front());
     end
     if (have_reply) begin
       if (room > 0) begin
-        m_queue.push_back(reply);
+        m_queue.push_back(fresh_damage(reply, start_size + pushed));
+        pushed++;
         room--;
       end else begin
         drops++;
@@ -842,7 +883,8 @@ module tb_control;
         m_status_seq++;
         m_timer = 0;
         if (room > 0) begin
-          m_queue.push_back(status);
+          m_queue.push_back(fresh_damage(status, start_size + pushed));
+          pushed++;
           room--;
         end else begin
           drops++;
@@ -1827,6 +1869,9 @@ module tb_control;
         position = (word - int'(u_agent.u_queue.pointers_q.head) + 4) % 4;
         if (position < m_queue.size()) begin
           m_queue[position] = damaged_message(m_queue[position], flips);
+        end else if (ref_syndrome(flips) != 8'h03) begin
+          m_fresh_position = position;
+          m_fresh_cycle = target;
         end
       end else begin
         m_stored_valid = 1'b0;
@@ -2121,12 +2166,16 @@ module tb_control;
     msg_t expected[$];
     msg_t got[$];
     int unsigned counted;
+    longint unsigned t;
     begin_test("poisoned_empty_entry_overwritten");
     pop_enable = 1'b1;
     drain();
     expect_true(m_queue.size() == 0, "queue empty");
     counted = sc_mismatch_cycles;
-    upset_word_bits(queue_slot(0), FlipsEmpty, cycle + 2);
+    // away from frame enables, where a status message could be written in the upset cycle
+    t = cycle + 2;
+    if (t % FrameCycles == 0) t++;
+    upset_word_bits(queue_slot(0), FlipsEmpty, t);
     wait_cycles(3 * FrameCycles);
     expect_counted(counted, 1, "double-bit error in an empty entry");
     mark_log();
@@ -2140,6 +2189,44 @@ module tb_control;
       expect_true(got[i].bytes[0] != 8'h00, $sformatf("message %0d went out damaged", i));
     end
     expect_counted(counted, 1, "nothing counted after the upset");
+    end_test();
+  endtask
+
+  // a new double-bit upset of an empty entry poisons the message written into it in the same
+  // cycle, and an upset that leaves the poisoned word's own syndrome does not
+  task automatic test_upset_meets_write();
+    msg_t got[$];
+    msg_t reply;
+    kk_code_t flips[2];
+    longint unsigned w;
+    int unsigned counted;
+    int unsigned slot;
+    begin_test("upset_meets_message_write");
+    flips = '{FlipsEmpty, FlipsPoison};
+    for (int i = 0; i < 2; i++) begin
+      pop_enable = 1'b1;
+      drain();
+      expect_true(m_queue.size() == 0, "queue empty");
+      mark_log();
+      reply = reply_bytes(next_seq, 4'h2, AddrVersion, 16'h0100, 8'h00);
+      send_request(4'h2, next_seq, AddrVersion, 16'h0000);
+      next_seq++;
+      while (!m_exec_valid) begin
+        @(posedge clk);
+      end
+      w = m_exec_cycle;
+      slot = queue_slot(0);
+      counted = sc_mismatch_cycles;
+      upset_word_bits(slot, flips[i], w);
+      expect_true(u_agent.u_queue.reply_take && u_agent.u_queue.tail == slot,
+                  "the upset met the reply's write");
+      drain();
+      take_messages(got, 1'b0);
+      expect_true(got.size() == 1 && got[0] == (i == 0 ? damaged_message(reply, '0) : reply),
+                  $sformatf("syndrome %h: %0d messages, first %h", ref_syndrome(flips[i]),
+                            got.size(), got.size() != 0 ? got[0].bytes : '0));
+      expect_counted(counted, i == 0 ? 1 : 0, $sformatf("syndrome %h", ref_syndrome(flips[i])));
+    end
     end_test();
   endtask
 
@@ -2362,6 +2449,7 @@ module tb_control;
     test_poisoned_messages();
     test_poisoned_fill();
     test_poisoned_empty_entry();
+    test_upset_meets_write();
     test_stored_double_error();
     test_status_wrap();
     test_random(1500);
