@@ -31,6 +31,14 @@ CHANNEL_BYTES = 4
 MARK_DED = 0x01
 MARK_CHANNEL_RESET = 0x02
 MARK_CORE_RESET = 0x03
+MARK_RING = 0x04
+
+# testbench action kind of a ring-word flip, as written to act.hex
+ACT_RING = 2
+STAGE_UNIT = 3
+CODE_BITS = 72
+WORD_DATA_BITS = 64
+READ_START = 5
 
 HUNT = 0
 SYNC = 1
@@ -201,7 +209,40 @@ class BankEpisode:
         self.end = None
 
 
+class RingFlips:
+    """Flipped bits of staging ring words, and what the reads of held records find."""
+
+    def __init__(self, actions=()):
+        self.flips = {}
+        for cycle, kind, index, bit in actions:
+            if kind != ACT_RING:
+                continue
+            if not 0 <= index < RING_WORDS or not 0 <= bit < CODE_BITS:
+                raise ModelError(f"ring flip of word {index} bit {bit}")
+            self.flips.setdefault(index, []).append((cycle, bit))
+        self.released = None
+        self.releases = {}
+        self.windows = {}
+        self.pending = set()
+        self.damaged = []
+        self.errors = []
+
+    def seen(self, index, requested, written, first, last):
+        # flips before the first request are overwritten, and a flip that may fall on
+        # either side of the write or of the read is refused
+        bits = set()
+        for cycle, bit in self.flips.get(index, ()):
+            if cycle < requested or cycle > last:
+                continue
+            if cycle < written or cycle >= first:
+                raise ModelError(f"ring word {index} flipped in cycle {cycle}, near its write or its read")
+            bits ^= {bit}
+        return bits
+
+
 class Uplink:
+    ring = None
+
     def __init__(self, channels, region_bytes, stimulus, accesses, timeline, flips=()):
         self.channels = channels
         self.region_bytes = region_bytes
@@ -775,9 +816,95 @@ class Uplink:
         self.priority_cycle = None
         self.core_cycle = None
         self.core_markers = deque(range(self.channels))
+        self.next_entry = 0
+        self.next_word = 0
         self.core_resets.append(n)
         if self.saved is not None:
             self.saved = (SAVED_RESUMED, self.saved[1])
+
+    # staging ring words
+
+    def _ring_take(self, record, n, start, take):
+        ring = self.ring
+        if ring is None:
+            ring = self.ring = RingFlips()
+        burst = record.burst
+        end = start + take
+        if record.kind == KIND_DATA:
+            if ring.flips and self.core_resets:
+                raise ModelError("ring flips in a run with an uplink core reset")
+            self._ring_reads(record, n, start, end)
+        if end == len(record.data) and record.last:
+            ring.released = (burst, n)
+            ring.releases[(burst.grant, burst.channel)] = n
+
+    def _ring_load(self, burst):
+        # words 0 and 1 are read when the burst ahead is released, or by the completion
+        # enable if that comes first
+        requested = FRAME_CYCLES * burst.grant + READ_START
+        done = FRAME_CYCLES * (burst.grant + STAGE_FRAMES)
+        released = self.ring.released
+        if released is not None and FRAME_CYCLES * released[1] + 1 > done:
+            return FRAME_CYCLES * released[1] + 1, FRAME_CYCLES * released[1] + FRAME_CYCLES - 1
+        return requested, done
+
+    def _ring_reads(self, record, n, start, end):
+        ring = self.ring
+        burst = record.burst
+        offset = burst.start % 8
+        length = len(record.data) - record.header
+        taken = max(0, start - record.header)
+        after = max(0, end - record.header)
+        holding = [k for k in range(burst.words) if 8 * k < offset + length]
+
+        # word k of 2 or more is read by the take that moves into word k - 1
+        reads = []
+        if start == 0:
+            window = self._ring_load(burst)
+            reads += [(k, window) for k in range(min(2, burst.words))]
+        payload_cycles = (FRAME_CYCLES * n + 1, FRAME_CYCLES * n + FRAME_CYCLES - 1)
+        reads += [(k, payload_cycles) for k in range(2, burst.words + 1)
+                  if taken < 8 * (k - 1) - offset <= after]
+        for k, window in reads:
+            ring.windows[(burst.grant, burst.channel, k)] = window
+        reads = [(k, window) for k, window in reads if k in holding]
+
+        requested = FRAME_CYCLES * burst.grant + READ_START
+        done = FRAME_CYCLES * (burst.grant + STAGE_FRAMES)
+        for k, (first, last) in reads:
+            index = (burst.first_word + k) % RING_WORDS
+            bits = ring.seen(index, requested, done, first, last)
+            if not bits:
+                continue
+            if len(bits) > 2:
+                raise ModelError(f"ring word {index} read with {len(bits)} flipped bits")
+            ring.errors.append((first, last, index, len(bits)))
+            if self.monitor is not None:
+                self.monitor.add_window(STAGE_UNIT, first + 1, last + 1)
+            if len(bits) == 1:
+                continue
+
+            # a double-bit error goes out as stored
+            data = bytearray(record.data)
+            for bit in bits:
+                position = 8 * k + 7 - bit // 8 - offset
+                if bit < WORD_DATA_BITS and 0 <= position < length:
+                    data[record.header + position] ^= 1 << (bit % 8)
+            record.data = bytes(data)
+            ring.pending.add(burst)
+
+        if end < len(record.data) or burst not in ring.pending:
+            return
+        ring.pending.discard(burst)
+        ring.damaged.append((burst.grant, burst.channel, n))
+        if record.last:
+            record.last = False
+            burst.records.append((marker_record(burst.channel, MARK_RING, 0), KIND_MARKER, 3))
+            self.ready.appendleft(burst)
+        else:
+            data, kind, header = burst.records[0]
+            burst.records[0] = (marker_record(burst.channel, MARK_RING, (data[4] << 8) | data[5]),
+                                kind, header)
 
     # payload modes
 
@@ -888,6 +1015,8 @@ class Uplink:
             start = current.position
             opening = not out
             take = min(PAYLOAD_BYTES - len(out), len(current.data) - start)
+            if current.burst is not None:
+                self._ring_take(current, n, start, take)
             out += current.data[start:start + take]
             current.position += take
             if current.kind == KIND_DATA:
