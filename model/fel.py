@@ -127,6 +127,8 @@ def command_decode(args):
         lost = report["discarded"].get(channel, 0)
         print(f"channel {channel}: {len(packets)} packets, {sum(map(len, packets))} bytes"
               + (f", {lost} discarded" if lost else ""))
+    for channel, count in sorted(report["held"].items()):
+        print(f"channel {channel}: {count} packets held, the record after them not yet seen")
     if args.json:
         dump = dict(report)
         dump["messages"] = [message.hex() for message in report["messages"]]

@@ -7,6 +7,7 @@ import reedsolo
 from fel_codes import GF_EXP, GF_MUL, GF_POLY, crc8, up_descrambler
 from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CORE_RESET, MAX_BURST,
                     PAYLOAD_BYTES, UP_HEADER)
+from fel_up import MARK_DED, MARK_RING
 
 RS_N = 17
 RS_K = 13
@@ -198,6 +199,17 @@ def decode_frames(frames):
     return report
 
 
+def _settle(parsers, pending, whole):
+    if pending is None:
+        return
+    channel, packets, errors = pending
+    if whole:
+        parsers[channel].packets += packets
+        parsers[channel].offset_errors += errors
+    else:
+        parsers[channel].discarded += len(packets)
+
+
 def parse_records(stream, bad):
     parsers = [PacketParser() for _ in range(MAX_CHANNELS)]
     kinds = Counter()
@@ -208,6 +220,9 @@ def parse_records(stream, bad):
     synced = True
     position = 0
     total = len(stream)
+
+    # packets that end in a data record are held until the next data record or bank or
+    # ring marker shows that record whole
     pending = None
     while position < total:
         if not synced:
@@ -234,10 +249,8 @@ def parse_records(stream, bad):
             if not any(bad[position:position + 4]):
                 stream_errors += 1
             synced = False
-            if pending is not None:
-                parsers[pending[0]].packets += pending[1]
-                parsers[pending[0]].offset_errors += pending[2]
-                pending = None
+            _settle(parsers, pending, False)
+            pending = None
             for parser in parsers:
                 parser.lose()
             position += 1
@@ -251,14 +264,17 @@ def parse_records(stream, bad):
         payload = stream[start:end]
         spoiled = any(bad[start:end])
         position = end
-        if pending is not None:
-            channel_held, packets, errors = pending
+        reason = payload[0] if kind == KIND_MARKER and not spoiled else None
+
+        # a spoiled record may have been the ring marker, and a core reset drops the marker
+        # of every held burst
+        if pending is not None and ((kind == KIND_MARKER and spoiled) or reason == MARK_CORE_RESET):
+            _settle(parsers, pending, False)
             pending = None
-            if kind == KIND_MARKER and not spoiled and payload[0] == MARK_CORE_RESET:
-                parsers[channel_held].lose()
-            else:
-                parsers[channel_held].packets += packets
-                parsers[channel_held].offset_errors += errors
+        elif pending is not None and (kind == KIND_DATA or reason in (MARK_DED, MARK_RING)):
+            _settle(parsers, pending, reason != MARK_RING)
+            pending = None
+
         if kind == KIND_DATA:
             if spoiled:
                 parsers[channel].lose()
@@ -270,9 +286,9 @@ def parse_records(stream, bad):
                 markers.append((channel, payload[0], (payload[1] << 8) | payload[2]))
         elif kind == KIND_PRIORITY and not spoiled:
             messages.append(bytes(payload))
+    held = {}
     if pending is not None:
-        parsers[pending[0]].packets += pending[1]
-        parsers[pending[0]].offset_errors += pending[2]
+        held[pending[0]] = len(pending[1])
     offset_errors = sum(parser.offset_errors for parser in parsers)
     return {
         "records": {name: kinds[code] for code, name in
@@ -285,4 +301,5 @@ def parse_records(stream, bad):
         "packets": {channel: parser.packets for channel, parser in enumerate(parsers) if parser.packets},
         "discarded": {channel: parser.discarded for channel, parser in enumerate(parsers)
                       if parser.discarded},
+        "held": held,
     }
