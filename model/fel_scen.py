@@ -18,6 +18,7 @@ from fel_prbs import prbs23_words
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
+from fel_up import ACT_RING, CODE_BITS, RING_WORDS, WORD_DATA_BITS, RingFlips
 
 REPLAN = "replan"
 
@@ -162,6 +163,7 @@ class Run:
         self.front_end = self.stimulus()
         self.uplink = Uplink(self.build.channels, self.build.region, self.front_end, self.accesses,
                          self.timeline, list(self.flips))
+        self.uplink.ring = RingFlips(self.word_flips)
         self.registers = RegisterFile(self.build.channels, self.build.region, self.uplink,
                                       self.timeline, self.agent, self.receiver.periods)
         self.uplink.registers = self.registers
@@ -987,6 +989,136 @@ SCENARIOS = {scenario.name: scenario for scenario in (
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
     Burst64, DedBurst32, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign, SeuAlarm,
     SeuCounters)}
+
+
+# staging ring words
+
+@dataclass
+class RingTarget:
+    after: int
+    kind: str
+    word: int
+    bank_word: int = None
+
+
+class DedRing(Scenario):
+    name = "ded_ring"
+    frames = 1400
+    targets = (
+        RingTarget(300, "double", 1),
+        RingTarget(450, "check", 5),
+        RingTarget(600, "double", 3, bank_word=8),
+        RingTarget(750, "double", 4, bank_word=4),
+        RingTarget(900, "past", 0),
+        RingTarget(1150, "single", 6),
+    )
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        self.placed = 0
+        self.cut = None
+        self.bursts = []
+
+    def second_pass(self, run):
+        if self.placed == len(self.targets):
+            return False
+        target = self.targets[self.placed]
+        rng = np.random.default_rng([run.seed, 17, self.placed])
+        bursts = list(zip(run.uplink.grants, run.uplink.allocations))
+
+        # a cut burst gets its ring flips in the pass after its bank flips, from the cut record's timing
+        if self.cut is not None:
+            grant, allocation = next(pair for pair in bursts if pair[0][:2] == self.cut)
+            flips = self._ring_flips(run, target, rng, grant, allocation)
+            if flips is None:
+                raise RuntimeError(f"the ring word of the cut burst at enable {self.cut[0]} is read too early")
+            self._done(run, target, grant, flips)
+            return True
+
+        used = {(n, channel) for n, channel, _ in self.bursts}
+        for grant, allocation in bursts:
+            n, channel, start, length, _, stores = grant
+            if n < target.after or (n, channel) in used or allocation[4] < 10:
+                continue
+            if target.bank_word is not None:
+                # an old, whole bank word, flipped before the grant as in Ded
+                cycle = FRAME_CYCLES * n - 4
+                if stores[target.bank_word] > cycle - 200:
+                    continue
+                words = run.build.region // 8
+                flat = channel * words + (start // 8 + target.bank_word) % words
+                for bit in rng.choice(CODE_BITS, 2, replace=False):
+                    run.flips.append((cycle, flat, int(bit)))
+                self.cut = (n, channel)
+                return True
+            flips = (self._past_flips(run, rng, grant, allocation) if target.kind == "past"
+                     else self._ring_flips(run, target, rng, grant, allocation))
+            if flips is not None:
+                self._done(run, target, grant, flips)
+                return True
+        raise RuntimeError(f"no burst after frame {target.after} for the {target.kind} ring flip")
+
+    def _done(self, run, target, grant, flips):
+        run.word_flips += flips
+        self.bursts.append((grant[0], grant[1], target.kind))
+        self.placed += 1
+        self.cut = None
+
+    def _ring_flips(self, run, target, rng, grant, allocation):
+        n, channel, start, length, _, _ = grant
+        offset = start % 8
+        done = FRAME_CYCLES * (n + STAGE_FRAMES)
+        window = run.uplink.ring.windows.get((n, channel, target.word))
+        if window is None or window[0] <= done + 1:
+            return None
+        record = length if target.bank_word is None else 8 * target.bank_word - offset
+        positions = [byte for byte in range(8) if 0 <= 8 * target.word + byte - offset < record]
+        data_bits = [8 * (7 - byte) + bit for byte in positions for bit in range(8)]
+        if not data_bits:
+            # the word holds no record byte
+            bits = rng.choice(WORD_DATA_BITS, 2, replace=False)
+        elif target.kind == "check":
+            bits = [rng.choice(data_bits), rng.integers(WORD_DATA_BITS, CODE_BITS)]
+        elif target.kind == "single":
+            bits = [rng.choice(data_bits)]
+        else:
+            bits = rng.choice(data_bits, 2, replace=False)
+        cycle = (done + window[0]) // 2
+        index = (allocation[3] + target.word) % RING_WORDS
+        return [(cycle, ACT_RING, index, int(bit)) for bit in bits]
+
+    def _past_flips(self, run, rng, grant, allocation):
+        # The word after the burst's last word is read by the take into that last word, when
+        # at least four record bytes lie in it. It is the next burst's first word, so the
+        # flips are undone after that read and before the next burst loads the word.
+        n, channel, start, length, _, _ = grant
+        first_word, words = allocation[3], allocation[4]
+        ring = run.uplink.ring
+        window = ring.windows.get((n, channel, words))
+        release = ring.releases.get((n, channel))
+        following = [later for later in run.uplink.allocations if later[0] > n]
+        if window is None or release is None or not following:
+            return None
+        index = (first_word + words) % RING_WORDS
+        written = FRAME_CYCLES * (following[0][0] + STAGE_FRAMES)
+        if ((start % 8) + length - 8 * (words - 1) < 4 or following[0][3] != index
+                or written > window[0] - 1 or FRAME_CYCLES * release <= window[1]):
+            return None
+        bits = rng.choice(WORD_DATA_BITS, 2, replace=False)
+        return ([(window[0] - 1, ACT_RING, index, int(bit)) for bit in bits]
+                + [(window[1] + 1, ACT_RING, index, int(bit)) for bit in bits])
+
+    def summary(self, run):
+        ring = run.uplink.ring
+        return {"measured": {"ring_bursts": [list(burst) for burst in self.bursts],
+                             "ring_damaged": [list(entry) for entry in ring.damaged],
+                             "ring_errors": len(ring.errors),
+                             "ded_cuts": len(run.uplink.ded_cuts)}}
+
+
+SCENARIOS[DedRing.name] = DedRing
 
 
 # payload modes, downlink PRBS check and bank counters
