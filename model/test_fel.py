@@ -9,6 +9,7 @@ import fel
 from fel_codes import (DL_RS, UP_RS, crc8, crc16, dl_decode, dl_descrambler, dl_scrambler,
                        rs_syndromes, up_descrambler, up_scrambler)
 from fel_decode import decode_frames
+from fel_decode import parse_records
 from fel_dl import (HEADER, DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
                     serial_channel)
 from fel_sc import (ADDR_SCHED_STATUS, CMD_READ, CMD_WRITE, Agent, RegisterFile,
@@ -20,6 +21,7 @@ from fel_stim import Segment, channel_stimulus
 from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, QUEUE_ENTRIES,
                     RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
                     skip_step)
+from fel_up import ACT_RING, ModelError, RingFlips
 
 
 def crc8_bitwise(data):
@@ -563,6 +565,212 @@ def test_cut_in_the_middle_of_the_ring():
         if 6 <= state["n"] <= marker:
             assert (1, True) in state["held"] and state["free"] <= RING_WORDS - 32
     assert all(channel != 1 for channel, _ in seen[marker + 1]["held"])
+
+
+# staging ring words
+
+def ring_run(word_flips=(), bank_flips=(), frames=150, monitor=None):
+    uplink = backlogged_uplink(3, 128, frames)
+    uplink.flips = sorted(bank_flips)
+    uplink.ring = RingFlips(word_flips)
+    uplink.monitor = monitor
+    uplink.run(frames)
+    return uplink
+
+
+def split_records(stream):
+    records = []
+    position = 0
+    while position + 3 <= len(stream):
+        tag, length = stream[position], stream[position + 1]
+        size = 4 if tag & 0x20 else 3
+        end = position + size + length
+        if end > len(stream):
+            break
+        records.append((tag >> 6, tag & 0x1F, stream[position + size:end]))
+        position = end
+    return records
+
+
+def ring_burst(uplink, after=40):
+    for grant, allocation in zip(uplink.grants, uplink.allocations):
+        if grant[0] >= after and allocation[4] >= 16:
+            return grant, allocation
+    raise AssertionError("no 128-byte burst")
+
+
+def data_records(uplink):
+    return [record for record in split_records(b"".join(uplink.payloads)) if record[0] != KIND_IDLE]
+
+
+def test_double_flip_in_a_ring_word_damages_its_record():
+    clean = ring_run()
+    grant, allocation = ring_burst(clean)
+    n, channel, start, length, _, _ = grant
+    first_word = allocation[3]
+    window = clean.ring.windows[(n, channel, 5)]
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    index = (first_word + 5) % RING_WORDS
+    monitor = UpsetMonitor()
+    damaged = ring_run([(cycle, ACT_RING, index, 34), (cycle, ACT_RING, index, 8)], monitor=monitor)
+
+    # bytes 3 and 6 of word 5 go out flipped, and a marker with reason 0x04 follows
+    before, after = data_records(clean), data_records(damaged)
+    position = clean.grants.index(grant)
+    assert before[position][:2] == (KIND_DATA, channel) and len(before[position][2]) == length
+    expected = bytearray(before[position][2])
+    expected[40 + 3 - start % 8] ^= 1 << 2
+    expected[40 + 6 - start % 8] ^= 1 << 0
+    assert after[position] == (KIND_DATA, channel, bytes(expected))
+    assert after[position + 1] == (KIND_MARKER, channel, bytes([0x04, 0, 0]))
+    assert after[:position] == before[:position]
+    assert after[position + 2:position + 20] == before[position + 1:position + 19]
+    assert [entry[:2] for entry in damaged.ring.damaged] == [(n, channel)]
+    assert monitor.windows == [(3, window[0] + 1, window[1] + 1)]
+
+
+def test_single_flip_in_a_ring_word_is_corrected_and_counted():
+    clean = ring_run()
+    (n, channel, _, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    window = clean.ring.windows[(n, channel, 3)]
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    monitor = UpsetMonitor()
+    flipped = ring_run([(cycle, ACT_RING, (first_word + 3) % RING_WORDS, 60)], monitor=monitor)
+    assert flipped.payloads == clean.payloads
+    assert flipped.ring.damaged == [] and len(flipped.ring.errors) == 1
+    assert monitor.windows == [(3, window[0] + 1, window[1] + 1)]
+    with pytest.raises(UnmodelledRegister):
+        monitor.alarm(window[0] + 4)
+    assert monitor.alarm(window[1] + 3) and not monitor.alarm(window[0] + 2)
+
+
+@pytest.mark.parametrize("place", ["read", "write"])
+def test_ring_flip_of_unknown_order_is_refused(place):
+    clean = ring_run()
+    (n, channel, _, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    window = clean.ring.windows[(n, channel, 4)]
+    cycle = window[1] if place == "read" else FRAME_CYCLES * (n + 5) - 1
+    index = (first_word + 4) % RING_WORDS
+    with pytest.raises(ModelError):
+        ring_run([(cycle, ACT_RING, index, 3), (cycle, ACT_RING, index, 9)])
+
+
+def test_ring_flip_after_the_read_or_before_the_request_changes_nothing():
+    clean = ring_run()
+    (n, channel, _, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    late = clean.ring.windows[(n, channel, 4)][1] + 1
+    early = FRAME_CYCLES * n + 4
+    index = (first_word + 4) % RING_WORDS
+    flipped = ring_run([(cycle, ACT_RING, index, bit) for cycle in (early, late) for bit in (3, 9)])
+    assert flipped.payloads == clean.payloads and flipped.ring.errors == []
+
+
+def cut_burst(uplink, words_before):
+    (n, channel, start, length, _, _), allocation = ring_burst(uplink)
+    flat = channel * uplink.region_words + (start // 8 + words_before) % uplink.region_words
+    return (n, channel, start), allocation, [(FRAME_CYCLES * n - 4, flat, 5), (FRAME_CYCLES * n - 4, flat, 50)]
+
+
+def test_cut_and_damaged_record_is_followed_by_one_ring_marker():
+    (n, channel, start), allocation, bank = cut_burst(ring_run(), 8)
+    cut = ring_run(bank_flips=bank)
+    window = cut.ring.windows[(n, channel, 3)]
+    index = (allocation[3] + 3) % RING_WORDS
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    both = ring_run([(cycle, ACT_RING, index, 7), (cycle, ACT_RING, index, 15)], bank_flips=bank)
+    (_, _, length, dropped), = [entry for entry in cut.ded_cuts if entry[:2] == (n + 5, channel)]
+    assert length == 64 - start % 8
+    markers = [record for record in data_records(both) if record[0] == KIND_MARKER]
+    assert markers == [(KIND_MARKER, channel, bytes([0x04, dropped >> 8, dropped & 0xFF]))]
+    assert [record[0] for record in data_records(cut) if record[0] == KIND_MARKER] == [KIND_MARKER]
+
+
+def test_ring_word_past_the_record_damages_nothing():
+    # the cut word itself is read by the take into the record's last word
+    (n, channel, _), allocation, bank = cut_burst(ring_run(), 4)
+    cut = ring_run(bank_flips=bank)
+    window = cut.ring.windows[(n, channel, 4)]
+    index = (allocation[3] + 4) % RING_WORDS
+    flipped = ring_run([(window[0] - 1, ACT_RING, index, 20), (window[0] - 1, ACT_RING, index, 40)],
+                       bank_flips=bank)
+    assert flipped.payloads == cut.payloads
+    assert flipped.ring.errors == [] and flipped.ring.damaged == []
+
+
+def test_first_burst_after_a_core_reset_takes_ring_word_zero():
+    stimulus = {}
+    for channel in range(3):
+        cycles, data = channel_stimulus(4, channel, FRAME_CYCLES * 200, channel, [Segment(0, "random")])
+        stimulus[channel] = (cycles.tolist(), data.tolist())
+    uplink = quiet_uplink(3, stimulus=stimulus)
+    uplink.request_core_reset(FRAME_CYCLES * 60 + 3)
+    uplink.run(200)
+    assert uplink.core_resets == [61]
+    before = [entry for entry in uplink.allocations if entry[0] < 61]
+    after = [entry for entry in uplink.allocations if entry[0] >= 61]
+    assert ((before[-1][2] + 1) % QUEUE_ENTRIES, (before[-1][3] + before[-1][4]) % RING_WORDS) != (0, 0)
+    assert after[0][2:4] == (0, 0)
+    assert after[1][2:4] == (1, after[0][4])
+
+
+# back-end rules
+
+def data_record(channel, payload, offset=None):
+    return record_header(KIND_DATA, channel, len(payload), offset) + bytes(payload)
+
+
+def marker(channel, reason, dropped=0):
+    return record_header(KIND_MARKER, channel, 3) + bytes([reason, dropped >> 8, dropped & 0xFF])
+
+
+def parse(*records):
+    stream = b"".join(records)
+    return parse_records(stream, [False] * len(stream))
+
+
+def test_packets_wait_for_the_record_after_their_data_record():
+    first = data_record(2, [3, 1, 2, 3, 2, 4], offset=0)
+    report = parse(first)
+    assert report["packets"] == {} and report["held"] == {2: 1}
+    report = parse(first, IDLE_RECORD, data_record(5, [1, 9], offset=0))
+    assert report["packets"] == {2: [bytes([1, 2, 3])]} and report["held"] == {5: 1}
+
+
+def test_ring_marker_discards_the_damaged_packets_up_to_a_start_flag():
+    report = parse(data_record(2, [2, 7, 7, 3, 1], offset=0), data_record(2, [2, 3, 2, 5, 5]),
+                   marker(2, 0x04), data_record(2, [6, 6, 1, 8]), data_record(4, [1, 1], offset=0),
+                   data_record(2, [9, 2, 4, 4], offset=1), data_record(4, [1, 2]))
+    assert report["packets"] == {2: [bytes([7, 7]), bytes([4, 4])], 4: [bytes([1])]}
+    assert report["discarded"] == {2: 2}
+    assert report["markers"] == [(2, 0x04, 0)]
+
+
+def test_bank_marker_keeps_the_packets_of_its_cut_record():
+    report = parse(data_record(1, [2, 7, 7, 3, 1], offset=0), marker(1, 0x01, 40),
+                   data_record(1, [1, 5], offset=0), data_record(3, [1, 6], offset=0))
+    assert report["packets"] == {1: [bytes([7, 7]), bytes([5])]}
+    assert report["discarded"] == {1: 1}
+
+
+def test_core_reset_marker_discards_the_held_packets():
+    report = parse(data_record(1, [2, 7, 7, 1], offset=0), marker(0, 0x03), marker(1, 0x03),
+                   data_record(1, [1, 5], offset=0), data_record(3, [1, 6], offset=0))
+    assert report["packets"] == {1: [bytes([5])]}
+    assert report["discarded"] == {1: 2}
+
+
+def test_ded_ring_run_passes_no_damaged_packet():
+    run = Run(Build(), SCENARIOS["ded_ring"](), 1400, 1, 0.0, 0).execute()
+    report = decode_frames(run.uplink_frames())
+    assert report["stream_errors"] == 0 and report["uncorrectable"] == 0
+    assert [reason for _, reason, _ in report["markers"]] == [0x04, 0x04, 0x04, 0x01]
+    damaged = {channel for _, channel, _ in run.uplink.ring.damaged}
+    assert damaged <= set(report["discarded"])
+    for channel, packets in report["packets"].items():
+        committed = [packet[1:] for packet in run.uplink.channel_states[channel].packets]
+        position = 0
+        for packet in packets:
+            position = committed.index(packet, position) + 1
 
 
 def test_channel_reset_waits_for_every_queued_burst():
