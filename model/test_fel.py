@@ -642,6 +642,9 @@ def test_single_flip_in_a_ring_word_is_corrected_and_counted():
     with pytest.raises(UnmodelledRegister):
         monitor.alarm(window[0] + 4)
     assert monitor.alarm(window[1] + 3) and not monitor.alarm(window[0] + 2)
+    assert monitor.count(3, -1, window[1] + 3) == 1 and monitor.count(3, window[1] + 2, window[1] + 9) == 0
+    with pytest.raises(UnmodelledRegister):
+        monitor.count(3, window[0] + 3, window[1] + 9)
 
 
 @pytest.mark.parametrize("place", ["read", "write"])
