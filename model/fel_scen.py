@@ -18,7 +18,7 @@ from fel_prbs import prbs23_words
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
-from fel_up import ACT_RING, CODE_BITS, RING_WORDS, WORD_DATA_BITS, RingFlips
+from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 
 REPLAN = "replan"
 
@@ -1020,6 +1020,7 @@ class DedRing(Scenario):
         self.placed = 0
         self.cut = None
         self.bursts = []
+        run.read(run.frames - 50, ADDR_SEU_BASE + STAGE_UNIT, "read SEU_STAGE")
 
     def second_pass(self, run):
         if self.placed == len(self.targets):
