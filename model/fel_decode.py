@@ -266,13 +266,14 @@ def parse_records(stream, bad):
         position = end
         reason = payload[0] if kind == KIND_MARKER and not spoiled else None
 
-        # a spoiled record may have been the ring marker, and a core reset drops the marker
-        # of every held burst
-        if pending is not None and ((kind == KIND_MARKER and spoiled) or reason == MARK_CORE_RESET):
+        # an idle record is sent only when no marker is due, and a spoiled marker may have
+        # been the ring marker
+        lost = (kind == KIND_MARKER and spoiled) or reason in (MARK_RING, MARK_CORE_RESET)
+        if pending is not None and lost:
             _settle(parsers, pending, False)
             pending = None
-        elif pending is not None and (kind == KIND_DATA or reason in (MARK_DED, MARK_RING)):
-            _settle(parsers, pending, reason != MARK_RING)
+        elif pending is not None and (kind in (KIND_DATA, KIND_IDLE) or reason == MARK_DED):
+            _settle(parsers, pending, True)
             pending = None
 
         if kind == KIND_DATA:
@@ -280,6 +281,10 @@ def parse_records(stream, bad):
                 parsers[channel].lose()
             else:
                 pending = (channel,) + parsers[channel].feed(payload, flag, offset)
+        elif kind == KIND_MARKER and reason == MARK_CORE_RESET:
+            for parser in parsers:
+                parser.lose()
+            markers.append((channel, reason, (payload[1] << 8) | payload[2]))
         elif kind == KIND_MARKER:
             parsers[channel].lose()
             if not spoiled:

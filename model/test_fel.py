@@ -755,11 +755,20 @@ def test_bank_marker_keeps_the_packets_of_its_cut_record():
     assert report["discarded"] == {1: 1}
 
 
+def test_priority_and_reset_records_leave_the_packets_held():
+    message = record_header(KIND_PRIORITY, 0, 5) + bytes([2, 0, 0, 9, 1])
+    report = parse(data_record(2, [2, 7, 7], offset=0), message, marker(3, 0x02, 9))
+    assert report["packets"] == {} and report["held"] == {2: 1}
+    report = parse(data_record(2, [2, 7, 7], offset=0), message, marker(2, 0x04))
+    assert report["packets"] == {} and report["discarded"] == {2: 1}
+
+
 def test_core_reset_marker_discards_the_held_packets():
-    report = parse(data_record(1, [2, 7, 7, 1], offset=0), marker(0, 0x03), marker(1, 0x03),
-                   data_record(1, [1, 5], offset=0), data_record(3, [1, 6], offset=0))
-    assert report["packets"] == {1: [bytes([5])]}
-    assert report["discarded"] == {1: 2}
+    report = parse(data_record(1, [2, 7, 7, 1], offset=0), data_record(4, [2, 8], offset=0),
+                   marker(0, 0x03), marker(1, 0x03), data_record(1, [1, 5], offset=0),
+                   data_record(3, [1, 6], offset=0))
+    assert report["packets"] == {1: [bytes([7, 7]), bytes([5])]}
+    assert report["discarded"] == {1: 1, 4: 1}
 
 
 def test_ded_ring_run_passes_no_damaged_packet():
