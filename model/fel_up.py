@@ -831,8 +831,6 @@ class Uplink:
         burst = record.burst
         end = start + take
         if record.kind == KIND_DATA:
-            if ring.flips and self.core_resets:
-                raise ModelError("ring flips in a run with an uplink core reset")
             self._ring_reads(record, n, start, end)
         if end == len(record.data) and record.last:
             ring.released = (burst, n)

@@ -668,6 +668,23 @@ def test_ring_flip_after_the_read_or_before_the_request_changes_nothing():
     assert flipped.payloads == clean.payloads and flipped.ring.errors == []
 
 
+def test_core_reset_drops_the_marker_of_a_damaged_record_in_flight():
+    clean = ring_run()
+    (n, channel, start, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    window = clean.ring.windows[(n, channel, 4)]
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    index = (first_word + 4) % RING_WORDS
+    flips = [(cycle, ACT_RING, index, bit) for bit in (3, 9)]
+    uplink = backlogged_uplink(3, 128, 150)
+    uplink.ring = RingFlips(flips)
+    uplink.request_core_reset(window[1])
+    uplink.run(150)
+    assert uplink.core_resets == [window[1] // FRAME_CYCLES + 1]
+    assert len(uplink.ring.errors) == 1 and uplink.ring.damaged == []
+    reasons = [record[2][0] for record in data_records(uplink) if record[0] == KIND_MARKER]
+    assert reasons == [0x03, 0x03, 0x03]
+
+
 def cut_burst(uplink, words_before):
     (n, channel, start, length, _, _), allocation = ring_burst(uplink)
     flat = channel * uplink.region_words + (start // 8 + words_before) % uplink.region_words
