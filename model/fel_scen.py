@@ -1119,7 +1119,72 @@ class DedRing(Scenario):
                              "ded_cuts": len(run.uplink.ded_cuts)}}
 
 
+class DedRingCoreReset(DedRing):
+    name = "ded_ring_core_reset"
+    frames = 1200
+    targets = (
+        RingTarget(300, "double", 1),
+        RingTarget(600, "reset", 5),
+    )
+    reset_frame = None
+
+    def setup(self, run):
+        super().setup(run)
+        self.reset = None
+        self.reset_enable = None
+        if self.reset_frame is not None:
+            self.reset = run.write(self.reset_frame, ADDR_CONTROL, 0x0001, "uplink core reset")
+
+    def segments(self, run, channel):
+        profile = self.profile(run, channel)
+        if self.reset is None:
+            return [Segment(0, profile)]
+        written = next(access.cycle for access in run.accesses if access.sequence == self.reset.sequence)
+        enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+        return [Segment(0, profile, thin_from=written - FRAME_CYCLES), Segment(enable + 1, profile)]
+
+    def second_pass(self, run):
+        if self.placed == len(self.targets) or self.targets[self.placed].kind != "reset":
+            return super().second_pass(run)
+
+        # a damaged record that fills its payload to the end has its marker chosen at the
+        # next enable, which the core reset takes first
+        target = self.targets[self.placed]
+        rng = np.random.default_rng([run.seed, 17, self.placed])
+        used = {(n, channel) for n, channel, _ in self.bursts}
+        for grant, allocation in zip(run.uplink.grants, run.uplink.allocations):
+            n, channel = grant[:2]
+            end = run.uplink.ring.ends.get((n, channel))
+            if n < target.after or (n, channel) in used or end is None or end[1] != PAYLOAD_BYTES:
+                continue
+            flips = self._ring_flips(run, target, rng, grant, allocation)
+            if flips is not None:
+                self._done(run, target, grant, flips)
+                self.reset_enable = end[0] + 1
+                return True
+        raise RuntimeError(f"no record after frame {target.after} that ends with its payload")
+
+    def retry(self, run):
+        if self.reset_enable is None:
+            raise RuntimeError("the damaged record for the core reset was not placed")
+        if self.reset is None:
+            frame = self.reset_enable - 40
+            while run.access_cycle(frame) < FRAME_CYCLES * (self.reset_enable - 1):
+                frame += 1
+            self.reset_frame = frame
+            return REPLAN
+        if run.uplink.core_resets != [self.reset_enable]:
+            raise RuntimeError(f"core reset at {run.uplink.core_resets}, not at enable {self.reset_enable}")
+        return None
+
+    def summary(self, run):
+        out = super().summary(run)
+        out["measured"]["core_resets"] = run.uplink.core_resets
+        return out
+
+
 SCENARIOS[DedRing.name] = DedRing
+SCENARIOS[DedRingCoreReset.name] = DedRingCoreReset
 
 
 # payload modes, downlink PRBS check and bank counters

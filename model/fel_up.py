@@ -222,6 +222,7 @@ class RingFlips:
             self.flips.setdefault(index, []).append((cycle, bit))
         self.released = None
         self.releases = {}
+        self.ends = {}
         self.windows = {}
         self.pending = set()
         self.damaged = []
@@ -824,7 +825,7 @@ class Uplink:
 
     # staging ring words
 
-    def _ring_take(self, record, n, start, take):
+    def _ring_take(self, record, n, start, take, offset):
         ring = self.ring
         if ring is None:
             ring = self.ring = RingFlips()
@@ -832,6 +833,8 @@ class Uplink:
         end = start + take
         if record.kind == KIND_DATA:
             self._ring_reads(record, n, start, end)
+            if end == len(record.data):
+                ring.ends[(burst.grant, burst.channel)] = (n, offset + take)
         if end == len(record.data) and record.last:
             ring.released = (burst, n)
             ring.releases[(burst.grant, burst.channel)] = n
@@ -1014,7 +1017,7 @@ class Uplink:
             opening = not out
             take = min(PAYLOAD_BYTES - len(out), len(current.data) - start)
             if current.burst is not None:
-                self._ring_take(current, n, start, take)
+                self._ring_take(current, n, start, take, len(out))
             out += current.data[start:start + take]
             current.position += take
             if current.kind == KIND_DATA:
