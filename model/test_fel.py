@@ -788,11 +788,14 @@ def test_core_reset_marker_discards_the_held_packets():
     assert report["discarded"] == {1: 1, 4: 1}
 
 
-def test_ded_ring_run_passes_no_damaged_packet():
-    run = Run(Build(), SCENARIOS["ded_ring"](), 1400, 1, 0.0, 0).execute()
+@pytest.mark.parametrize("name, reasons", [
+    ("ded_ring", [0x04, 0x04, 0x04, 0x01]), ("ded_ring_core_reset", [0x04] + [0x03] * 24)])
+def test_ring_runs_pass_no_damaged_packet(name, reasons):
+    scenario = SCENARIOS[name]()
+    run = Run(Build(), scenario, scenario.frames, 1, 0.0, 0).execute()
     report = decode_frames(run.uplink_frames())
     assert report["stream_errors"] == 0 and report["uncorrectable"] == 0
-    assert [reason for _, reason, _ in report["markers"]] == [0x04, 0x04, 0x04, 0x01]
+    assert [reason for _, reason, _ in report["markers"]] == reasons
     damaged = {channel for _, channel, _ in run.uplink.ring.damaged}
     assert damaged <= set(report["discarded"])
     for channel, packets in report["packets"].items():
