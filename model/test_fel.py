@@ -599,7 +599,7 @@ def ring_burst(uplink, after=40):
     raise AssertionError("no 128-byte burst")
 
 
-def data_records(uplink):
+def sent_records(uplink):
     return [record for record in split_records(b"".join(uplink.payloads)) if record[0] != KIND_IDLE]
 
 
@@ -615,7 +615,7 @@ def test_double_flip_in_a_ring_word_damages_its_record():
     damaged = ring_run([(cycle, ACT_RING, index, 34), (cycle, ACT_RING, index, 8)], monitor=monitor)
 
     # bytes 3 and 6 of word 5 go out flipped, and a marker with reason 0x04 follows
-    before, after = data_records(clean), data_records(damaged)
+    before, after = sent_records(clean), sent_records(damaged)
     position = clean.grants.index(grant)
     assert before[position][:2] == (KIND_DATA, channel) and len(before[position][2]) == length
     expected = bytearray(before[position][2])
@@ -681,7 +681,7 @@ def test_core_reset_drops_the_marker_of_a_damaged_record_in_flight():
     uplink.run(150)
     assert uplink.core_resets == [window[1] // FRAME_CYCLES + 1]
     assert len(uplink.ring.errors) == 1 and uplink.ring.damaged == []
-    reasons = [record[2][0] for record in data_records(uplink) if record[0] == KIND_MARKER]
+    reasons = [record[2][0] for record in sent_records(uplink) if record[0] == KIND_MARKER]
     assert reasons == [0x03, 0x03, 0x03]
 
 
@@ -700,9 +700,9 @@ def test_cut_and_damaged_record_is_followed_by_one_ring_marker():
     both = ring_run([(cycle, ACT_RING, index, 7), (cycle, ACT_RING, index, 15)], bank_flips=bank)
     (_, _, length, dropped), = [entry for entry in cut.ded_cuts if entry[:2] == (n + 5, channel)]
     assert length == 64 - start % 8
-    markers = [record for record in data_records(both) if record[0] == KIND_MARKER]
+    markers = [record for record in sent_records(both) if record[0] == KIND_MARKER]
     assert markers == [(KIND_MARKER, channel, bytes([0x04, dropped >> 8, dropped & 0xFF]))]
-    assert [record[0] for record in data_records(cut) if record[0] == KIND_MARKER] == [KIND_MARKER]
+    assert [record[0] for record in sent_records(cut) if record[0] == KIND_MARKER] == [KIND_MARKER]
 
 
 def test_ring_word_past_the_record_damages_nothing():
