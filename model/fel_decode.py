@@ -221,8 +221,8 @@ def parse_records(stream, bad):
     position = 0
     total = len(stream)
 
-    # packets that end in a data record are held until the next data record or bank or
-    # ring marker shows that record whole
+    # packets that end in a data record are held until the next data record, bank marker or
+    # idle record shows that record whole
     pending = None
     while position < total:
         if not synced:
