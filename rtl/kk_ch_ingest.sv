@@ -1,5 +1,6 @@
 module kk_ch_ingest
   import kk_pkg::*;
+  import kk_secded_pkg::*;
 #(
     parameter kk_cfg_t     CFG     = KK_CFG_DEFAULT,
     parameter int unsigned CHANNEL = 0
@@ -34,6 +35,7 @@ module kk_ch_ingest
   localparam int unsigned LengthW = 9;
   localparam int unsigned CrcW = 16;
   localparam int unsigned WordIndexW = KK_BPTR_W - ByteW;
+  localparam kk_code_t PoisonMask = {KK_SECDED_POISON, KK_WORD_W'(0)};
 
   typedef logic [RegionAddrW-1:0] region_word_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -348,25 +350,33 @@ module kk_ch_ingest
   kk_code_t rollback_code_q;
   kk_code_t open_code_d;
   kk_code_t rollback_code_d;
+  kk_code_t open_clean;
+  kk_code_t rollback_clean;
   kk_word_t open_data;
   kk_word_t rollback_data;
   kk_word_t open_next;
   kk_word_t rollback_next;
   kk_word_t inserted;
-  logic [3:0] word_error;
+  logic open_sbe;
+  logic open_ded;
+  logic rollback_sbe;
+  logic rollback_ded;
+  logic open_poison_next;
+  logic rollback_poison_next;
+  logic [1:0] word_error;
 
   kk_secded_dec u_open_dec (
       .code_i(open_code_q),
       .data_o(open_data),
-      .sbe_o (word_error[0]),
-      .ded_o (word_error[1])
+      .sbe_o (open_sbe),
+      .ded_o (open_ded)
   );
 
   kk_secded_dec u_rollback_dec (
       .code_i(rollback_code_q),
       .data_o(rollback_data),
-      .sbe_o (word_error[2]),
-      .ded_o (word_error[3])
+      .sbe_o (rollback_sbe),
+      .ded_o (rollback_ded)
   );
 
   logic [ByteW-1:0] byte_index;
@@ -378,31 +388,44 @@ module kk_ch_ingest
     inserted[(KK_WORD_BYTES-1-32'(byte_index))*8+:8] = byte_data;
   end
 
-  // a completed word stays in the open register as filler for the next one
+  // A completed word stays in the open register as filler for the next one. A word read with a
+  // double-bit error is written back poisoned with its data as read, until the first byte of a new
+  // word turns the rest into filler.
   always_comb begin
     open_next = open_data;
     rollback_next = rollback_data;
+    open_poison_next = open_ded;
+    rollback_poison_next = rollback_ded;
     if (ctrl_i.clear) begin
       open_next = '0;
       rollback_next = '0;
+      open_poison_next = 1'b0;
+      rollback_poison_next = 1'b0;
     end else if (rollback) begin
       open_next = rollback_data;
+      open_poison_next = rollback_ded;
     end else if (store) begin
       open_next = inserted;
+      open_poison_next = open_ded && byte_index != '0;
     end else if (commit) begin
       rollback_next = open_data;
+      rollback_poison_next = open_ded;
     end
   end
 
   kk_secded_enc u_open_enc (
       .data_i(open_next),
-      .code_o(open_code_d)
+      .code_o(open_clean)
   );
 
   kk_secded_enc u_rollback_enc (
       .data_i(rollback_next),
-      .code_o(rollback_code_d)
+      .code_o(rollback_clean)
   );
+
+  // the poison goes on after the encoder, off the data path of the loop
+  assign open_code_d = open_poison_next ? open_clean ^ PoisonMask : open_clean;
+  assign rollback_code_d = rollback_poison_next ? rollback_clean ^ PoisonMask : rollback_clean;
 
   always_ff @(posedge clk_i or negedge rst_vote_ni) begin
     if (!rst_vote_ni) begin
@@ -415,6 +438,19 @@ module kk_ch_ingest
   end
 
   // word errors, registered to keep the syndrome off the monitor path
+  // a poisoned word was counted in the cycle of its upset and counts nothing after it
+  logic [KK_CHECK_W-1:0] open_syndrome;
+  logic [KK_CHECK_W-1:0] rollback_syndrome;
+
+  assign open_syndrome = open_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      open_code_q[KK_WORD_W-1:0]
+  );
+  assign rollback_syndrome = rollback_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      rollback_code_q[KK_WORD_W-1:0]
+  );
+  assign word_error[0] = (open_sbe || open_ded) && open_syndrome != KK_SECDED_POISON;
+  assign word_error[1] = (rollback_sbe || rollback_ded) && rollback_syndrome != KK_SECDED_POISON;
+
   logic word_error_q;
 
   kk_tmr_reg #(
@@ -583,6 +619,21 @@ module kk_ch_ingest
 
   a_word_error_counted :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) (|word_error) |=> mismatch_o);
+
+  // a word with a double-bit error is written back poisoned
+  logic [KK_CHECK_W-1:0] open_written_syndrome;
+  assign open_written_syndrome = open_code_d[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      open_code_d[KK_WORD_W-1:0]
+  );
+
+  a_open_poisoned :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      open_ded && !ctrl_i.clear && !rollback && !(store && byte_index == '0)
+      |-> open_written_syndrome == KK_SECDED_POISON);
+
+  a_rollback_poisoned :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      rollback && rollback_ded && !ctrl_i.clear |-> open_written_syndrome == KK_SECDED_POISON);
 
   a_store_in_packet :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
