@@ -63,6 +63,7 @@ module tb_ingest_buf_env
   bit                                     word_upset_rollback;
   logic              [        71:0]       word_upset_mask;
   int unsigned                            word_upset_counted;
+  bit                                     word_upset_expected;
 
   // internal views, used to pick stimulus and to count coverage, never for expected values
   logic              [CHANNELS-1:0][15:0] view_write_ptr;
@@ -260,6 +261,18 @@ module tb_ingest_buf_env
   // per-bank round-robin: the channel after the last one granted goes first
   int unsigned        rr_pointer         [          4];
 
+  // Poisoned words as the ingest should hold them. The ingest takes each byte a cycle after the
+  // reference, so the reference's step of one cycle is applied at the edge that ends the next.
+  bit                 open_poisoned      [   CHANNELS];
+  bit                 rollback_poisoned  [   CHANNELS];
+  logic        [15:0] open_position      [   CHANNELS];
+  bit                 word_poisoned      [TOTAL_WORDS];
+  bit                 step_store         [   CHANNELS];
+  bit                 step_commit        [   CHANNELS];
+  bit                 step_rollback      [   CHANNELS];
+  logic        [15:0] step_position      [   CHANNELS];
+  logic        [15:0] step_pointer       [   CHANNELS];
+
   function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
@@ -277,6 +290,59 @@ module tb_ingest_buf_env
     visible_at_enable[c] = '0;
     advance_on[c] = 1'b0;
     for (int unsigned k = 0; k < OPEN_HISTORY; k++) open_history[c][k] = -1;
+    open_poisoned[c] = 1'b0;
+    rollback_poisoned[c] = 1'b0;
+    open_position[c] = '0;
+    step_store[c] = 1'b0;
+    step_commit[c] = 1'b0;
+    step_rollback[c] = 1'b0;
+    step_position[c] = '0;
+    step_pointer[c] = '0;
+  endfunction
+
+  // Syndrome of a word read in this cycle. The open word is served by the ingest while it is less
+  // than a region ahead of the read pointer, and a flip forced in the request's cycle is seen.
+  function automatic logic [7:0] read_syndrome(int unsigned c, int unsigned addr);
+    logic [12:0] lead;
+    logic [ 7:0] syndrome;
+    lead = open_position[c][15:3] - read_ptr_driven[c][15:3];
+    if (flat_address(c, open_position[c]) != addr || 32'(lead) >= REGION_WORDS) begin
+      return word_poisoned[addr] ? POISON_SYNDROME : '0;
+    end
+    syndrome = open_poisoned[c] ? POISON_SYNDROME : '0;
+    if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c
+        && !word_upset_rollback) begin
+      syndrome ^= secded_syndrome(word_upset_mask);
+    end
+    return syndrome;
+  endfunction
+
+  // the edge that ends this cycle: a forced flip, then the byte the reference took a cycle ago
+  function automatic void poison_cycle();
+    logic [7:0] syndrome;
+    bit         poisoned;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c) begin
+        poisoned = word_upset_rollback ? rollback_poisoned[c] : open_poisoned[c];
+        syndrome = (poisoned ? POISON_SYNDROME : '0) ^ secded_syndrome(word_upset_mask);
+        word_upset_expected = syndrome != '0 && syndrome != POISON_SYNDROME;
+        poisoned = syndrome != '0 && !secded_correctable(syndrome);
+        if (word_upset_rollback) rollback_poisoned[c] = poisoned;
+        else open_poisoned[c] = poisoned;
+      end
+
+      if (step_rollback[c]) begin
+        open_poisoned[c] = rollback_poisoned[c];
+      end else if (step_commit[c]) begin
+        rollback_poisoned[c] = open_poisoned[c];
+      end else if (step_store[c]) begin
+        if (step_position[c][2:0] == 3'd0) open_poisoned[c] = 1'b0;
+        if (step_position[c][2:0] == 3'd7) begin
+          word_poisoned[flat_address(c, step_position[c])] = open_poisoned[c];
+        end
+      end
+      open_position[c] = step_pointer[c];
+    end
   endfunction
 
   // expected bytes of one word: those between the read pointer and the visible commit pointer
@@ -285,6 +351,7 @@ module tb_ingest_buf_env
     expect_t        entry;
     logic    [15:0] position;
     logic    [15:0] committed;
+    logic    [ 7:0] syndrome;
 
     committed = visible_at_enable[c] - read_ptr_driven[c];
     entry.due = cycle + READ_LATENCY;
@@ -298,6 +365,13 @@ module tb_ingest_buf_env
         entry.mask[7-k] = 1'b1;
         entry.data[(7-k)*8+:8] = refs[c].stream[position];
       end
+    end
+    syndrome = read_syndrome(c, entry.addr);
+    if (syndrome != '0 && secded_correctable(syndrome)) begin
+      if (sbe_mode != FLAG_ANY) sbe_mode = FLAG_SET;
+    end else if (syndrome != '0) begin
+      ded_mode = FLAG_SET;
+      if (sbe_mode != FLAG_ANY) sbe_mode = FLAG_CLEAR;
     end
     entry.expect_sbe = sbe_mode;
     entry.expect_ded = ded_mode;
@@ -596,10 +670,11 @@ module tb_ingest_buf_env
     if (view_scrub_ded) ded_found++;
     if (rd_rsp.valid && rd_rsp.sbe) sbe_found++;
     if (rd_rsp.valid && rd_rsp.ded) ded_found++;
-    // a flipped word counts in the cycle after its upset, and nothing else disagrees
+    // a flipped word counts in the cycle after its upset unless it is left poisoned by a flip
+    // to syndrome 0x03, and nothing else disagrees
     expect_mismatch = '0;
     if (word_upset_on && cycle == word_upset_cycle + 1) begin
-      expect_mismatch[word_upset_channel] = 1'b1;
+      expect_mismatch[word_upset_channel] = word_upset_expected;
       if (ingest_mismatch[word_upset_channel]) word_upset_counted++;
       word_upset_on = 1'b0;
     end
@@ -610,7 +685,15 @@ module tb_ingest_buf_env
   endfunction
 
   function automatic void model_cycle();
+    logic        [15:0] pointer_before;
+    int unsigned        commits;
+    int unsigned        bads;
+
+    poison_cycle();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
+      pointer_before  = refs[c].write_pointer();
+      commits = refs[c].commit_total;
+      bads    = refs[c].bad_total;
       if (fe_valid[c] && !ctrl[c].discard && !ctrl[c].clear) begin
         refs[c].receive(fe_data[c], cycle, read_ptr_end2[c]);
       end
@@ -619,6 +702,11 @@ module tb_ingest_buf_env
       end else begin
         read_ptr_end2[c] = read_ptr_end1[c];
         read_ptr_end1[c] = read_ptr[c];
+        step_store[c] = refs[c].write_pointer() == pointer_before + 16'd1;
+        step_commit[c] = refs[c].commit_total != commits;
+        step_rollback[c] = refs[c].bad_total != bads;
+        step_position[c] = pointer_before;
+        step_pointer[c] = refs[c].write_pointer();
       end
     end
     update_open_history();
@@ -805,10 +893,12 @@ module tb_ingest_buf_env
     word_upset_on = 1'b1;
     counted_before = word_upset_counted;
     while (word_upset_on) step();
-    check(word_upset_counted == counted_before + 1, $sformatf(
-          "channel %0d %s word upset not counted in the next cycle",
+    check(word_upset_counted == counted_before + 32'(word_upset_expected), $sformatf(
+          "channel %0d %s word upset counted %0d times, expected %0d",
           c,
-          rollback ? "roll-back" : "open"
+          rollback ? "roll-back" : "open",
+          word_upset_counted - counted_before,
+          word_upset_expected
           ));
   endtask
 
@@ -857,11 +947,13 @@ module tb_ingest_buf_env
     reader_on = 1'b1;
   endtask
 
-  // single and double flips of either word under random traffic; a double flip of two check bits
-  // leaves the data intact
+  // Single and double flips of either word under random traffic. A double flip of two check bits
+  // leaves the data intact but poisons the word. A channel with a poisoned word is not hit again,
+  // because a second upset of one word is outside the single-upset model.
   task automatic word_upset_traffic(int unsigned count);
-    logic [71:0] mask;
-    int unsigned low;
+    logic        [71:0] mask;
+    int unsigned        low;
+    int unsigned        c;
     for (int unsigned n = 0; n < count; n++) begin
       if (n % 4 == 3) begin
         low  = rng.below(8);
@@ -869,8 +961,238 @@ module tb_ingest_buf_env
       end else begin
         mask = 72'd1 << rng.below(72);
       end
-      upset_word(rng.below(CHANNELS), rng.below(2) != 0, mask, 1 + rng.below(20));
+      c = rng.below(CHANNELS);
+      for (
+          int unsigned k = 0; k < CHANNELS && (open_poisoned[c] || rollback_poisoned[c]); k++
+      ) begin
+        c = (c + 1) % CHANNELS;
+      end
+      upset_word(c, rng.below(2) != 0, mask, 1 + rng.below(20));
     end
+  endtask
+
+  // two data bits in bytes first_byte to last_byte of a word, never the poison syndrome itself
+  function automatic logic [71:0] double_mask(int unsigned first_byte, int unsigned last_byte);
+    int unsigned low;
+    int unsigned span;
+    int unsigned first;
+    int unsigned second;
+    low  = 56 - 8 * last_byte;
+    span = 8 * (last_byte - first_byte + 1);
+    do begin
+      first  = low + rng.below(span);
+      second = low + rng.below(span);
+    end while (first == second || (secded_column(
+        first
+    ) ^ secded_column(
+        second
+    )) == POISON_SYNDROME);
+    return (72'd1 << first) | (72'd1 << second);
+  endfunction
+
+  // an emptied channel under a scripted stream, with the reader stopped
+  task automatic script_start(output int unsigned c);
+    reader_on = 1'b0;
+    run(READ_LATENCY + 2);
+    c = rng.below(CHANNELS);
+    schedule_clear(c, 2, 1'b0, 1'b0);
+    wait_cleared(c);
+    sources[c].mode = TX_SCRIPT;
+    sources[c].rate = 1000;
+    sources[c].queue.delete();
+    sources[c].idles(1);
+  endtask
+
+  task automatic script_finish(int unsigned c, logic [15:0] commit);
+    while (sources[c].queue.size() != 0) step();
+    run(2 * FRAME + 4);
+    check(refs[c].commit == commit, $sformatf(
+          "channel %0d committed %0d bytes, expected %0d", c, refs[c].commit, commit));
+    while (wr_valid[c]) step();
+    run(2);
+  endtask
+
+  // stops the stream once the reference has the given write and commit pointers
+  task automatic hold_at(int unsigned c, logic [15:0] position, logic [15:0] commit);
+    int unsigned limit;
+    limit = 0;
+    while (!(refs[c].write_pointer() == position && refs[c].commit == commit) && limit < 400) begin
+      step();
+      limit++;
+    end
+    check(limit < 400, $sformatf("channel %0d never reached byte %0d", c, position));
+    sources[c].rate = 0;
+    run(4);
+  endtask
+
+  // a bank word against the syndrome and the committed bytes with the given flips
+  function automatic void check_bank_word(int unsigned c, int unsigned word, logic [7:0] syndrome,
+                                          logic [63:0] flips);
+    int unsigned        addr;
+    logic        [71:0] code;
+    logic        [63:0] expected;
+    addr = flat_address(c, 16'(8 * word));
+    code = bank_word(bank_of(c, addr), addr / 4);
+    for (int unsigned k = 0; k < 8; k++) begin
+      expected[(7-k)*8+:8] = refs[c].stream[16'(8*word+k)];
+    end
+    expected ^= flips;
+    check(secded_syndrome(code) == syndrome, $sformatf(
+          "channel %0d bank word %0d: syndrome %h, expected %h",
+          c,
+          word,
+          secded_syndrome(
+              code
+          ),
+          syndrome
+          ));
+    check(code[63:0] == expected, $sformatf(
+          "channel %0d bank word %0d: data %h, expected %h", c, word, code[63:0], expected));
+  endfunction
+
+  task automatic read_open(int unsigned c, logic [15:0] word, int unsigned ded_mode);
+    int unsigned bypass_before;
+    check(open_word[c].open_valid && int'(open_word[c].open_addr) == int'(flat_address(
+          c, {word[12:0], 3'b000})), $sformatf("channel %0d word %0d not open", c, word));
+    bypass_before = cov_bypass;
+    read_one(c, word, FLAG_CLEAR, ded_mode);
+    check(cov_bypass != bypass_before, $sformatf(
+          "channel %0d word %0d not served by the ingest", c, word));
+  endtask
+
+  // Two data bits of word 1 flipped while the second packet is written into it. The word is read
+  // through the bypass before it completes and from its bank after, and the first byte of word 2
+  // leaves the open word clean.
+  task automatic poison_open_case();
+    int unsigned        c;
+    logic        [71:0] mask;
+
+    script_start(c);
+    sources[c].random_packet(10, 1'b0);
+    sources[c].idles(8);
+    sources[c].random_packet(20, 1'b0);
+    hold_at(c, 16'd13, 16'd11);
+    mask = double_mask(0, 2);
+    upset_word(c, 1'b0, mask, 1);
+    check(word_upset_expected, "double flip of the open word not counted by the reference");
+    run(2);
+    read_open(c, 16'd1, FLAG_SET);
+    read_one(c, 16'd0, FLAG_CLEAR, FLAG_CLEAR);
+
+    sources[c].rate = 1000;
+    script_finish(c, 16'd32);
+    check_bank_word(c, 0, '0, '0);
+    check_bank_word(c, 1, POISON_SYNDROME, mask[63:0]);
+    check_bank_word(c, 2, '0, '0);
+    check_bank_word(c, 3, '0, '0);
+    read_one(c, 16'd1, FLAG_CLEAR, FLAG_SET);
+    read_one(c, 16'd2, FLAG_CLEAR, FLAG_CLEAR);
+    read_one(c, 16'd3, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // the open word poisoned in mid-packet and copied by the commit, so that a roll-back restores it
+  task automatic poison_commit_case();
+    int unsigned        c;
+    logic        [71:0] mask;
+    int unsigned        bad_before;
+
+    script_start(c);
+    sources[c].random_packet(10, 1'b0);
+    sources[c].idles(8);
+    sources[c].random_packet(2, 1'b0);
+    sources[c].idles(8);
+    sources[c].random_packet(1, 1'b1);
+    sources[c].idles(8);
+    sources[c].random_packet(20, 1'b0);
+    hold_at(c, 16'd12, 16'd11);
+    mask = double_mask(0, 2);
+    upset_word(c, 1'b0, mask, 1);
+    run(2);
+    bad_before = refs[c].bad_total;
+    sources[c].rate = 1000;
+    for (int unsigned n = 0; n < 400 && refs[c].bad_total == bad_before; n++) step();
+    check(refs[c].bad_total == bad_before + 1, "bad packet of the commit case not received");
+    hold_at(c, 16'd14, 16'd14);
+    read_open(c, 16'd1, FLAG_SET);
+    sources[c].rate = 1000;
+    script_finish(c, 16'd35);
+    check_bank_word(c, 1, POISON_SYNDROME, mask[63:0]);
+    check_bank_word(c, 2, '0, '0);
+    read_one(c, 16'd1, FLAG_CLEAR, FLAG_SET);
+    read_one(c, 16'd2, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // a word boundary at a commit, the open word poisoned while it holds only the old word
+  task automatic poison_first_byte_case();
+    int unsigned c;
+
+    script_start(c);
+    sources[c].random_packet(15, 1'b0);
+    sources[c].idles(8);
+    sources[c].random_packet(7, 1'b0);
+    hold_at(c, 16'd16, 16'd16);
+    upset_word(c, 1'b0, double_mask(0, 7), 2);
+    run(2);
+    sources[c].rate = 1000;
+    script_finish(c, 16'd24);
+    check_bank_word(c, 1, '0, '0);
+    check_bank_word(c, 2, '0, '0);
+    read_one(c, 16'd1, FLAG_CLEAR, FLAG_CLEAR);
+    read_one(c, 16'd2, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // Two bits of the committed bytes of the roll-back word flipped. A commit replaces it with the
+  // clean open word, while a roll-back copies it into the open word, which then completes poisoned.
+  task automatic poison_rollback_case(bit commit_first);
+    int unsigned        c;
+    logic        [71:0] mask;
+    int unsigned        bad_before;
+
+    script_start(c);
+    sources[c].random_packet(10, 1'b0);
+    sources[c].idles(8);
+    if (commit_first) begin
+      sources[c].random_packet(2, 1'b0);
+      sources[c].idles(8);
+      sources[c].random_packet(1, 1'b1);
+      sources[c].idles(8);
+      sources[c].random_packet(20, 1'b0);
+    end else begin
+      sources[c].random_packet(3, 1'b1);
+      sources[c].idles(8);
+      sources[c].random_packet(10, 1'b0);
+    end
+    hold_at(c, 16'd11, 16'd11);
+    mask = double_mask(0, 2);
+    upset_word(c, 1'b1, mask, 1);
+    run(2);
+    bad_before = refs[c].bad_total;
+    sources[c].rate = 1000;
+
+    if (commit_first) begin
+      script_finish(c, 16'd35);
+      check(refs[c].bad_total == bad_before + 1, "bad packet of the roll-back case not received");
+      check_bank_word(c, 1, '0, '0);
+      read_one(c, 16'd1, FLAG_CLEAR, FLAG_CLEAR);
+    end else begin
+      for (int unsigned n = 0; n < 400 && refs[c].bad_total == bad_before; n++) step();
+      check(refs[c].bad_total == bad_before + 1, "bad packet of the roll-back case not received");
+      hold_at(c, 16'd11, 16'd11);
+      read_open(c, 16'd1, FLAG_SET);
+      sources[c].rate = 1000;
+      script_finish(c, 16'd22);
+      check_bank_word(c, 1, POISON_SYNDROME, mask[63:0]);
+      read_one(c, 16'd1, FLAG_CLEAR, FLAG_SET);
+      read_open(c, 16'd2, FLAG_CLEAR);
+    end
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
   endtask
 
   // reset in mid-packet of a periodic stream that plants a false idle and length
@@ -1363,6 +1685,11 @@ module tb_ingest_buf_env
         shared_row_case();
         word_upset_case(1'b0);
         word_upset_case(1'b1);
+        poison_open_case();
+        poison_first_byte_case();
+        poison_commit_case();
+        poison_rollback_case(1'b1);
+        poison_rollback_case(1'b0);
         set_traffic(TX_RANDOM, 300, 700);
         word_upset_traffic(16);
         run(2000);

@@ -51,6 +51,41 @@ package tb_ingest_buf_pkg;
     return crc;
   endfunction
 
+  localparam logic [7:0] POISON_SYNDROME = 8'h03;
+
+  // Hsiao (72,64) column of data bit i, rebuilt from its rule: the bytes of weight three in
+  // ascending order for bits 0 to 55, then 8'h1F rotated left by i - 56
+  function automatic logic [7:0] secded_column(int unsigned bit_index);
+    int unsigned found;
+    if (bit_index >= 56) return 8'((16'h1F1F << (bit_index - 56)) >> 8);
+    found = 0;
+    for (int unsigned value = 0; value < 256; value++) begin
+      if ($countones(8'(value)) == 3) begin
+        if (found == bit_index) return 8'(value);
+        found++;
+      end
+    end
+    return '0;
+  endfunction
+
+  // codeword bits 0 to 63 hold the data and bits 64 to 71 the check bits
+  function automatic logic [7:0] secded_syndrome(logic [71:0] code);
+    logic [7:0] syndrome;
+    syndrome = code[71:64];
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (code[i]) syndrome ^= secded_column(i);
+    end
+    return syndrome;
+  endfunction
+
+  function automatic bit secded_correctable(logic [7:0] syndrome);
+    if ($countones(syndrome) == 1) return 1'b1;
+    for (int unsigned i = 0; i < 64; i++) begin
+      if (syndrome == secded_column(i)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // one channel's receiver as the specification describes it
   class channel_ref;
     int unsigned         region_bytes;
