@@ -388,9 +388,25 @@ module kk_ch_ingest
     inserted[(KK_WORD_BYTES-1-32'(byte_index))*8+:8] = byte_data;
   end
 
+  // syndrome of each word, to tell a new double-bit upset from a word already poisoned
+  logic [KK_CHECK_W-1:0] open_syndrome;
+  logic [KK_CHECK_W-1:0] rollback_syndrome;
+  logic                  open_upset;
+  logic                  rollback_upset;
+
+  assign open_syndrome = open_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      open_code_q[KK_WORD_W-1:0]
+  );
+  assign rollback_syndrome = rollback_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      rollback_code_q[KK_WORD_W-1:0]
+  );
+  assign open_upset = open_ded && open_syndrome != KK_SECDED_POISON;
+  assign rollback_upset = rollback_ded && rollback_syndrome != KK_SECDED_POISON;
+
   // A completed word stays in the open register as filler for the next one. A word read with a
   // double-bit error is written back poisoned with its data as read, until the first byte of a new
-  // word turns the rest into filler.
+  // word turns the rest into filler. A new upset poisons its word whatever this cycle writes into
+  // it, even a clear, so that no write in the upset cycle hides it.
   always_comb begin
     open_next = open_data;
     rollback_next = rollback_data;
@@ -410,6 +426,12 @@ module kk_ch_ingest
     end else if (commit) begin
       rollback_next = open_data;
       rollback_poison_next = open_ded;
+    end
+    if (open_upset) begin
+      open_poison_next = 1'b1;
+    end
+    if (rollback_upset) begin
+      rollback_poison_next = 1'b1;
     end
   end
 
@@ -439,17 +461,8 @@ module kk_ch_ingest
 
   // word errors, registered to keep the syndrome off the monitor path
   // a poisoned word was counted in the cycle of its upset and counts nothing after it
-  logic [KK_CHECK_W-1:0] open_syndrome;
-  logic [KK_CHECK_W-1:0] rollback_syndrome;
-
-  assign open_syndrome = open_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
-      open_code_q[KK_WORD_W-1:0]
-  );
-  assign rollback_syndrome = rollback_code_q[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
-      rollback_code_q[KK_WORD_W-1:0]
-  );
-  assign word_error[0] = (open_sbe || open_ded) && open_syndrome != KK_SECDED_POISON;
-  assign word_error[1] = (rollback_sbe || rollback_ded) && rollback_syndrome != KK_SECDED_POISON;
+  assign word_error[0] = open_sbe || open_upset;
+  assign word_error[1] = rollback_sbe || rollback_upset;
 
   logic word_error_q;
 
@@ -630,6 +643,10 @@ module kk_ch_ingest
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
       open_ded && !ctrl_i.clear && !rollback && !(store && byte_index == '0)
       |-> open_written_syndrome == KK_SECDED_POISON);
+
+  a_open_upset_poisoned :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      open_upset |-> open_written_syndrome == KK_SECDED_POISON);
 
   a_rollback_poisoned :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
