@@ -69,6 +69,8 @@ module tb_ingest_buf_env
   logic              [CHANNELS-1:0][15:0] view_write_ptr;
   logic              [CHANNELS-1:0][ 2:0] view_queue_count;
   logic              [CHANNELS-1:0]       view_rollback_trim;
+  kk_code_t          [CHANNELS-1:0]       view_open_code;
+  kk_code_t          [CHANNELS-1:0]       view_rollback_code;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_ch
     kk_ch_ingest #(
@@ -97,6 +99,8 @@ module tb_ingest_buf_env
     assign view_write_ptr[c] = u_ingest.write_ptr;
     assign view_queue_count[c] = u_ingest.queue_q.count;
     assign view_rollback_trim[c] = u_ingest.rollback && (u_ingest.rollback_trim != '0);
+    assign view_open_code[c] = u_ingest.open_code_q;
+    assign view_rollback_code[c] = u_ingest.rollback_code_q;
 
     // flipped bits in the open or roll-back word, forced after the falling edge and released
     // before the next rising edge, which writes back the corrected word
@@ -267,6 +271,8 @@ module tb_ingest_buf_env
   bit                 rollback_poisoned  [   CHANNELS];
   logic        [15:0] open_position      [   CHANNELS];
   bit                 word_poisoned      [TOTAL_WORDS];
+  bit                 fresh_open         [   CHANNELS];
+  bit                 fresh_rollback     [   CHANNELS];
   bit                 step_store         [   CHANNELS];
   bit                 step_commit        [   CHANNELS];
   bit                 step_rollback      [   CHANNELS];
@@ -290,14 +296,27 @@ module tb_ingest_buf_env
     visible_at_enable[c] = '0;
     advance_on[c] = 1'b0;
     for (int unsigned k = 0; k < OPEN_HISTORY; k++) open_history[c][k] = -1;
-    open_poisoned[c] = 1'b0;
-    rollback_poisoned[c] = 1'b0;
-    open_position[c] = '0;
     step_store[c] = 1'b0;
     step_commit[c] = 1'b0;
     step_rollback[c] = 1'b0;
     step_position[c] = '0;
     step_pointer[c] = '0;
+  endfunction
+
+  // check bit j covers the data bits whose column has bit j set
+  logic [63:0] syndrome_mask[8];
+
+  function automatic logic [7:0] code_syndrome(logic [71:0] code);
+    logic [7:0] syndrome;
+    for (int unsigned j = 0; j < 8; j++)
+    syndrome[j] = code[64+j] ^ (^(code[63:0] & syndrome_mask[j]));
+    return syndrome;
+  endfunction
+
+  function automatic void reset_poison(int unsigned c);
+    open_poisoned[c] = 1'b0;
+    rollback_poisoned[c] = 1'b0;
+    open_position[c] = '0;
   endfunction
 
   // Syndrome of a word read in this cycle. The open word is served by the ingest while it is less
@@ -312,23 +331,31 @@ module tb_ingest_buf_env
     syndrome = open_poisoned[c] ? POISON_SYNDROME : '0;
     if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c
         && !word_upset_rollback) begin
-      syndrome ^= secded_syndrome(word_upset_mask);
+      syndrome ^= code_syndrome(word_upset_mask);
     end
     return syndrome;
   endfunction
 
-  // the edge that ends this cycle: a forced flip, then the byte the reference took a cycle ago
+  // The edge that ends this cycle: a forced flip, then the byte the reference took a cycle ago,
+  // then a clear. A new double-bit upset poisons its word whatever the edge writes into it.
   function automatic void poison_cycle();
     logic [7:0] syndrome;
     bit         poisoned;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
+      fresh_open[c] = 1'b0;
+      fresh_rollback[c] = 1'b0;
       if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c) begin
         poisoned = word_upset_rollback ? rollback_poisoned[c] : open_poisoned[c];
-        syndrome = (poisoned ? POISON_SYNDROME : '0) ^ secded_syndrome(word_upset_mask);
+        syndrome = (poisoned ? POISON_SYNDROME : '0) ^ code_syndrome(word_upset_mask);
         word_upset_expected = syndrome != '0 && syndrome != POISON_SYNDROME;
         poisoned = syndrome != '0 && !secded_correctable(syndrome);
-        if (word_upset_rollback) rollback_poisoned[c] = poisoned;
-        else open_poisoned[c] = poisoned;
+        if (word_upset_rollback) begin
+          rollback_poisoned[c] = poisoned;
+          fresh_rollback[c] = poisoned && word_upset_expected;
+        end else begin
+          open_poisoned[c] = poisoned;
+          fresh_open[c] = poisoned && word_upset_expected;
+        end
       end
 
       if (step_rollback[c]) begin
@@ -342,6 +369,34 @@ module tb_ingest_buf_env
         end
       end
       open_position[c] = step_pointer[c];
+      if (ctrl[c].clear) reset_poison(c);
+      if (fresh_open[c]) open_poisoned[c] = 1'b1;
+      if (fresh_rollback[c]) rollback_poisoned[c] = 1'b1;
+    end
+  endfunction
+
+  // both words of every channel hold the syndrome that the reference gives them
+  function automatic void check_poison();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c) continue;
+      check(code_syndrome(view_open_code[c]) == (open_poisoned[c] ? POISON_SYNDROME : '0),
+            $sformatf(
+            "channel %0d open word syndrome %h, expected %0s",
+            c,
+            code_syndrome(
+                view_open_code[c]
+            ),
+            open_poisoned[c] ? "poisoned" : "clean"
+            ));
+      check(code_syndrome(view_rollback_code[c]) == (rollback_poisoned[c] ? POISON_SYNDROME : '0),
+            $sformatf(
+            "channel %0d roll-back word syndrome %h, expected %0s",
+            c,
+            code_syndrome(
+                view_rollback_code[c]
+            ),
+            rollback_poisoned[c] ? "poisoned" : "clean"
+            ));
     end
   endfunction
 
@@ -682,6 +737,7 @@ module tb_ingest_buf_env
           "ingest disagreement %h, expected %h", ingest_mismatch, expect_mismatch));
     check(!buffer_mismatch, "voted copies of the buffer manager disagree");
     check_scrub_rows();
+    check_poison();
   endfunction
 
   function automatic void model_cycle();
@@ -749,6 +805,7 @@ module tb_ingest_buf_env
     #1;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       reset_channel(c);
+      reset_poison(c);
       read_ptr_driven[c] = '0;
       discard_until[c] = 0;
       clear_at[c] = 0;
@@ -1037,11 +1094,11 @@ module tb_ingest_buf_env
       expected[(7-k)*8+:8] = refs[c].stream[16'(8*word+k)];
     end
     expected ^= flips;
-    check(secded_syndrome(code) == syndrome, $sformatf(
+    check(code_syndrome(code) == syndrome, $sformatf(
           "channel %0d bank word %0d: syndrome %h, expected %h",
           c,
           word,
-          secded_syndrome(
+          code_syndrome(
               code
           ),
           syndrome
@@ -1143,6 +1200,97 @@ module tb_ingest_buf_env
     check_bank_word(c, 2, '0, '0);
     read_one(c, 16'd1, FLAG_CLEAR, FLAG_CLEAR);
     read_one(c, 16'd2, FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // reference steps that a flip can be made to meet at the ingest's next edge
+  localparam int unsigned STEP_STORE = 0;
+  localparam int unsigned STEP_COMMIT = 1;
+  localparam int unsigned STEP_ROLLBACK = 2;
+
+  task automatic wait_step(int unsigned c, int unsigned kind, logic [15:0] position);
+    bit          found;
+    int unsigned limit;
+    found = 1'b0;
+    for (limit = 0; limit < 400 && !found; limit++) begin
+      step();
+      case (kind)
+        STEP_STORE: found = step_store[c] && step_position[c] == position;
+        STEP_COMMIT: found = step_commit[c];
+        default: found = step_rollback[c];
+      endcase
+    end
+    check(found, $sformatf("channel %0d: step %0d of the coincidence case never came", c, kind));
+  endtask
+
+  // Double-bit upsets in the cycle in which the ingest writes the word: the first byte of a new
+  // word, a commit, a roll-back of either word and a clear. The word is poisoned all the same, and
+  // so is the copy taken in that cycle.
+  task automatic poison_same_cycle_case(int unsigned kind, bit rollback_word);
+    int unsigned        c;
+    logic        [71:0] mask;
+
+    script_start(c);
+    mask = double_mask(0, 2);
+    sources[c].random_packet(10, 1'b0);
+    sources[c].idles(8);
+    case (kind)
+      STEP_STORE: begin
+        sources[c].random_packet(20, 1'b0);
+        wait_step(c, STEP_STORE, 16'd16);
+        upset_word(c, 1'b0, mask, 0);
+        sources[c].rate = 1000;
+        script_finish(c, 16'd32);
+        check_bank_word(c, 1, '0, '0);
+        check_bank_word(c, 2, POISON_SYNDROME, '0);
+        check_bank_word(c, 3, '0, '0);
+        read_one(c, 16'd2, FLAG_CLEAR, FLAG_SET);
+      end
+
+      STEP_COMMIT: begin
+        sources[c].random_packet(1, 1'b1);
+        sources[c].idles(8);
+        sources[c].random_packet(10, 1'b0);
+        wait_step(c, STEP_COMMIT, '0);
+        upset_word(c, 1'b0, mask, 0);
+        wait_step(c, STEP_ROLLBACK, '0);
+        hold_at(c, 16'd11, 16'd11);
+        read_open(c, 16'd1, FLAG_SET);
+        sources[c].rate = 1000;
+        script_finish(c, 16'd22);
+        check_bank_word(c, 1, POISON_SYNDROME, mask[63:0]);
+      end
+
+      STEP_ROLLBACK: begin
+        sources[c].random_packet(2, 1'b1);
+        sources[c].idles(8);
+        sources[c].random_packet(10, 1'b0);
+        wait_step(c, STEP_ROLLBACK, '0);
+        upset_word(c, rollback_word, mask, 0);
+        sources[c].rate = 0;
+        run(4);
+        read_open(c, 16'd1, FLAG_SET);
+        sources[c].rate = 1000;
+        script_finish(c, 16'd22);
+        check_bank_word(c, 1, POISON_SYNDROME, rollback_word ? mask[63:0] : '0);
+      end
+
+      default: begin
+        sources[c].queue.delete();
+        schedule_clear(c, 2, 1'b0, 1'b0);
+        upset_word(c, rollback_word, mask, clear_at[c] - cycle);
+        check(cycle == clear_at[c] + 2, "flip of the clear case not in the cycle of the clear");
+        check(rollback_word ? rollback_poisoned[c] : open_poisoned[c],
+              "word flipped in the cycle of a clear not poisoned by the reference");
+        sources[c].idles(1);
+        sources[c].random_packet(10, 1'b0);
+        script_finish(c, 16'd11);
+        check_bank_word(c, 0, '0, '0);
+        read_open(c, 16'd1, FLAG_CLEAR);
+      end
+    endcase
+    read_one(c, 16'd0, FLAG_CLEAR, FLAG_CLEAR);
     sources[c].mode = TX_RANDOM;
     reader_on = 1'b1;
   endtask
@@ -1577,6 +1725,7 @@ module tb_ingest_buf_env
   initial begin
     logic [63:0] seed;
     byte unsigned digits[$];
+    logic [7:0] column;
 
     seed = (64'(SEED) << 32) ^ 64'(PLAN + 1);
     // the simulator's seed picks the stimulus, and +tb_seed gives the same stimulus in any simulator
@@ -1638,6 +1787,12 @@ module tb_ingest_buf_env
       for (int unsigned bank = 0; bank < 4; bank++) set_bank_word(bank, row, '0);
     end
 
+    for (int unsigned j = 0; j < 8; j++) syndrome_mask[j] = '0;
+    for (int unsigned i = 0; i < 64; i++) begin
+      column = secded_column(i);
+      for (int unsigned j = 0; j < 8; j++) syndrome_mask[j][i] = column[j];
+    end
+
     for (int unsigned i = 0; i < 9; i++) digits.push_back(8'h31 + 8'(i));
     check(crc16(digits) == 16'h29B1, "reference crc check value");
 
@@ -1690,6 +1845,12 @@ module tb_ingest_buf_env
         poison_commit_case();
         poison_rollback_case(1'b1);
         poison_rollback_case(1'b0);
+        poison_same_cycle_case(STEP_STORE, 1'b0);
+        poison_same_cycle_case(STEP_COMMIT, 1'b0);
+        poison_same_cycle_case(STEP_ROLLBACK, 1'b0);
+        poison_same_cycle_case(STEP_ROLLBACK, 1'b1);
+        poison_same_cycle_case(STEP_ROLLBACK + 1, 1'b0);
+        poison_same_cycle_case(STEP_ROLLBACK + 1, 1'b1);
         set_traffic(TX_RANDOM, 300, 700);
         word_upset_traffic(16);
         run(2000);

@@ -68,16 +68,6 @@ package tb_ingest_buf_pkg;
     return '0;
   endfunction
 
-  // codeword bits 0 to 63 hold the data and bits 64 to 71 the check bits
-  function automatic logic [7:0] secded_syndrome(logic [71:0] code);
-    logic [7:0] syndrome;
-    syndrome = code[71:64];
-    for (int unsigned i = 0; i < 64; i++) begin
-      if (code[i]) syndrome ^= secded_column(i);
-    end
-    return syndrome;
-  endfunction
-
   function automatic bit secded_correctable(logic [7:0] syndrome);
     if ($countones(syndrome) == 1) return 1'b1;
     for (int unsigned i = 0; i < 64; i++) begin
