@@ -1171,9 +1171,9 @@ In a bank, ingest or ring word the byte at region address 8w + k lies in bits
 8k + 7 down to 8k, and the bytes past a status message are zero. The code's
 parity-check columns are given under Buffer banks.
 
-A word whose syndrome in cycle t shows a double-bit error is poisoned at the
-edge that ends cycle t, whatever that cycle writes into it, and so is every
-copy taken from it in cycle t (a commit or a roll-back between the two ingest
+A word whose syndrome in cycle t shows a double-bit error other than ``0x03``
+is poisoned at the edge that ends cycle t, whatever that cycle writes into it
+(a clear included), and so is every copy taken from it in cycle t (a commit or a roll-back between the two ingest
 words, or a priority message taken by the frame builder). A word stays
 poisoned while bytes are written into it and when a commit or a roll-back
 copies it. It is clean again only when it is cleared, when a clean word
@@ -1186,7 +1186,9 @@ single-bit one, in the cycle given above. A word whose syndrome is exactly
 ``0x03`` is never counted, so a poisoned word counts nothing while it stays
 poisoned. A double-bit upset whose two columns add up to ``0x03`` (check bits
 0 and 1, or data bits 2 and 3, for example) therefore poisons the word without
-being counted.
+being counted, and is cleaned like a poisoned word by a write in its own
+cycle. Such a write replaces the word or its unused bytes, so no changed byte
+is sent.
 
 A poisoned ingest word that is completed is queued and written to its bank as
 it is, and one read through the bypass is returned as it is. The staging engine
