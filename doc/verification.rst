@@ -261,8 +261,9 @@ A row whose status says it is equivalent is proved so by
 ``dv/mutants/prove_equivalent.py`` (Yosys ``equiv_make``, ``equiv_simple`` and
 ``equiv_induct`` on the flattened module) whenever it survives. Rows whose
 line was removed by a redesign leave the table, and ``draw.py --add-control N
---add-data M`` adds rows in their place without redrawing the others; four
-rows on the old staging slots were replaced so.
+--add-data M`` adds rows in their place without redrawing the others. Four
+rows on the old staging slots were replaced so, and row m19, whose line in the
+slow-control agent was rewritten for the stored-request rules, by m35.
 
 Measured results
 ----------------
