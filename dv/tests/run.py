@@ -5,8 +5,11 @@ import argparse
 import concurrent.futures
 import fcntl
 import hashlib
+import heapq
+import itertools
 import os
 import re
+import select
 import shlex
 import shutil
 import subprocess
@@ -26,6 +29,100 @@ PAYLOAD_BYTES = 26
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
 PLAN_TIMEOUT = 600
+
+
+class JobSlots:
+    """A make job server: tokens in a pipe, shared by the C++ compiles and the simulations.
+
+    Under a make that runs jobs in parallel, the runner joins that make's job server and lends
+    it its own slot until it ends. Otherwise it opens a server of its own with the given count.
+    The compiles read tokens themselves. The runner's own steps take theirs in order of
+    priority (lowest first), one reader at a time, so long steps are not passed by short ones.
+    """
+
+    def __init__(self, count):
+        found = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.joined = False
+        if found and found.group(1).startswith("fifo:"):
+            path = found.group(1)[len("fifo:"):]
+            self.read_end = self.write_end = os.open(path, os.O_RDWR)
+            self.auth = found.group(1)
+            self.fds = ()
+            self.joined = True
+        elif found and re.fullmatch(r"\d+,\d+", found.group(1)) and self.open_fds(found.group(1)):
+            self.read_end, self.write_end = (int(fd) for fd in found.group(1).split(","))
+            self.auth = found.group(1)
+            self.fds = (self.read_end, self.write_end)
+            self.joined = True
+        else:
+            self.read_end, self.write_end = os.pipe()
+            self.auth = "%d,%d" % (self.read_end, self.write_end)
+            self.fds = (self.read_end, self.write_end)
+            count = max(1, count)
+        os.write(self.write_end, b"+" * (1 if self.joined else count))
+        self.waiting = []
+        self.order = itertools.count()
+        self.reading = False
+        self.condition = threading.Condition()
+        self.spent = threading.local()
+
+    @staticmethod
+    def open_fds(auth):
+        try:
+            for fd in auth.split(","):
+                os.fstat(int(fd))
+        except OSError:
+            return False
+        return True
+
+    def close(self):
+        # take back the slot lent to the calling make
+        if self.joined:
+            self.acquire((0,))
+
+    def acquire(self, priority):
+        entry = (priority, next(self.order))
+        with self.condition:
+            heapq.heappush(self.waiting, entry)
+            while self.reading or self.waiting[0] != entry:
+                self.condition.wait()
+            heapq.heappop(self.waiting)
+            self.reading = True
+        try:
+            token = b""
+            while not token:
+                # a make that reads from the same pipe may have made it non-blocking
+                try:
+                    token = os.read(self.read_end, 1)
+                except BlockingIOError:
+                    select.select([self.read_end], [], [])
+        finally:
+            with self.condition:
+                self.reading = False
+                self.condition.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.write_end, token)
+
+    def run(self, priority, command, **options):
+        """Run a command in a slot, adding its time to the calling thread's total."""
+        token = self.acquire(priority)
+        started = time.time()
+        try:
+            return subprocess.run(command, **options)
+        finally:
+            self.spent.seconds = getattr(self.spent, "seconds", 0.0) + time.time() - started
+            self.release(token)
+
+    def make_options(self):
+        # the step that starts make holds one token, which make counts as its own
+        environment = dict(os.environ)
+        flags = "-j --jobserver-auth=%s" % self.auth
+        if not self.auth.startswith("fifo:"):
+            flags += " --jobserver-fds=%s" % self.auth
+        environment["MAKEFLAGS"] = flags
+        return {"env": environment, "pass_fds": self.fds}
 
 
 class Test:
@@ -117,18 +214,23 @@ def check_upset_list(folder):
     return None
 
 
-def build_verilator(build_root, build, upsets, coverage, jobs, log):
+def build_verilator(build_root, build, upsets, coverage, slots, priority, log):
     folder = os.path.join(build_root, variant_name(build, upsets, coverage))
     os.makedirs(folder, exist_ok=True)
     # two runs building one folder at once corrupt its precompiled headers
     with open(os.path.join(folder, "lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(folder, build, upsets, coverage, jobs, log)
+        token = slots.acquire(priority)
+        try:
+            return build_locked(folder, build, upsets, coverage, slots, log)
+        finally:
+            slots.release(token)
 
 
-def build_locked(folder, build, upsets, coverage, jobs, log):
+def build_locked(folder, build, upsets, coverage, slots, log):
     binary = os.path.join(folder, "obj", "sim")
-    options = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs), "-O2", "-Wall", "-Wno-fatal",
+    # no -j, so Verilator writes one file per part and none grouped, and make spreads them over the slots
+    options = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2", "-Wall", "-Wno-fatal",
                "--x-assign", "unique", "--x-initial", "unique",
                "-f", os.path.join(ROOT, "rtl", "build_%s.f" % build),
                "+incdir+" + TB_DIR, "-F", os.path.join(TB_DIR, "tb.f"),
@@ -140,7 +242,8 @@ def build_locked(folder, build, upsets, coverage, jobs, log):
         options.insert(options.index("--top-module"), lint_waivers)
     if coverage:
         options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS]
-    key = stamp(options)
+    compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"]
+    key = stamp(options + compile_command)
     stamp_file = os.path.join(folder, "stamp")
     if os.path.exists(binary) and os.path.exists(stamp_file):
         with open(stamp_file) as handle:
@@ -151,9 +254,15 @@ def build_locked(folder, build, upsets, coverage, jobs, log):
         if problem:
             return None, problem
     log("building %s" % os.path.relpath(folder, ROOT))
+    if os.path.exists(binary):
+        os.remove(binary)
     with open(os.path.join(folder, "build.log"), "w") as output:
         result = subprocess.run(options, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
+        if result.returncode == 0:
+            output.flush()
+            result = subprocess.run(compile_command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                    **slots.make_options())
+    if result.returncode != 0 or not os.path.exists(binary):
         with open(os.path.join(folder, "build.log")) as handle:
             text = handle.read().splitlines()
         errors = [line for line in text if line.startswith("%Error") or "error:" in line]
@@ -247,7 +356,7 @@ def channel_share(up_hex, from_frame=None):
 
 def simulation(test, args, binaries, folder, plusargs):
     if args.sim == "verilator":
-        binary, problem = binaries[(test.build, test.upsets)]
+        binary, problem = binaries[(test.build, test.upsets)].result()
         if problem:
             return None, None, problem
         command = [binary, "+verilator+seed+%d" % args.seed, "+verilator+rand+reset+2"] + plusargs
@@ -262,7 +371,7 @@ def simulation(test, args, binaries, folder, plusargs):
     return command, ROOT, None
 
 
-def draw_upsets(test, args, binaries, folder, model_options, plusargs):
+def draw_upsets(test, args, binaries, slots, priority, folder, model_options, plusargs):
     """First pass of an upset test: the testbench draws its schedule and writes it for the model."""
     if "--frames" not in model_options:
         return None, "an upset test needs --frames in its model options"
@@ -275,8 +384,8 @@ def draw_upsets(test, args, binaries, folder, model_options, plusargs):
         return None, problem
     with open(os.path.join(folder, "plan.log"), "w") as output:
         try:
-            result = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
-                                    timeout=min(args.timeout, PLAN_TIMEOUT))
+            result = slots.run(priority, command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                               timeout=min(args.timeout, PLAN_TIMEOUT))
         except subprocess.TimeoutExpired:
             return None, "upset plan not drawn after %d s" % min(args.timeout, PLAN_TIMEOUT)
     if result.returncode != 0 or not os.path.exists(plan):
@@ -305,7 +414,15 @@ def compare_alarm(expected_file, seen_file, cycles):
 
 # one test
 
-def run_one(test, args, binaries, log):
+def cycles_of(vec):
+    try:
+        with open(os.path.join(vec, "meta.hex")) as handle:
+            return int(handle.readline(), 16)
+    except (OSError, ValueError):
+        return 0
+
+
+def run_one(test, args, binaries, slots, position):
     seed = args.seed
     folder = os.path.join(args.build_dir, "tests", "%s_%d" % (test.name, seed))
     vec = os.path.join(folder, "vec")
@@ -314,10 +431,11 @@ def run_one(test, args, binaries, log):
     os.makedirs(vec)
     os.makedirs(out)
     lines = []
-    started = time.time()
+    slots.spent.seconds = 0.0
 
+    # the time of the test's own steps, without the waits for a build or a slot
     def finish(ok, reason=""):
-        return {"test": test, "ok": ok, "reason": reason, "lines": lines, "seconds": time.time() - started,
+        return {"test": test, "ok": ok, "reason": reason, "lines": lines, "seconds": slots.spent.seconds,
                 "folder": folder}
 
     if not os.path.exists(MODEL):
@@ -330,16 +448,19 @@ def run_one(test, args, binaries, log):
             index = model_options.index("--frames") + 1
             needed = (args.upsets * 16 + 256) // 9
             model_options[index] = str(max(int(model_options[index]), needed))
+    # upset tests run the testbench twice, so all their steps go first; other simulations go
+    # longest first, and the model runs of other tests take the slots left over
+    first = -10 ** 9 if test.upsets else 0
     plan = None
     if test.upsets:
-        plan, problem = draw_upsets(test, args, binaries, folder, model_options, plusargs)
+        plan, problem = draw_upsets(test, args, binaries, slots, (first, position), folder, model_options, plusargs)
         if problem:
             return finish(False, problem)
         model_options += ["--upsets", plan]
         plusargs.append("+UPSET_PLAN=" + plan)
     command = [sys.executable, MODEL, "vectors"] + model_options + ["--seed", str(seed), "--out", vec]
     with open(os.path.join(folder, "model.log"), "w") as output:
-        result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+        result = slots.run((first, position), command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         return finish(False, "model failed, see %s" % os.path.join(folder, "model.log"))
 
@@ -353,8 +474,8 @@ def run_one(test, args, binaries, log):
             os.path.abspath(args.coverage), "%s_%d.dat" % (test.name, seed)))
     try:
         with open(os.path.join(folder, "sim.log"), "w") as output:
-            result = subprocess.run(command, cwd=cwd, stdout=output,
-                                    stderr=subprocess.STDOUT, timeout=args.timeout)
+            result = slots.run((first - cycles_of(vec), position), command, cwd=cwd, stdout=output,
+                               stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return finish(False, "no result after %d s" % args.timeout)
     with open(os.path.join(folder, "sim.log")) as handle:
@@ -437,24 +558,29 @@ def main():
     def log(text):
         print(text, flush=True)
 
+    # builds start at once, the upset build first as it takes longest; each holds one slot
+    # while Verilator runs and lends it to its compile
+    slots = JobSlots(max(1, args.jobs))
     binaries = {}
+    keys = sorted({(test.build, test.upsets) for test in chosen},
+                  key=lambda key: (not key[1], key[0] != "default", key[0]))
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys)))
     if args.sim == "verilator":
-        keys = sorted({(test.build, test.upsets) for test in chosen})
-        # each build compiles in parallel itself, so only a few run side by side
-        side_by_side = max(1, min(len(keys), args.jobs // 2))
-        build_jobs = max(1, args.jobs // side_by_side)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=side_by_side) as pool:
-            built = {key: pool.submit(build_verilator, args.build_dir, key[0], key[1], bool(args.coverage),
-                                      build_jobs, log)
-                     for key in keys}
-        for key in keys:
-            binaries[key] = built[key].result()
-            if binaries[key][1]:
-                log("build of %s failed: %s" % (variant_name(key[0], key[1], False), binaries[key][1]))
+        for rank, key in enumerate(keys):
+            binaries[key] = build_pool.submit(build_verilator, args.build_dir, key[0], key[1],
+                                              bool(args.coverage), slots, (-2 * 10 ** 9, rank), log)
+
+            def report(future, key=key):
+                binary, problem = future.result()
+                if problem:
+                    log("build of %s failed: %s" % (variant_name(key[0], key[1], False), problem))
+
+            binaries[key].add_done_callback(report)
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args, binaries, log) for test in chosen]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(chosen))) as pool:
+        futures = [pool.submit(run_one, test, args, binaries, slots, position)
+                   for position, test in enumerate(chosen)]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             results.append(outcome)
@@ -468,6 +594,8 @@ def main():
                 log("    " + line)
             if outcome["reason"]:
                 log("    " + outcome["reason"].replace("\n", "\n    "))
+    build_pool.shutdown()
+    slots.close()
 
     passed = sum(1 for outcome in results if outcome["ok"])
     failed = [outcome for outcome in results if not outcome["ok"] and not outcome["test"].known]
