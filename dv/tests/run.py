@@ -29,6 +29,8 @@ PAYLOAD_BYTES = 26
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
 PLAN_TIMEOUT = 600
+# generated C++ files above this size are compiled without optimization
+LARGE_SOURCE = 4 << 20
 
 
 class JobSlots:
@@ -227,6 +229,24 @@ def build_verilator(build_root, build, upsets, coverage, slots, priority, log):
             slots.release(token)
 
 
+def large_sources(obj):
+    """Make options that compile the large generated files at -O0, or none.
+
+    In the upset build two files hold the force and release cases of every site. They run once
+    per upset, and at -Os each of them keeps one core busy for most of the build. The precompiled
+    header is made at -Os, which -O0 cannot use, so these files read the header itself.
+    """
+    objects = [name[:-len(".cpp")] + ".o" for name in sorted(os.listdir(obj))
+               if name.endswith(".cpp") and "__Slow" not in name
+               and os.path.getsize(os.path.join(obj, name)) > LARGE_SOURCE]
+    if not objects:
+        return []
+    with open(os.path.join(obj, "large.mk"), "w") as handle:
+        handle.write("%s: OPT_FAST = -O0\n" % " ".join(objects))
+        handle.write("%s: VK_PCH_I_FAST = -include $(VK_PCH_H)\n" % " ".join(objects))
+    return ["-f", "large.mk"]
+
+
 def build_locked(folder, build, upsets, coverage, slots, log):
     binary = os.path.join(folder, "obj", "sim")
     # no -j, so Verilator writes one file per part and none grouped, and make spreads them over the slots
@@ -243,7 +263,7 @@ def build_locked(folder, build, upsets, coverage, slots, log):
     if coverage:
         options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS]
     compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"]
-    key = stamp(options + compile_command)
+    key = stamp(options + compile_command + [str(LARGE_SOURCE)])
     stamp_file = os.path.join(folder, "stamp")
     if os.path.exists(binary) and os.path.exists(stamp_file):
         with open(stamp_file) as handle:
@@ -259,6 +279,7 @@ def build_locked(folder, build, upsets, coverage, slots, log):
     with open(os.path.join(folder, "build.log"), "w") as output:
         result = subprocess.run(options, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
         if result.returncode == 0:
+            compile_command += large_sources(os.path.join(folder, "obj"))
             output.flush()
             result = subprocess.run(compile_command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
                                     **slots.make_options())
