@@ -32,7 +32,8 @@ UNIT_TOP_control     := tb_control
 UNIT_TOP_sram_rows   := tb_sram_rows
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
 
-.PHONY: all lint test elab model formal formal-long mutants synth pnr pnr-unit coverage clean help unit-tests \
+.PHONY: all lint test elab model formal formal-long mutants synth pnr pnr-unit coverage coverage-units coverage-top \
+        clean help unit-tests \
         upset-sites check-upset-sites
 
 all: lint test elab
@@ -77,21 +78,27 @@ UNIT_RULE  = $(if $(filter team,$(SIM)),unit-team,unit)
 
 test:
 ifeq ($(TEST),)
-	@$(MAKE) --no-print-directory unit-tests
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci
+	@$(MAKE) --no-print-directory $(UNIT_PARALLEL) unit-tests
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci --jobs $(JOBS)
 else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
 	@$(MAKE) --no-print-directory $(UNIT_RULE)-$(TEST)
 else
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS)
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS) --jobs $(JOBS)
 endif
 
 unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))
 
+# the units build and run side by side, each one's output printed whole when it ends
+UNIT_PARALLEL = -j $(JOBS) --output-sync=target
+
+# the C++ compile runs in a sub-make, so every unit shares the caller's job slots
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
+	$(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run.log
@@ -109,15 +116,15 @@ model:
 
 # formal proofs
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(JOBS)
 
 # the same with the proofs that take longer than CI allows
 formal-long:
-	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --long
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --long --jobs $(JOBS)
 
 # planted faults, applied to copies
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --sim $(SIM) --ci
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --sim $(SIM) --ci --jobs $(JOBS)
 
 # synthesis of the full-size design with the voted-group check
 synth:
@@ -137,15 +144,21 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 coverage:
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
 	@mkdir -p $(COVERAGE_DIR)/data
-	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator \
-	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' VERILATOR_FILES='-f dv/coverage/cover.f' unit-tests
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci \
-	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data
+	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-units coverage-top
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
 	  --units '$(UNIT_TESTS)' --out $(COVERAGE_DIR)/report.txt
+
+# the unit and top-level runs overlap, and the top-level runner takes its slots from this make
+coverage-units:
+	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator \
+	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' VERILATOR_FILES='-f dv/coverage/cover.f' unit-tests
+
+coverage-top:
+	+$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --jobs $(JOBS) \
+	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data
 
 clean:
 	rm -rf $(BUILD_DIR)
