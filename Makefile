@@ -144,14 +144,15 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 coverage:
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
 	@mkdir -p $(COVERAGE_DIR)/data
-	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-units coverage-top
+	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-top coverage-units
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
 	  --units '$(UNIT_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
-# the unit and top-level runs overlap, and the top-level runner takes its slots from this make
+# the unit and top-level runs overlap and take their slots from one make, the top level
+# first, as its upset build is the longest step
 coverage-units:
 	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator \
 	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' VERILATOR_FILES='-f dv/coverage/cover.f' unit-tests
