@@ -19,8 +19,8 @@ JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 VERILATOR_FILES ?=
 
-# unit testbenches: name, file list, top
-UNIT_TESTS := prim up_encoder up_framer ingest_buf readout dl_aligner dl_decoder control sram_rows
+# unit testbenches, the longest build first, with their tops
+UNIT_TESTS := ingest_buf prim up_encoder up_framer readout dl_aligner dl_decoder control sram_rows
 UNIT_TOP_prim        := tb_prim
 UNIT_TOP_up_encoder  := tb_up_encoder
 UNIT_TOP_up_framer   := tb_up_framer
