@@ -44,8 +44,11 @@ module kk_rd_head
   logic               head_valid;
   logic         [2:0] ring_take;
   logic               ring_error_d;
+  logic               damage_d;
+  logic               damage_q;
   logic               window_mismatch;
   logic               error_mismatch;
+  logic               damage_mismatch;
 
   kk_tmr_reg #(
       .T(window_t)
@@ -68,7 +71,21 @@ module kk_rd_head
       .mismatch_o(error_mismatch)
   );
 
-  assign mismatch_o = window_mismatch || error_mismatch;
+  // A double-bit word of the record marks it damaged one cycle after its read, because the
+  // take position that selects the word leaves no time for the flag in the same cycle. The
+  // record's last take comes at least one cycle after its last read, so the marker is decided
+  // with the late flag included.
+  kk_tmr_reg #(
+      .T(logic)
+  ) u_damage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (damage_d),
+      .q_o       (damage_q),
+      .mismatch_o(damage_mismatch)
+  );
+
+  assign mismatch_o = window_mismatch || error_mismatch || damage_mismatch;
 
   // ring reads: first two words of the burst to load, and the next word of the head
   assign loading = window_q.loaded ? next_i : head_i;
@@ -79,7 +96,7 @@ module kk_rd_head
   assign head_due = frame_en_i && !head_i.ready && head_i.age == LAST_AGE;
   assign head_valid = window_q.loaded && head_i.held && (head_i.ready || head_due);
   assign release_o = head_valid && rec_pull_i.done &&
-      (window_q.marker || !head_i.cut && !window_q.damaged);
+      (window_q.marker || !head_i.cut && !window_q.damaged && !damage_q);
   assign loaded_o = window_q.loaded;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -145,8 +162,8 @@ module kk_rd_head
       end
     end
 
-    // a double-bit word of the record marks it damaged, and a marker follows it
-    window_d.damaged = window_d.damaged || |(ring_take & ring_double_i);
+    // a double-bit word read in the cycle before marks the record damaged
+    window_d.damaged = window_d.damaged || damage_q;
 
     if (core_clear_i) begin
       window_d  = '0;
@@ -155,6 +172,7 @@ module kk_rd_head
   end
 
   assign ring_error_d = |(ring_take & ring_error_i);
+  assign damage_d = |(ring_take & ring_double_i);
 
   // record head
   logic [7:0] record_length;
@@ -218,7 +236,7 @@ module kk_rd_head
 
   a_damage_in_record :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      !window_q.damaged && window_d.damaged |-> window_d.loaded && !window_d.marker);
+      !window_q.damaged && window_d.damaged |-> window_d.loaded && !window_q.marker);
 
   a_window_in_burst :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

@@ -266,7 +266,7 @@ module kk_readout_sva
   assign pulled = rec_head_o.valid && (rec_pull_i.take != '0 || rec_pull_i.done);
   assign pulled_last = pulled && rec_pull_i.done;
   // the record being sent, marked by a double-bit ring word
-  assign damaged = u_stage.u_head.window_q.damaged;
+  assign damaged = u_stage.u_head.window_q.damaged || u_stage.u_head.damage_q;
   assign pop = pulled_last && !(rec_head_o.kind == KK_REC_DATA && (oldest_cut || damaged));
   assign dropped = oldest.commit - oldest.start - kk_bptr_t'(data_sent);
   assign marker_bytes = {
