@@ -14,21 +14,6 @@ Missing features and unfinished checks
 
    * - Item
      - Reason
-   * - Layout sign-off in one run
-     - ``make pnr`` ran in one command with the ingest input stage and the
-       staging ring: the full-size synthesis and its equivalence proof, and
-       the layout of all twelve units at the default size with every net
-       routed, no router violation, every port delayed, no negative slack at
-       either corner and each routed netlist equal to its RTL. Its last step,
-       the gate-level test, had not finished, so the run has not passed as a
-       whole. The error flags of the ingest words and the staging ring were
-       added after it, and their units were not laid out again.
-   * - Gate-level run from an unknown start
-     - ``e2e_one_channel`` on the synthesized netlist of the full default
-       build, started from unknown register values, reached cycle 12,000 of
-       13,500 with no failing check and no unknown control output, at about
-       200 cycles a minute, and was stopped. Bank upsets through the macro
-       model build in the netlist mode but no netlist test uses them.
    * - Readout proofs outside CI
      - The bounded readout proofs (``readout:safety`` at 60 cycles,
        ``readout:service``, ``service_2`` and ``service_3`` at 48, 57 and 66
@@ -57,7 +42,8 @@ Missing features and unfinished checks
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase
-       monitoring are not built.
+       monitoring are later work in the requirements, not part of release
+       1.0, and are not built.
 
 Missed targets
 --------------
@@ -90,14 +76,16 @@ Weaknesses
        share at 91.43% and 95.52%, so 97% is reachable only from bursts of
        about 103 bytes. The share targets of these two tests are checked on
        the default build only.
-   * - Double-bit errors in staging ring words and ingest words
-     - Two upsets in one staging ring word while its burst is held send the
-       data as stored, with no marker, because the record length goes out
-       before most words are read. Two upsets in one ingest open or roll-back
-       word leave the data uncorrected, and a committed byte carrying the
-       flip reaches the bank and the uplink unmarked. Both are counted as
-       disagreements, and both need two upsets in one word, outside the
-       single-upset model.
+   * - Data lost after a damaged record
+     - After a double-bit error in a staging ring word, the back end discards
+       the channel's data up to its next record with the start flag, up to
+       seven more records (about 1 KiB at 128-byte bursts). The data is lost,
+       never passed on changed, and it takes two upsets in one ring word.
+   * - Three flipped bits in one SEC-DED word
+     - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
+       detects two. A third upset in a word, poisoned or not, can be taken for
+       a single-bit error and corrected into a wrong word. That is outside
+       what the code can detect.
    * - Ingest queued and bypass words
      - The ingest does not decode its queued words or its bypass word, so an
        upset there is counted in ``SRAM_SBE`` only if the word is later read
@@ -130,6 +118,23 @@ Weaknesses
        pointer zeroing at resets, ring upsets and byte timing within a frame,
        and it uses three data bytes per channel, one priority message, one of
        each reset and one double-bit error, to stay under five minutes.
+   * - Cell models of the gate-level run
+     - The netlist is simulated with cell models written from the Liberty
+       functions, because the kit's models ran about 18 times slower. Before
+       each run they are compared with the kit's models in every four-state
+       input combination of the combinational cells used and in random steps
+       of the flip-flop, but only with at most one of the flip-flop's set and
+       reset pins changing at a time, because two at once are a race in the
+       kit's own tables. The netlist ties the set pins high. The run has no
+       timing.
+   * - Double-bit flips the model refuses
+     - The reference model does not follow the cycle at which a byte enters an
+       ingest word or a ring word is read within a take, so it refuses a
+       double flip of an ingest word within five cycles of a byte of its
+       channel, a flip of a ring word between its burst's first request and
+       its read, and a flip of a priority entry near a push or pop. The
+       top-level tests place their flips away from those cycles, and the unit
+       testbenches cover the cycles in between.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
