@@ -159,7 +159,8 @@ def run_job(job, sby, root):
 def main():
     parser = argparse.ArgumentParser(description="Run the formal proofs, one line per task.")
     parser.add_argument("--build", default="build/formal", help="folder for the proof runs")
-    parser.add_argument("--only", action="append", help="run the named proofs only")
+    parser.add_argument("--only", action="append",
+                        help="run the named proofs only, or one task as proof:task")
     parser.add_argument("--long", action="store_true", help="also run the tasks listed in LONG")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="tasks run at once (default: the cores this process may use)")
@@ -175,7 +176,8 @@ def main():
         return 1
 
     known = {name for name, _, _, _ in PROOFS}
-    unknown = sorted(set(args.only or []) - known)
+    selected = set(args.only or [])
+    unknown = sorted(label for label in selected if label.split(":", 1)[0] not in known)
     if unknown:
         print(f"unknown proofs: {' '.join(unknown)}", file=sys.stderr)
         return 1
@@ -184,11 +186,14 @@ def main():
     jobs = []
     left_out = []
     for name, path, notes, frames in PROOFS:
-        if args.only and name not in args.only:
+        if args.only and not any(label.split(":", 1)[0] == name for label in selected):
             continue
         for task in read_tasks(sby, root, path):
             label = name if task is None else f"{name}:{task}"
-            if label in LONG and not args.long:
+            if args.only and name not in selected and label not in selected:
+                continue
+            # a task named alone runs even when it is listed as long
+            if label in LONG and not args.long and label not in selected:
                 left_out.append(f"{label:26} not run: {LONG[label]}")
                 continue
             job = Job(name, path, task, notes.get(task), frames, os.path.join(build, name))

@@ -100,11 +100,12 @@ service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_t
 service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
 service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
 service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+records: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
+records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
 cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
 cutpoint -blackbox
 cutpoint w:u_dut.u_stage.scan_pkt_left
+cutpoint w:u_dut.u_stage.u_ring.*_o
 setattr -unset keep w:*
 prep -top kk_readout_fv
 

@@ -9,7 +9,9 @@ module kk_readout_fv
     // longest transfer in the service setting, in bursts
     parameter int unsigned TRANSFER = 1,
     // enables with room that an eligible channel sees up to its grant
-    parameter int unsigned SERVICE_BOUND = (CHANNELS - 1) * TRANSFER + 1
+    parameter int unsigned SERVICE_BOUND = (CHANNELS - 1) * TRANSFER + 1,
+    // 1 leaves the ring's error flags free, 0 assumes that no ring word is upset
+    parameter bit RING_ERRORS = 1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -186,13 +188,70 @@ module kk_readout_fv
     end
   end
 
-  // The ring decoders are cut from the model. No ring word is upset here, so each decoder
-  // returns the data half of the word that it reads.
+  // Ring reads are cut from the model at the outputs of kk_rd_ring, so the solver carries
+  // neither the ring words nor their check bits. Without ring errors each read returns the data
+  // half of the word last written at its index, which the shadow below holds as the channel and
+  // region word of that write, because the written data is a function of those.
+  localparam int unsigned ChannelW = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int unsigned RegionWordW = $clog2(REGION / KK_WORD_BYTES);
+
+  typedef struct packed {
+    logic                   written;
+    logic [ChannelW-1:0]    channel;
+    logic [RegionWordW-1:0] word;
+  } ring_entry_t;
+
+  function automatic kk_word_t expand(ring_entry_t entry);
+    kk_word_t word;
+    word = '0;
+    if (entry.written) begin
+      for (int j = 0; j < KK_WORD_BYTES; j++) begin
+        word[KK_WORD_W-1-8*j-:8] = coded(
+          kk_ch_t'(entry.channel),
+          kk_bptr_t'(32'(entry.word) * KK_WORD_BYTES + j)
+        );
+      end
+    end
+    return word;
+  endfunction
+
+  if (!RING_ERRORS) begin : g_ring_clean
+    // Every ring word is written through the encoder and none is upset here, so each read has
+    // a zero syndrome (proved on kk_rd_ring alone). The error path is covered in the other
+    // setting.
+    always_comb begin
+      assume (u_dut.u_stage.u_ring.read_error_o == '0);
+    end
+  end
+
   if (SCENARIO == ScenarioRecords) begin : g_ring_read
+    ring_entry_t [KK_RING_WORDS-1:0] shadow;
+    ring_entry_t                     response;
+
+    assign response = '{
+            written: 1'b1,
+            channel: ChannelW'(read_channel[KK_RD_LATENCY-1]),
+            word: RegionWordW'(read_addr[KK_RD_LATENCY-1])
+        };
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow <= '0;
+      end else if (u_dut.u_stage.u_ring.write_i) begin
+        shadow[u_dut.u_stage.u_ring.write_index_i] <= response;
+      end
+    end
+
+    always_comb begin
+      if (check && u_dut.u_stage.u_ring.write_i) begin
+        a_ring_write_coded : assert (u_dut.u_stage.u_ring.write_data_i == expand(response));
+      end
+    end
+
     for (genvar r = 0; r < 3; r++) begin : g_port
       always_comb begin
         assume (u_dut.u_stage.u_ring.read_data_o[r] ==
-            u_dut.u_stage.u_ring.word_q[u_dut.u_stage.u_ring.read_index_i[r]][KK_WORD_W-1:0]);
+            expand(shadow[u_dut.u_stage.u_ring.read_index_i[r]]));
       end
     end
   end
@@ -401,12 +460,29 @@ module kk_readout_fv
     end
   end
 
+  // the staging unit disagrees only in the cycle after a ring read with an error
+  logic ring_error_before;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_error_before <= 1'b0;
+    end else begin
+      ring_error_before <= |u_dut.u_stage.u_ring.read_error_o;
+    end
+  end
+
+  always_comb begin
+    c_ring_error : cover (check && mismatch_stage);
+  end
+
   always_comb begin
     if (check) begin
       a_one_grant : assert (!(grant && grants_in_frame != '0 && !frame_en));
-      a_no_mismatch : assert (!mismatch_sched && !mismatch_stage);
+      a_sched_agrees : assert (!mismatch_sched);
+      a_stage_agrees : assert (!mismatch_stage || ring_error_before);
     end
   end
+
 
   // records: held bursts leave in grant order, each with the bytes its grant covers, and a cut
   // record is followed by a marker that counts the bytes up to the commit pointer of its grant
