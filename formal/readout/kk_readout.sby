@@ -9,7 +9,9 @@
 #                  read pointer, which is where the last one ended, covers min(active burst,
 #                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
 #                  staging; one grant per enable; the active burst and count load at every
-#                  enable outside a transfer and at no other time.
+#                  enable outside a transfer and at no other time; the scheduler never
+#                  disagrees, and the staging unit only in the cycle after a ring read with an
+#                  error.
 #   service        bounded, depth 48 cycles (5.3 frames), enabled channels, transfers of one
 #                  burst and no resets: a channel that is eligible at an enable with room is
 #                  granted by the third such enable (N = 3).
@@ -38,14 +40,18 @@
 #                  depth checks the records of the bursts granted at the first two enables, as
 #                  far as the puller takes them by step 59.
 #   cover          depth 36, in the service setting: a channel granted at its third enable with
-#                  room, so the bound is reached, every channel staging and a cut burst.
+#                  room, so the bound is reached, every channel staging, a cut burst, and the
+#                  staging unit disagreeing after a ring read with an error.
 #   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
 #                  burst while another channel waits, which first happens at step 58.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
-# The SEC-DED decoders and the packet-start scan result only carry payload and packet offsets,
-# so they are cut to free values, which keeps the model small. In the records setting no ring
-# word is upset, and each cut decoder is assumed to return the data half of its word, as the
-# unit tests of the SEC-DED code show for every word without an error.
+# The ring's read ports are cut at the outputs of kk_rd_ring, so the solver carries neither its
+# 64 words nor their check bits, and the packet-start scan result is cut because it only carries
+# packet offsets. Outside the records setting the ring's read data and error flags are free, so
+# those proofs hold whatever the ring returns. In the records setting no ring word is upset: the
+# error flags are assumed clear, as kk_rd_ring.sby proves for a ring without upsets, and each
+# read returns the data half of the word last written at its index, which the harness keeps as
+# the channel and region word of that write.
 # Run from the repository root.
 
 [tasks]

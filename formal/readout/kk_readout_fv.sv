@@ -206,10 +206,8 @@ module kk_readout_fv
     word = '0;
     if (entry.written) begin
       for (int j = 0; j < KK_WORD_BYTES; j++) begin
-        word[KK_WORD_W-1-8*j-:8] = coded(
-          kk_ch_t'(entry.channel),
-          kk_bptr_t'(32'(entry.word) * KK_WORD_BYTES + j)
-        );
+        word[KK_WORD_W-1-8*j-:8] =
+            coded(kk_ch_t'(entry.channel), kk_bptr_t'(32'(entry.word) * KK_WORD_BYTES + j));
       end
     end
     return word;
@@ -251,7 +249,7 @@ module kk_readout_fv
     for (genvar r = 0; r < 3; r++) begin : g_port
       always_comb begin
         assume (u_dut.u_stage.u_ring.read_data_o[r] ==
-            expand(shadow[u_dut.u_stage.u_ring.read_index_i[r]]));
+                expand(shadow[u_dut.u_stage.u_ring.read_index_i[r]]));
       end
     end
   end
@@ -471,8 +469,10 @@ module kk_readout_fv
     end
   end
 
-  always_comb begin
-    c_ring_error : cover (check && mismatch_stage);
+  if (RING_ERRORS) begin : g_ring_error
+    always_comb begin
+      c_ring_error : cover (check && mismatch_stage);
+    end
   end
 
   always_comb begin
