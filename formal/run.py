@@ -26,10 +26,6 @@ FRAME_CYCLES = 9
 
 # tasks left out of the default run, each with its reason; --long runs them too
 LONG = {
-    "readout:safety": "runs past its 40-minute limit since the ring error flag was added",
-    "readout:service": "runs past its 40-minute limit since the ring error flag was added",
-    "readout:service_2": "runs past its 40-minute limit since the ring error flag was added",
-    "readout:service_3": "runs past its 40-minute limit since the ring error flag was added",
     "readout:records": "reaches no verdict within an hour on eight cores",
     "readout:records_cover": "reaches no verdict within an hour on eight cores",
 }
