@@ -101,15 +101,14 @@ service_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
-safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-cutpoint -blackbox
+safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+records: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
 cutpoint w:u_dut.u_stage.scan_pkt_left
 cutpoint w:u_dut.u_stage.u_ring.*_o
 setattr -unset keep w:*
@@ -120,10 +119,8 @@ rtl/kk_pkg.sv
 rtl/kk_secded_pkg.sv
 rtl/kk_tmr_copy.sv
 rtl/kk_tmr_reg.sv
-rtl/kk_secded_enc.sv
-rtl/kk_secded_dec.sv
 rtl/kk_rd_scan.sv
-rtl/kk_rd_ring.sv
+formal/readout/kk_rd_ring_cut.sv
 rtl/kk_rd_head.sv
 rtl/kk_rd_sched.sv
 rtl/kk_rd_stage.sv

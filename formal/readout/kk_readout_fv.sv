@@ -213,10 +213,14 @@ module kk_readout_fv
     return word;
   endfunction
 
+  // a double-bit word always has a nonzero syndrome
+  always_comb begin
+    assume ((u_dut.u_stage.u_ring.read_double_o & ~u_dut.u_stage.u_ring.read_error_o) == '0);
+  end
+
   if (!RING_ERRORS) begin : g_ring_clean
-    // Every ring word is written through the encoder and none is upset here, so each read has
-    // a zero syndrome (proved on kk_rd_ring alone). The error path is covered in the other
-    // setting.
+    // Every ring word is written through the encoder and none is upset here, so every read has
+    // a zero syndrome. Ring errors are covered in the other settings.
     always_comb begin
       assume (u_dut.u_stage.u_ring.read_error_o == '0);
     end
@@ -663,6 +667,15 @@ module kk_readout_fv
     always_comb begin
       c_transfer_goes_on :
       cover (check && grant && active_seen_valid && grant_channel == active_seen && waiting != '0);
+    end
+
+    // records leave from step 47, past the depth of the single-burst cover
+    if (RING_ERRORS) begin : g_damaged
+      always_comb begin
+        c_damaged_marker :
+        cover (check && rec_head.valid && rec_head.kind == KK_REC_MARKER &&
+            rec_head.bytes[31:24] == KK_MARK_RING_DED);
+      end
     end
   end
 
