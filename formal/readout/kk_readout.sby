@@ -43,15 +43,17 @@
 #                  room, so the bound is reached, every channel staging, a cut burst, and the
 #                  staging unit disagreeing after a ring read with an error.
 #   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
-#                  burst while another channel waits, which first happens at step 58.
+#                  burst while another channel waits, which first happens at step 58, and a
+#                  marker with reason 0x04 follows a record damaged by a double-bit ring word.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
-# The ring's read ports are cut at the outputs of kk_rd_ring, so the solver carries neither its
-# 64 words nor their check bits, and the packet-start scan result is cut because it only carries
-# packet offsets. Outside the records setting the ring's read data and error flags are free, so
-# those proofs hold whatever the ring returns. In the records setting no ring word is upset: the
-# error flags are assumed clear, as kk_rd_ring.sby proves for a ring without upsets, and each
-# read returns the data half of the word last written at its index, which the harness keeps as
-# the channel and region word of that write.
+# kk_rd_ring is replaced by a stand-in whose outputs are cut, so the solver carries neither the
+# 64 ring words nor their check bits, and the packet-start scan result is cut because it only
+# carries packet offsets. A double-bit flag comes only with an error flag. Outside the records
+# setting the ring's read data and error flags are otherwise free, so those proofs hold
+# whatever the ring returns. In the records setting no ring word is upset: the error flags are
+# assumed clear, because every ring word is written through the encoder, and each read returns
+# the data half of the word last written at its index, which the harness keeps as the channel
+# and region word of that write.
 # Run from the repository root.
 
 [tasks]

@@ -188,10 +188,10 @@ module kk_readout_fv
     end
   end
 
-  // Ring reads are cut from the model at the outputs of kk_rd_ring, so the solver carries
-  // neither the ring words nor their check bits. Without ring errors each read returns the data
-  // half of the word last written at its index, which the shadow below holds as the channel and
-  // region word of that write, because the written data is a function of those.
+  // kk_rd_ring is a stand-in with free outputs here, so the solver carries neither the ring
+  // words nor their check bits. In the records setting each read returns the data half of the
+  // word last written at its index, which the shadow below holds as the channel and region word
+  // of that write, because the written data is a function of those.
   localparam int unsigned ChannelW = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned RegionWordW = $clog2(REGION / KK_WORD_BYTES);
 
