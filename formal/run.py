@@ -202,6 +202,12 @@ def main():
                 job.limit = int(job.options["timeout"])
             jobs.append(job)
 
+    seen = {job.label for job in jobs} | {line.split()[0] for line in left_out}
+    missing = sorted(label for label in selected if ":" in label and label not in seen)
+    if missing:
+        print(f"unknown tasks: {' '.join(missing)}", file=sys.stderr)
+        return 1
+
     # longest time-outs first, so the long proofs start at once
     runnable = sorted((job for job in jobs if job.limit is not None), key=lambda job: -job.limit)
     signal.signal(signal.SIGTERM, stop_all)
