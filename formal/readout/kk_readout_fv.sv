@@ -487,7 +487,6 @@ module kk_readout_fv
     end
   end
 
-
   // records: held bursts leave in grant order, each with the bytes its grant covers, and a cut
   // record is followed by a marker that counts the bytes up to the commit pointer of its grant
   typedef struct packed {
