@@ -43,8 +43,10 @@
 #                  room, so the bound is reached, every channel staging, a cut burst, and the
 #                  staging unit disagreeing after a ring read with an error.
 #   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
-#                  burst while another channel waits, which first happens at step 58, and a
-#                  marker with reason 0x04 follows a record damaged by a double-bit ring word.
+#                  burst while another channel waits, which first happens at step 58.
+#   damage_cover   depth 50, in the service setting: the covers of cover, and a marker with
+#                  reason 0x04 after a record damaged by a double-bit ring word, which can
+#                  first leave at step 47.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
 # kk_rd_ring is replaced by a stand-in whose outputs are cut, so the solver carries neither the
 # 64 ring words nor their check bits, and the packet-start scan result is cut because it only
@@ -64,6 +66,7 @@ service_3
 records
 cover
 service_cover
+damage_cover
 records_cover
 
 [options]
@@ -83,6 +86,8 @@ service_cover: mode cover
 service_cover: depth 60
 cover: mode cover
 cover: depth 36
+damage_cover: mode cover
+damage_cover: depth 50
 safety: timeout 2400
 service: timeout 2400
 cover: timeout 1800
@@ -91,6 +96,7 @@ service_3: timeout 2400
 records: timeout 3600
 records_cover: timeout 3600
 service_cover: timeout 1800
+damage_cover: timeout 1800
 
 [engines]
 safety: smtbmc bitwuzla
@@ -100,6 +106,7 @@ service_3: smtbmc bitwuzla
 records: smtbmc bitwuzla
 records_cover: smtbmc bitwuzla
 service_cover: smtbmc yices
+damage_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -111,6 +118,7 @@ service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_
 records: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
 records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
 cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+damage_cover: read_slang -G SCENARIO=1 -G DAMAGE_COVER=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
 cutpoint w:u_dut.u_stage.scan_pkt_left
 cutpoint w:u_dut.u_stage.u_ring.*_o
 setattr -unset keep w:*

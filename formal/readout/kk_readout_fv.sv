@@ -11,7 +11,9 @@ module kk_readout_fv
     // enables with room that an eligible channel sees up to its grant
     parameter int unsigned SERVICE_BOUND = (CHANNELS - 1) * TRANSFER + 1,
     // 1 leaves the ring's error flags free, 0 assumes that no ring word is upset
-    parameter bit RING_ERRORS = 1
+    parameter bit RING_ERRORS = 1,
+    // 1 adds the cover of a damaged record, which needs a record to leave
+    parameter bit DAMAGE_COVER = 0
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -479,6 +481,14 @@ module kk_readout_fv
     end
   end
 
+  if (RING_ERRORS && DAMAGE_COVER) begin : g_damaged
+    always_comb begin
+      c_damaged_marker :
+      cover (check && rec_head.valid && rec_head.kind == KK_REC_MARKER &&
+          rec_head.bytes[31:24] == KK_MARK_RING_DED);
+    end
+  end
+
   always_comb begin
     if (check) begin
       a_one_grant : assert (!(grant && grants_in_frame != '0 && !frame_en));
@@ -666,15 +676,6 @@ module kk_readout_fv
     always_comb begin
       c_transfer_goes_on :
       cover (check && grant && active_seen_valid && grant_channel == active_seen && waiting != '0);
-    end
-
-    // records leave from step 47, past the depth of the single-burst cover
-    if (RING_ERRORS) begin : g_damaged
-      always_comb begin
-        c_damaged_marker :
-        cover (check && rec_head.valid && rec_head.kind == KK_REC_MARKER &&
-            rec_head.bytes[31:24] == KK_MARK_RING_DED);
-      end
     end
   end
 
