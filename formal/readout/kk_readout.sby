@@ -44,9 +44,10 @@
 #                  staging unit disagreeing after a ring read with an error.
 #   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
 #                  burst while another channel waits, which first happens at step 58.
-#   damage_cover   depth 50, in the service setting: the covers of cover, and a marker with
-#                  reason 0x04 after a record damaged by a double-bit ring word, which can
-#                  first leave at step 47.
+#   damage_cover   depth 58, in the service setting: the covers of cover, and a marker with
+#                  reason 0x04 after a record damaged by a double-bit ring word. The first
+#                  commit is seen at the second enable, so the first record can leave at step
+#                  55 and its marker at step 56.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
 # kk_rd_ring is replaced by a stand-in whose outputs are cut, so the solver carries neither the
 # 64 ring words nor their check bits, and the packet-start scan result is cut because it only
@@ -87,7 +88,7 @@ service_cover: depth 60
 cover: mode cover
 cover: depth 36
 damage_cover: mode cover
-damage_cover: depth 50
+damage_cover: depth 58
 safety: timeout 2400
 service: timeout 2400
 cover: timeout 1800
