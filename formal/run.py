@@ -26,7 +26,7 @@ FRAME_CYCLES = 9
 
 # tasks left out of the default run, each with its reason; --long runs them too
 LONG = {
-    "readout:records": "reaches no verdict within an hour on eight cores",
+    "readout:records": "passes in about 55 minutes, past the 40-minute limit of a CI task",
     "readout:records_cover": "reaches no verdict within an hour on eight cores",
 }
 
