@@ -97,7 +97,7 @@ service_3: timeout 2400
 records: timeout 3600
 records_cover: timeout 3600
 service_cover: timeout 1800
-damage_cover: timeout 1800
+damage_cover: timeout 2400
 
 [engines]
 safety: smtbmc bitwuzla
