@@ -28,6 +28,7 @@ FRAME_CYCLES = 9
 LONG = {
     "readout:records": "passes in about 55 minutes, past the 40-minute limit of a CI task",
     "readout:records_cover": "reaches no verdict within an hour on eight cores",
+    "readout:damage_cover": "reached step 54 of 58 in 30 minutes, short of the marker at step 56",
 }
 
 # sby stops a task at its own time-out; the runner kills it this much later if it hangs there
