@@ -9,7 +9,9 @@
 #                  read pointer, which is where the last one ended, covers min(active burst,
 #                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
 #                  staging; one grant per enable; the active burst and count load at every
-#                  enable outside a transfer and at no other time.
+#                  enable outside a transfer and at no other time; the scheduler never
+#                  disagrees, and the staging unit only in the cycle after a ring read with an
+#                  error.
 #   service        bounded, depth 48 cycles (5.3 frames), enabled channels, transfers of one
 #                  burst and no resets: a channel that is eligible at an enable with room is
 #                  granted by the third such enable (N = 3).
@@ -38,14 +40,23 @@
 #                  depth checks the records of the bursts granted at the first two enables, as
 #                  far as the puller takes them by step 59.
 #   cover          depth 36, in the service setting: a channel granted at its third enable with
-#                  room, so the bound is reached, every channel staging and a cut burst.
+#                  room, so the bound is reached, every channel staging, a cut burst, and the
+#                  staging unit disagreeing after a ring read with an error.
 #   service_cover  depth 60, transfers of up to 2 bursts: a transfer goes on past its first
 #                  burst while another channel waits, which first happens at step 58.
+#   damage_cover   depth 58, in the service setting: the covers of cover, and a marker with
+#                  reason 0x04 after a record damaged by a double-bit ring word. The first
+#                  commit is seen at the second enable, so the first record can leave at step
+#                  55 and its marker at step 56.
 #   records_cover  depth 60, in the records setting: two records and a marker leave.
-# The SEC-DED decoders and the packet-start scan result only carry payload and packet offsets,
-# so they are cut to free values, which keeps the model small. In the records setting no ring
-# word is upset, and each cut decoder is assumed to return the data half of its word, as the
-# unit tests of the SEC-DED code show for every word without an error.
+# kk_rd_ring is replaced by a stand-in whose outputs are cut, so the solver carries neither the
+# 64 ring words nor their check bits, and the packet-start scan result is cut because it only
+# carries packet offsets. A double-bit flag comes only with an error flag. Outside the records
+# setting the ring's read data and error flags are otherwise free, so those proofs hold
+# whatever the ring returns. In the records setting no ring word is upset: the error flags are
+# assumed clear, because every ring word is written through the encoder, and each read returns
+# the data half of the word last written at its index, which the harness keeps as the channel
+# and region word of that write.
 # Run from the repository root.
 
 [tasks]
@@ -56,6 +67,7 @@ service_3
 records
 cover
 service_cover
+damage_cover
 records_cover
 
 [options]
@@ -75,6 +87,8 @@ service_cover: mode cover
 service_cover: depth 60
 cover: mode cover
 cover: depth 36
+damage_cover: mode cover
+damage_cover: depth 58
 safety: timeout 2400
 service: timeout 2400
 cover: timeout 1800
@@ -83,6 +97,7 @@ service_3: timeout 2400
 records: timeout 3600
 records_cover: timeout 3600
 service_cover: timeout 1800
+damage_cover: timeout 2400
 
 [engines]
 safety: smtbmc bitwuzla
@@ -92,19 +107,21 @@ service_3: smtbmc bitwuzla
 records: smtbmc bitwuzla
 records_cover: smtbmc bitwuzla
 service_cover: smtbmc yices
+damage_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
-safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_secded_enc.sv kk_secded_dec.sv kk_rd_scan.sv kk_rd_ring.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv --blackboxed-module kk_secded_dec
-cutpoint -blackbox
+safety: read_slang -G SCENARIO=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_2: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_cover: read_slang -G SCENARIO=1 -G TRANSFER=2 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+service_3: read_slang -G SCENARIO=1 -G TRANSFER=3 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+records: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+records_cover: read_slang -G SCENARIO=2 -G CHANNELS=2 -G RING_ERRORS=0 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
+damage_cover: read_slang -G SCENARIO=1 -G DAMAGE_COVER=1 kk_pkg.sv kk_secded_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_rd_scan.sv kk_rd_ring_cut.sv kk_rd_head.sv kk_rd_sched.sv kk_rd_stage.sv kk_readout.sv kk_readout_fv.sv --top kk_readout_fv
 cutpoint w:u_dut.u_stage.scan_pkt_left
+cutpoint w:u_dut.u_stage.u_ring.*_o
 setattr -unset keep w:*
 prep -top kk_readout_fv
 
@@ -113,10 +130,8 @@ rtl/kk_pkg.sv
 rtl/kk_secded_pkg.sv
 rtl/kk_tmr_copy.sv
 rtl/kk_tmr_reg.sv
-rtl/kk_secded_enc.sv
-rtl/kk_secded_dec.sv
 rtl/kk_rd_scan.sv
-rtl/kk_rd_ring.sv
+formal/readout/kk_rd_ring_cut.sv
 rtl/kk_rd_head.sv
 rtl/kk_rd_sched.sv
 rtl/kk_rd_stage.sv
