@@ -15,19 +15,21 @@ Missing features and unfinished checks
    * - Item
      - Reason
    * - Readout proofs outside CI
-     - The bounded readout proofs (``readout:safety`` at 60 cycles,
-       ``readout:service``, ``service_2`` and ``service_3`` at 48, 57 and 66
-       cycles) passed at those depths on the staging ring before the ring's
-       error flag was added, in 10 to 25 minutes each. With the flag they ran
-       past their 40-minute limits on eight cores (at steps 48, 44, 42 and 44),
-       so they run only in ``make formal-long``, and CI runs the readout's
-       cover tasks only. The harness leaves the ring's decoders free, and
-       tying the flag in the harness was not tried. ``readout:records`` (each committed byte leaves
-       in exactly one record, in order, or is counted by a marker; 2 channels,
-       no resets, 60 cycles) and its cover reached no verdict within an hour
-       twice, getting to step 56 of 60 with no failure. The readout bind file
-       checks grant lengths, resume points, record order, lengths and marker
-       counts in every readout unit test, but not the byte values.
+     - ``readout:records`` (each committed byte leaves in exactly one record,
+       in order, or is counted by a marker; 2 channels, no resets, 60 cycles)
+       passed in 3325 s on a loaded machine, past the 40-minute limit of a CI
+       task, so it runs only in ``make formal-long``. It assumes that no ring
+       word is upset, so damaged records are checked in simulation only, and
+       its cover ``readout:records_cover`` was not run again on the ring
+       stand-in. ``readout:damage_cover`` (a ``0x04`` marker after a record
+       damaged by a double-bit ring word, depth 58) reached step 54 of 58 in
+       30 minutes, short of the marker's first possible step 56, and also
+       runs only in ``make formal-long``. The readout bind file checks grant
+       lengths, resume points, record order, lengths, markers and marker
+       reasons in every readout unit test, but not the byte values. The check
+       that the staging unit disagrees only after a ring read with an error
+       exists in the formal harness only, because the bind file does not see
+       the ring's ports.
    * - Bounded service depths
      - For transfers of up to two and three bursts (``readout:service_2`` and
        ``service_3``), the depths of 57 and 66 cycles reach the first step at

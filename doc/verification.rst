@@ -28,8 +28,14 @@ monitor and decoding of a model-built uplink stream.
 
 The model predicts the PRBS and loopback payloads, the downlink PRBS check,
 ``SCHED_STATUS``, the bank error counters, ``seu_alarm_o``, ``SEU_STATUS`` and
-the ``SEU_*`` counters. A read whose value the specification leaves open (see
-the known issues) raises an error, so a test cannot read it by mistake.
+the ``SEU_*`` counters, and the outcome of double-bit flips of bank, ring,
+ingest and priority-queue words. A read whose value the specification leaves
+open, or a flip whose outcome depends on a cycle the model does not follow
+(see the known issues), raises an error, so a test cannot rely on it by
+mistake. ``fel.py decode`` follows the back-end rules of the specification: it
+holds the packets of a data record until the record after it shows them whole,
+discards them on a damaged-record or core-reset marker, and reports the
+packets it still holds at the end.
 
 Top-level testbench
 -------------------
@@ -39,7 +45,9 @@ bus-functional models are the front-end channels, the serializer sink (which
 compares every uplink frame and writes the captured frames for ``fel.py
 decode``), a deserializer source with slips and bit errors, monitors of the fast
 commands, user bits and lock, a bunch-counter checker written from the
-specification's rule, and an action player that flips bits in the banks. A
+specification's rule, and an action player that flips bits in the banks, the
+staging ring, the ingest's open and roll-back words and the priority-queue
+entries. A
 cycle watchdog ends a hung run. The run starts from a random initial state.
 
 An upset test runs the testbench twice. The first pass draws the schedule from
@@ -67,6 +75,26 @@ exactly, with gaps in the checked stream), ``sched_status``, ``sbe``,
 ``status_wrap`` (263 status messages), ``seu_campaign_short`` (600 upsets,
 status messages with the alarm set and two alarm clears by slow control) and
 ``seu_counters`` (``SEU_*`` counters read after upsets).
+
+The double-bit tests cover every kind of SEC-DED word. ``ded`` and its variants
+on the other builds put double-bit errors into bank words before their bursts
+are granted, and ``ded_short`` does the same in 300 frames for the netlist.
+``ded_ring`` flips two bits of staging ring words under backlogged traffic: two
+records are damaged (one through word 1 at its load, one in a check bit), one
+record is both damaged and cut by a bank error and gets one ``0x04`` marker with
+the cut's count, a flip of a cut word after the record's last byte gives only
+the ``0x01`` marker, a flip of the word after a burst's last word gives no
+marker, and a single flip is corrected (``SEU_STAGE`` is read at the end).
+``ded_ring_small`` repeats it on 8 channels, and ``ded_ring_core_reset`` has an
+uplink core reset before the marker of a damaged record, which is then dropped.
+``ded_ingest`` flips two bits of open words on four channels (one between
+words, which the next byte cleans, and one with syndrome ``0x03``, which is not
+counted), one poisoned word that cuts two bursts, a poisoned roll-back word
+copied by a bad packet, and single flips read back in ``SEU_INGEST``.
+``ded_prio`` flips two bits of all four priority-queue entries while two
+replies and a status message wait in a PRBS pause, so that all three are sent
+as damaged messages, and single flips are read back in ``SEU_SC`` with
+``SC_LOST`` unchanged.
 
 Unit testbenches
 ----------------
@@ -98,8 +126,12 @@ Unit testbenches
      - committed streams byte for byte through banks and bypass, roll-back,
        the write-wait bound at 32 channels, false resynchronization, bit flips
        and scrub, no scrub read of a row holding a partly filled word (from the
-       testbench's own receiver), single and double flips of the open and
-       roll-back words with the ingest disagreement in the cycle after
+       testbench's own receiver), single flips of the open and roll-back
+       words with the ingest disagreement in the cycle after, and poisoned
+       words: double flips in mid-packet, at a word boundary, before a commit
+       and before a roll-back, and in the same cycle as a first byte, a commit,
+       a roll-back and a clear, with both words of every channel compared with
+       the testbench's own poison record in every cycle
    * - ``readout``
      - scheduler, staging engine
      - every record and grant against a behavioral model: round-robin,
@@ -107,8 +139,12 @@ Unit testbenches
        overflow, double-bit cut, channel and core reset, consecutive grants,
        fill bursts, a full ring and the read backlog, queue wrap, a cut past
        the ring end, a channel reset with four bursts queued, no idle record
-       at 32, 64 and 128 bytes, and single and double upsets of ring words
-       with the cycle of every staging disagreement (``ring_upset``)
+       at 32, 64 and 128 bytes, single and double upsets of ring words with
+       the cycle of every staging disagreement (``ring_upset``), and damaged
+       records from double-bit ring words at a take and at the load, two in one
+       record, reads past a record and past a cut, a cut and damaged record,
+       and a core reset before the marker (``ring_damage``,
+       ``ring_damage_cut``, ``ring_damage_reset``)
    * - ``dl_aligner``
      - aligner
      - lock from all 72 offsets, relock after every slip, 200,000 frames at a
@@ -123,8 +159,13 @@ Unit testbenches
      - request round trips, duplicates and replay, aborts, CRC errors, queue
        full, status timing, counters, bunch counter, the alarm cycle by cycle
        and every ``SEU_*`` counter after upsets of the monitor, register file,
-       agent SEC-DED words and one reset net, and the wrap of the status
-       sequence and frame numbers
+       agent SEC-DED words and one reset net, the wrap of the status
+       sequence and frame numbers, and double-bit errors in priority-queue
+       entries (queued replies and status messages sent as damaged messages,
+       fill bytes into a poisoned entry, a poisoned empty entry cleaned by a
+       new message, an upset in the cycle of a write) and in the stored
+       request (a retry executes when the store is lost up to its access
+       cycle)
 
 The aligner, readout and encoder unit tests also run the SVA bind files of
 their formal proofs.
@@ -203,21 +244,48 @@ formal-long``. A frame is nine cycles.
        the last one ended; a grant covers min(active burst, K - P) bytes;
        completion exactly five enables after the grant; never two bursts of
        one channel staging; at most one grant per enable; configuration loads
-       only outside a transfer
-     - ``kk_readout`` (3 channels, 64-byte regions, resets free)
-     - bounded, depth 60 cycles (6.7 frames); in ``make formal-long`` only
-       (see the known issues)
+       only outside a transfer; the scheduler never disagrees, and the staging
+       unit only in the cycle after a ring read with an error
+     - ``kk_readout`` (3 channels, 64-byte regions, resets and ring reads
+       free)
+     - bounded, depth 60 cycles (6.7 frames)
    * - with transfers of up to T bursts, a channel eligible at an enable with
        room is granted within 2T + 1 such enables
-     - ``kk_readout`` (3 channels, no resets)
-     - bounded: T = 1 at 48 cycles, T = 2 at 57 cycles (6.3 frames), T = 3 at
-       66 cycles (7.3 frames); in ``make formal-long`` only
+     - ``kk_readout`` (3 channels, no resets, ring reads free)
+     - bounded: T = 1 at 48 cycles (5.3 frames), T = 2 at 57 cycles (6.3
+       frames), T = 3 at 66 cycles (7.3 frames)
    * - held bursts leave in grant order, and each record carries exactly the
        bytes of its grant with their committed values, or is cut and followed
        by a marker whose count reaches the commit pointer seen at the grant
-     - ``kk_readout`` (2 channels, no resets)
-     - bounded, depth 60 cycles; in ``make formal-long`` only, no verdict yet
-       (see the known issues)
+     - ``kk_readout`` (2 channels, no resets, no ring word upset)
+     - bounded, depth 60 cycles (6.7 frames); passed in 3325 s, in ``make
+       formal-long`` only
+
+In the readout proofs the staging ring is replaced by a stand-in with the
+same ports whose outputs are free, so the solver carries none of the 64 ring
+words. The safety and service proofs hold whatever the ring returns, with the
+one constraint that a double-bit flag is raised only with the error flag. The
+records proof also assumes that no ring word is upset: no read flags an error,
+and each read returns the data of the word last written at its index, which an
+assertion checks against every ring write. A ring read with an error that makes
+the staging unit disagree is reached by a cover point (``readout:cover``, step
+22). On a loaded machine ``readout:safety`` took 468 s, ``service`` 346 s,
+``service_2`` 553 s, ``service_3`` 1060 s and ``service_cover`` 1268 s, all
+with smtbmc.
+
+Gate-level simulation
+---------------------
+
+``make pnr`` runs ``ded_short`` on the synthesized netlist of the full default
+build, started from unknown register values, with the two bank words'
+double-bit errors applied through the macro model. The netlist is simulated
+without timing, with cell models written from the Liberty functions by
+``syn/cell_models.py`` and compared with the kit's models before each run.
+The testbench checks that every output is known in reset, in the cycle after
+its release and in every cycle to the end of the test (``up_data_o``,
+``up_frame_o``, ``fc_o``, ``bcnt_o``, ``dl_user_valid_o``, ``dl_locked_o``,
+``seu_alarm_o``, and ``dl_user_o`` while it is valid). ``ded_short``,
+``e2e_one_channel`` and the full ``ded`` passed on the netlist.
 
 Coverage
 --------
