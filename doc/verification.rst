@@ -385,8 +385,9 @@ commands.
      - ``make test TEST=burst64``
    * - Upsets without a changed frame or fast command
      - 5,000
-     - 5,500 upsets in 5,000 events over 1,533 sites at seeds 1 to 3, every
-       frame, fast command and alarm change as predicted
+     - 5,500 upsets in 5,000 events drawn over 1,701 sites at seeds 1 to 3
+       (5,499 at seed 2), every frame, fast command and alarm change as
+       predicted
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
@@ -400,9 +401,21 @@ commands.
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +137.6 ps with an ideal clock, +24 ps with the
-       estimated clock tree and wires
+     - worst setup slack +43.9 ps with an ideal clock, +31 ps with the
+       estimated clock tree and wires (253,110 cells)
      - ``make synth``
+   * - Clock at both corners after layout, every net routed, no router
+       violation, every routed netlist equal to its RTL
+     - 360 MHz
+     - all twelve units at the default size, worst setup +72.0 ps
+       (``kk_buf_mgr``, slow corner), worst hold +3.6 ps (``kk_seu_monitor``,
+       slow corner)
+     - ``make pnr``
+   * - Netlist from unknown state
+     - one top-level test, every control output known after reset
+     - ``ded_short`` passes on the full netlist, every output known in 2,702
+       of 2,702 cycles
+     - ``make pnr``
 
 CI time
 -------
