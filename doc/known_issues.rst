@@ -57,10 +57,11 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time
-     - On eight cores CI aims at half an hour and takes about 70 minutes (see
-       the verification document), most of it in the Verilator builds of
-       ``make coverage``. No two-core run was made. Runs on a loaded machine
-       project well over two hours on two cores, past the limit of a CI run.
+     - On eight cores CI aims at half an hour and took 2510 s (about 42
+       minutes) on a clean clone, most of it in ``make coverage`` (1788 s)
+       with ``make formal`` (1579 s) beside it. No two-core run was made.
+       From the processor time of the steps, two cores would take about 90
+       to 120 minutes, close to the two-hour limit of a CI run.
 
 Weaknesses
 ----------

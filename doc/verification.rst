@@ -391,8 +391,8 @@ commands.
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 99.6% (1299 of 1304; 98.9% before exclusions), branches 99.8%
-       (427 of 428), 14 of 14 cover points hit, over the unit tests and the
+     - lines 99.6% (1333 of 1338; 99.0% before exclusions), branches 99.8%
+       (441 of 442), 14 of 14 cover points hit, over the unit tests and the
        whole CI list of top-level tests
      - ``make coverage``
    * - Planted faults
@@ -420,28 +420,35 @@ commands.
 CI time
 -------
 
-``.ci/run`` runs lint, the model's tests, ``make test``, ``make elab``, ``make
-coverage``, ``make formal`` and ``make mutants`` in turn, with parallelism
-taken from the cores found, and prints the time of each step. On a clean clone
-on eight cores with nothing else running, the steps took: lint 98 s, the
-model's tests 21 s, ``make test`` 119 s, ``make elab`` 1 s and ``make
-coverage`` 2245 s. In that run the readout's bounded proofs ran past their
-limits and were then moved to ``make formal-long``. The proofs that stay in
-``make formal`` took at most 1153 s each (``readout:service_cover``), and
-``make mutants`` took 5 to 13 minutes on a loaded machine, so CI takes about 70
-minutes on eight cores against an aim of half an hour. Most of ``make
-coverage`` is one long compile of the Verilator build with upset sites and
-unit builds made one after another. No two-core run was made. From the runs on
-a loaded machine, two cores would take well over two hours.
+``.ci/run`` starts ``make formal`` first, in a process group of its own on half
+the cores (at least two), and runs lint, the model's tests, ``make test``,
+``make elab``, ``make coverage`` and ``make mutants`` beside it. The proofs'
+log is printed at the end, and their result decides the run like any other
+step. Lint builds its five builds side by side. The unit testbenches build and
+run side by side, each C++ compile taking its job slots from the calling make,
+and ``make coverage`` runs the unit and top-level tests together. The
+top-level runner shares make's job slots between Verilator builds, model runs
+and simulations, and starts each test when its build is ready, longest first.
+The two generated files of the upset build over 4 MB are compiled without
+optimization (one of them took 254 s of processor time at ``-Os`` and 34 s at
+``-O0``). ``JOBS=n`` limits every step to n jobs.
+
+On a clean clone on eight cores with an empty home folder, ``.ci/run`` passed
+in 2510 s: lint 48 s, the model's tests 35 s, ``make test`` 288 s, ``make
+elab`` 2 s, ``make coverage`` 1788 s and ``make mutants`` 348 s, with ``make
+formal`` (1579 s) beside them. The aim is half an hour. No two-core run was
+made. From the processor time of the steps, two cores would take about 90 to
+120 minutes, close to the two-hour limit of a CI run.
 
 What was run
 ------------
 
-In this state of the design the following were run: ``make lint`` on the five
-builds with the upset-site check, the model's tests, every unit test in the
-team simulator (and in Verilator for the units changed), the CI list of
-top-level tests in the team simulator, the full ``seu_campaign`` at seeds 1 to
-3, ``make model``, ``make formal``, ``make mutants``, ``make elab``, ``make
-synth`` and ``make coverage``. Not run on this state: the whole ``make pnr`` in
-one go, the gate-level top-level test, the readout's bounded proofs to a
-verdict, and the full ``ber`` test (the downlink receiver is unchanged).
+In this state of the design the following were run: ``.ci/run`` on a clean
+clone (``make lint`` on the five builds with the upset-site check, the model's
+tests, every unit test and the CI list of top-level tests in the team
+simulator, ``make elab``, ``make coverage``, ``make formal`` and ``make
+mutants``), the full ``seu_campaign`` at seeds 1 to 3, ``make synth`` and
+``make pnr`` with its gate-level test. Not run on this state: ``make
+formal-long``, ``make model`` (the protocols it checks are unchanged), the
+full ``ber`` test (the downlink receiver is unchanged) and a CI run on two
+cores.

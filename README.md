@@ -79,7 +79,7 @@ UPSETS=5000` runs the upset campaign. Other targets are `make lint` (Verilator
 and slang on every shipped build, and a check that the upset site list matches
 the RTL), `make upset-sites` (regenerates that list), `make elab` (the
 synthesis tool's elaboration check), `make coverage`, `make formal` (and `make
-formal-long` with the proofs that take over an hour), `make mutants`, `make
+formal-long` with the proofs that take longer than a CI task allows), `make mutants`, `make
 model` (protocol models), `make synth` and `make pnr`. The tools behind each
 step and their versions are listed in [tools/README.rst](tools/README.rst).
 
