@@ -38,7 +38,6 @@ module kk_rd_ring
     logic     [KK_CHECK_W-1:0] syndrome;
     /* verilator lint_off UNUSEDSIGNAL */
     logic                      sbe;
-    logic                      ded;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign code = word_q[read_index_i[r]];
@@ -47,7 +46,7 @@ module kk_rd_ring
         .code_i(code),
         .data_o(read_data_o[r]),
         .sbe_o (sbe),
-        .ded_o (ded)
+        .ded_o (read_double_o[r])
     );
 
     // any error, taken from the syndrome because the decoder's flags settle after its data
@@ -55,16 +54,6 @@ module kk_rd_ring
         code[KK_WORD_W-1:0]
     );
     assign read_error_o[r] = syndrome != '0;
-
-    // uncorrectable: nonzero and naming no single bit, so the data goes out as stored
-    always_comb begin
-      logic single;
-      single = $onehot(syndrome);
-      for (int unsigned i = 0; i < KK_WORD_W; i++) begin
-        single |= syndrome == kk_secded_pkg::KK_SECDED_COLUMN[i];
-      end
-      read_double_o[r] = syndrome != '0 && !single;
-    end
   end
 
 `ifndef SYNTHESIS
