@@ -401,8 +401,8 @@ commands.
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +43.9 ps with an ideal clock, +31 ps with the
-       estimated clock tree and wires (253,110 cells)
+     - worst setup slack +145.8 ps with an ideal clock, +22 ps with the
+       estimated clock tree and wires (252,244 cells)
      - ``make synth``
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL

@@ -114,11 +114,11 @@ from the cores found, and prints the time of each step.
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 27 killed, 2 waived, 1 proved equivalent | `make mutants` |
-| Clock at the slow corner, full size before layout | 360 MHz | +43.9 ps worst setup slack (ideal clock), +31 ps with the estimated clock tree and wires | `make synth` |
+| Clock at the slow corner, full size before layout | 360 MHz | +145.8 ps worst setup slack (ideal clock), +22 ps with the estimated clock tree and wires | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
-`make pnr` synthesizes the full default build (253,110 cells, 51,321
+`make pnr` synthesizes the full default build (252,244 cells, 51,321
 registers, 565 voted cells with every copy kept), proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. The block is
@@ -131,7 +131,7 @@ register file and the monitor. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. The whole run passed in 346
+the full-size synthesis and its equivalence proof. The whole run passed in 458
 s on eight cores.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
@@ -143,7 +143,7 @@ Every unit has every net routed and no router violation.
 | kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
 | kk_ch_ingest | 5135 | 782 | 697.4 | 970.0 | 8.5 | 15.1 |
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
-| kk_readout | 93797 | 13262 | 383.4 | 756.5 | 63.5 | 15.1 |
+| kk_readout | 90553 | 12933 | 487.9 | 811.7 | 23.6 | 12.3 |
 | kk_up_framer | 7731 | 1150 | 503.0 | 791.5 | 8.3 | 9.8 |
 | kk_up_encoder | 8201 | 1356 | 1032.9 | 1479.8 | 7.0 | 8.2 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
