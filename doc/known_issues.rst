@@ -111,7 +111,8 @@ Weaknesses
        active channel in ``SCHED_STATUS`` outside a transfer and when its
        saved-valid bit clears, the length of a scrub pass, and whether
        ``ALIGN_RESYNC0`` to ``2`` count cells of the aligner outside its three
-       cores. The model refuses a read of each of these, and the tests avoid
+       cores, and the order in which the priority queue fills its entries after
+       a reset. The model refuses a read of each of these, and the tests avoid
        them. A nonzero ``SRAM_DED`` depends on the scrub pass, so the tests
        read it only where it must be zero. Bit 14 of ``SCHED_STATUS`` clears
        within 36 cycles and cannot be seen set through slow control.
