@@ -109,7 +109,7 @@ Weaknesses
      - Which good downlink frame loopback mode sends when a frame ends near
        the enable, which payload a new ``UP_MODE`` first applies to, the
        active channel in ``SCHED_STATUS`` outside a transfer and when its
-       saved-valid bit clears, the length of a scrub pass, and whether
+       saved-valid bit clears, the length of a scrub pass, whether
        ``ALIGN_RESYNC0`` to ``2`` count cells of the aligner outside its three
        cores, and the order in which the priority queue fills its entries after
        a reset. The model refuses a read of each of these, and the tests avoid
