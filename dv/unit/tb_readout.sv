@@ -1877,10 +1877,7 @@ module tb_readout;
       fail($sformatf(
            "%0d ring reads with an error seen by the model, expected 5", ring_pulses_due.size()));
     end
-    if (ring_pulses_seen != ring_pulses_due) begin
-      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
-           ));
-    end
+    check_ring_pulses();
     $display("ring upset: staging mismatch in cycles %p", ring_pulses_seen);
     ring_watch = 1'b0;
     drain();
@@ -1910,6 +1907,14 @@ module tb_readout;
     if (!ok) fail("bursts not held behind the paused framer as planned");
   endtask
 
+  // staging disagreements seen against the cycles of the model's ring reads with an error
+  task automatic check_ring_pulses();
+    if (ring_pulses_seen != ring_pulses_due) begin
+      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
+           ));
+    end
+  endtask
+
   // let the held records out and compare the markers and disagreements with the model
   task automatic release_bursts(int ring_markers, int cut_markers, int pulses);
     pause_until = 0;
@@ -1932,10 +1937,7 @@ module tb_readout;
            pulses
            ));
     end
-    if (ring_pulses_seen != ring_pulses_due) begin
-      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
-           ));
-    end
+    check_ring_pulses();
     ring_watch = 1'b0;
     ring_flipped.delete();
     ring_double.delete();
@@ -2041,10 +2043,7 @@ module tb_readout;
     pause_until = 0;
     run_frames(2);
     if (markers_ring != 0) fail("marker of a discarded burst sent");
-    if (ring_pulses_seen != ring_pulses_due) begin
-      fail($sformatf("staging mismatch in cycles %p, expected %p", ring_pulses_seen, ring_pulses_due
-           ));
-    end
+    check_ring_pulses();
     ring_watch = 1'b0;
     ring_flipped.delete();
     ring_double.delete();
