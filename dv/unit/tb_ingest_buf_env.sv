@@ -967,15 +967,7 @@ module tb_ingest_buf_env
     int unsigned limit;
     int unsigned bad_before;
 
-    reader_on = 1'b0;
-    run(READ_LATENCY + 2);
-    c = rng.below(CHANNELS);
-    schedule_clear(c, 2, 1'b0, 1'b0);
-    wait_cleared(c);
-    sources[c].mode = TX_SCRIPT;
-    sources[c].rate = 1000;
-    sources[c].queue.delete();
-    sources[c].idles(1);
+    script_start(c);
     sources[c].random_packet(6, 1'b0);
     sources[c].idles(8);
     if (rollback) begin
