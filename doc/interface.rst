@@ -542,6 +542,19 @@ carries zero bytes dropped. Damage changes neither the record's length and
 start flag nor the channel's ``pkt_left``, ``since_flag`` and read pointer,
 which were settled at completion.
 
+A channel is flag-due from the cycle after a word of one of its records is
+found damaged. A data record of a flag-due channel that is loaded for the frame
+builder and contains a packet start (judged on its cut length for a cut
+record) carries the start flag, with the start offset ``pkt_left`` as it was
+at the start of its burst, whatever ``since_flag`` was at its completion. The
+channel is no longer flag-due from the cycle after that load. A record loaded
+in the cycle in which the channel becomes flag-due is not affected, which
+cannot happen at the channel's own next record, because that record is loaded
+only after the damaged burst is released. The forced flag adds the start
+offset byte to the record header and changes neither ``since_flag`` nor
+``pkt_left``. A reset of the channel, an uplink core reset and ``rst_ni``
+clear the flag-due state.
+
 Damage is a protection against two upsets in one ring word while its burst is
 held, which is outside the single-upset model of the block. What the back end
 does with the marker is given under Back-end rules.
@@ -654,7 +667,11 @@ record in flight at an uplink core reset is completed with zero bytes and the
 marker of a damaged record that has not begun is dropped with its burst. On a marker with reason ``0x04`` it discards every packet with a
 byte in the damaged record, and the channel's data after that record up to its
 next data record with the start flag, because a length byte in the damaged
-bytes cannot be trusted.
+bytes cannot be trusted. The channel is flag-due after the damage (see Ring
+errors), so that record is the channel's next data record that contains a
+packet start, and the data skipped before it belongs to the packet in
+progress at the end of the damaged record. The packets lost to a damaged
+record are therefore exactly those with a byte in it.
 
 Payload modes
 ~~~~~~~~~~~~~
