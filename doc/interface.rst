@@ -475,6 +475,14 @@ consecutive enables. At 128 bytes the ring binds first, but bursts of 17, 17 and
 there would have its last word requested in cycle 9(n + 3) + 41, too late for
 the scan and the record head before its completion.
 
+These figures assume the standard code. In FEC8 the link drains 18 bytes a
+frame, so records leave more slowly and fewer held bursts keep it busy. A
+record of 35 or 36 bytes fills two frames, one burst is held for about 8
+frames, and four entries cover that time. A record of 131 or 132 bytes fills
+7.3 frames, one burst is held for about 13 frames, and two bursts cover that
+time where the ring holds three. The room, backlog and release rules are the
+same in both codes.
+
 Packet starts
 ~~~~~~~~~~~~~
 
@@ -534,8 +542,8 @@ like the marker that follows a cut record: records of other sources may come
 between, no record of a later burst comes before it, and the burst keeps its
 queue entry and its ring words until the marker has been taken. The damage is
 found while the record is sent, but because the burst stays the oldest held
-burst, step 4 of record selection chooses its marker at the first boundary
-after the record at which steps 1 to 3 choose nothing. A record that
+burst, step 5 of record selection chooses its marker at the first boundary
+after the record at which steps 1 to 4 choose nothing. A record that
 is both cut and damaged is followed by this one marker only, which carries the
 bytes dropped by the cut. The marker of a damaged record that was not cut
 carries zero bytes dropped. Damage changes neither the record's length and
@@ -574,8 +582,10 @@ staging, and bursts already ready stay queued and are sent in order.
 Uplink record stream
 --------------------
 
-The uplink payload is a continuous byte stream of records, 26 bytes per frame,
-packed across frame boundaries.
+The uplink payload is a continuous byte stream of records, packed across frame
+boundaries. A frame carries 26 bytes of it in the standard code and 18 in FEC8
+(see Codes). A code change takes the next bytes of the same stream, so a record
+may span the change and no record is moved.
 
 Record header
 ~~~~~~~~~~~~~
@@ -632,17 +642,34 @@ The record that begins in the payload built for frame enable n is chosen from
 the state sampled at enable n, less what earlier records of the same payload
 took. At each record boundary the next record is, in this order:
 
-1. a pending core-reset marker, lowest channel first;
-2. the oldest queued priority message;
-3. a pending channel-reset marker, lowest channel first;
-4. the next record of the oldest held burst, once that burst has completed (a
+1. a code announcement that can be chosen (see Code changes);
+2. a pending core-reset marker, lowest channel first;
+3. the oldest queued priority message;
+4. a pending channel-reset marker, lowest channel first;
+5. the next record of the oldest held burst, once that burst has completed (a
    data record, or the marker that follows a cut or damaged record);
-5. an idle record.
+6. an idle record.
 
 A priority message queued in cycle t is available from the first enable after
 t. A burst is ready from the enable at which its staging completes. Whenever a
-priority record is chosen while a staged record was ready, the channel of that
-staged record is shown as the saved channel in ``SCHED_STATUS``.
+priority record (a code announcement included) is chosen while a staged record
+was ready, the channel of that staged record is shown as the saved channel in
+``SCHED_STATUS``.
+
+Channel-data share
+~~~~~~~~~~~~~~~~~~
+
+The record overhead is paid per record, not per frame, so data records take
+the same share of the stream in both codes. With every channel
+backlogged at a burst size of 128, every data record carries 128 bytes behind a
+three-byte header, and the start offset adds a fourth byte to at most one in
+eight records of each channel (``since_flag``), which bounds the share of data
+records at 128 / 131.125 = 97.62%. A status record of 10 bytes every 1,024
+frames takes 0.04% of the stream in the standard code and 0.05% in FEC8, which
+leaves at least 97.58% and 97.56% for channel data. At the 64-frame floor of
+``STATUS_INTERVAL`` the bound falls to 97.03% in the standard code and 96.77%
+in FEC8. The 97% target is measured with the status interval at its reset
+value.
 
 Back-end rules
 ~~~~~~~~~~~~~~
@@ -677,13 +704,14 @@ Payload modes
 ~~~~~~~~~~~~~
 
 ``UP_MODE`` selects the payload of each frame, changing only at frame enables.
-In record mode the payload is the record stream. In PRBS mode all 208 payload
-bits come from a PRBS-31 generator (x^31 + x^28 + 1), MSB of byte 0 first,
-whose state is set to all ones on entering the mode and runs on from frame to
-frame. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
-last good downlink frame (user bits first) and bytes 6 to 25 are zero. Outside
-record mode the record stream pauses, with no record chosen or emitted, and
-resumes where it stopped.
+In record mode the payload is the record stream. In PRBS mode every payload
+bit (208 a frame in the standard code, 144 in FEC8) comes from a PRBS-31
+generator (x^31 + x^28 + 1), MSB of byte 0 first, whose state is set to all
+ones on entering the mode and runs on from frame to frame and across a code
+change. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
+last good downlink frame (user bits first) and the remaining bytes (6 to 25, or
+6 to 17 in FEC8) are zero. Outside record mode the record stream pauses, with
+no record chosen or emitted, and resumes where it stopped.
 
 Uplink frame
 ------------
@@ -692,23 +720,68 @@ Timing
 ~~~~~~
 
 The payload built for frame enable n is sent in uplink frame n + 1, which starts
-in cycle 9n + 18. Uplink frame 0 carries 26 zero payload bytes.
+in cycle 9n + 18. Uplink frame 0 carries 26 zero payload bytes in the standard
+code. This timing is the same in both codes and across a code change.
+
+Codes
+~~~~~
+
+The uplink uses one of two codes, chosen per payload as given under Code
+changes. Both send two interleaved 17-byte codewords behind a 16-bit header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Standard
+     - FEC8
+   * - code value (``UP_CODE``)
+     - 0
+     - 1
+   * - payload bytes per frame
+     - 26
+     - 18
+   * - payload rate
+     - 8.32 Gb/s
+     - 5.76 Gb/s
+   * - codeword
+     - RS(17,13)
+     - RS(17,9)
+   * - data bytes k and parity bytes 17 - k per codeword
+     - 13 and 4
+     - 9 and 8
+   * - generator roots
+     - alpha^0 to alpha^3
+     - alpha^0 to alpha^7
+   * - g(x) coefficients, x^(17 - k) first
+     - 01 0F 36 78 40
+     - 01 FF 0B 51 36 EF AD C8 18
+   * - header
+     - ``0xF628``
+     - ``0xF990``
+   * - longest burst corrected
+     - 25 bits
+     - 57 bits
 
 Encoding
 ~~~~~~~~
 
-1. The 208 payload bits are scrambled, MSB of byte 0 first, by the
-   self-synchronizing scrambler x^58 + x^39 + 1: each output bit is the input
-   bit XOR the output bits 39 and 58 positions earlier. The scrambler's history
-   carries over from frame to frame and is all ones after reset.
+1. The 8D payload bits (D payload bytes) are scrambled, MSB of byte 0 first,
+   by the self-synchronizing scrambler x^58 + x^39 + 1: each output bit is the
+   input bit XOR the output bits 39 and 58 positions earlier. The scrambler's
+   history carries over from frame to frame, across a code change too, and is
+   all ones after reset.
 2. Scrambled byte i goes to codeword A if i is even and to codeword B if i is
-   odd, giving 13 data bytes each, in order.
-3. Each codeword is a systematic RS(17,13) codeword over GF(2^8) with field
-   polynomial x^8 + x^4 + x^3 + x^2 + 1 and generator roots alpha^0 to
-   alpha^3 (alpha = 2). The 13 data bytes are the highest-degree symbols,
-   followed by four parity bytes.
-4. The frame is the 16-bit header ``0xF628``, unscrambled, followed by
-   A0, B0, A1, B1 to A16, B16: 36 bytes.
+   odd, giving k = D / 2 data bytes each, in order.
+3. Each codeword is a systematic Reed-Solomon codeword of 17 symbols over
+   GF(2^8) with field polynomial x^8 + x^4 + x^3 + x^2 + 1 and generator
+   polynomial g(x), the product of (x + alpha^j) over the code's roots
+   (alpha = 2). Symbol 0 is the highest-degree symbol. Symbols 0 to k - 1 are
+   the k data bytes in order, and symbols k to 16 are the coefficients of the
+   remainder of x^(17 - k) d(x) divided by g(x), highest degree first, where
+   d(x) has the data bytes as coefficients, symbol 0 the highest.
+4. The frame is the code's 16-bit header, unscrambled, followed by A0, B0, A1,
+   B1 to A16, B16 (Aj is symbol j of codeword A): 36 bytes.
 5. Word w (0 to 8) of the frame carries bytes 4w to 4w + 3, byte 4w in bits
    31:24. Word 0 goes out in the cycle with ``up_frame_o`` high.
 
@@ -716,7 +789,146 @@ Scrambling starts with uplink frame 0, so the history after reset first
 scrambles frame 0's zero payload.
 
 Byte interleaving spreads a burst of up to 25 bits over at most two symbols of
-each codeword, which each code corrects.
+each codeword, and a burst of up to 57 bits over at most four, so each code
+corrects the burst given in the table. The header is outside both codes. Every
+FEC8 codeword is also a codeword of the standard code, because the standard
+generator divides the FEC8 one, so a receiver must never take a frame's code
+from its header alone.
+
+Uplink header choice
+~~~~~~~~~~~~~~~~~~~~
+
+The two headers differ in 8 of their 16 bits. A 16-bit window that overlaps a
+header at a shift of s bits (1 to 15, the window starting before or after the
+header) holds 16 - s header bits, and the table gives the fewest of those bits
+that differ from the header named in the column. The data bits in the rest of
+the window can match anything, so these are the minimum distances for any
+data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window overlaps
+     - Compared with
+     - Shift 1 to 15
+     - Minimum
+   * - ``0xF628``
+     - ``0xF628``
+     - 7 6 7 5 5 5 4 6 4 3 3 3 3 2 1
+     - 4 at shifts 1 to 9, 3 at 10 to 12
+   * - ``0xF990``
+     - ``0xF990``
+     - 5 8 5 4 6 6 4 4 4 4 4 4 3 2 1
+     - 4 at shifts 1 to 12
+   * - ``0xF628``
+     - ``0xF990``
+     - 3 4 5 6 4 3 5 4 3 3 3 3 3 2 1
+     - 3 at shifts 1 to 12
+   * - ``0xF990``
+     - ``0xF628``
+     - 3 4 5 6 4 3 5 4 3 3 3 3 3 2 1
+     - 3 at shifts 1 to 12
+
+At shifts 13 to 15 every overlapping bit differs in all four cases. So every
+window that overlaps either header at another shift differs from both headers
+in at least min(3, 16 - s) bits, which is the figure of ``0xF628`` against
+itself at its worst shifts. An exhaustive search over the 65,536 header values
+shows that no value at distance 8 or more from ``0xF628`` matches the figures of ``0xF628`` against itself shift by shift.
+Only three values meet min(3, 16 - s) against both headers, and ``0xF990`` has
+the largest sum of distances of the three.
+
+Code changes
+~~~~~~~~~~~~
+
+The frame number is a 16-bit count of frame enables. It is 0 at enable 0 after
+``rst_ni``, advances by one at every enable and wraps from 65535 to 0, so
+enable n has frame number n mod 65536. Payload n, the payload built for enable
+n, has the frame number of enable n. Only ``rst_ni`` resets the count.
+
+The code in force, and any pending change (its code and its switch frame F),
+are examined at every frame enable n, in this order:
+
+1. If a change is pending and the frame number of n is F, the pending code
+   comes into force and the change is no longer pending. Payload n is the
+   first in the new code, so uplink frame n + 1 is the first to carry its
+   header and parity.
+2. If ``UP_CODE`` bit 0 (the requested code) differs from the target code,
+   which is the pending code while a change is pending and the code in force
+   otherwise, a change to the requested code becomes pending with
+   F = (n + 16) mod 65536, and its announcement is loaded, replacing any
+   announcement whose record has not yet been chosen. The announcement is
+   available from enable n.
+
+A write of ``UP_CODE`` whose register access is in cycle w is therefore acted
+on at the first frame enable after w, and the switch comes 16 frames later. A
+write of the code already pending, or of the code in force while nothing is
+pending, changes nothing and sends no announcement. A second write before the
+switch that names another code replaces the pending change. Its new switch
+frame counts from the enable of the second write, and it is announced again. A
+write of the code in force while a change is pending is such a write: the
+pending change becomes a change to the code in force, announced with its own
+switch frame, at which nothing changes. A receiver that missed the earlier
+announcement then sees no switch at all.
+
+The announcement is a priority message (see Priority messages) held in its own
+register beside the priority queue, so it never meets a full queue and never
+waits behind queued messages or core-reset markers. The frame builder writes
+the frame number of the payload in which its record begins into the message
+when it chooses the record, and an announcement loaded after that waits for a
+later boundary. The announcement can be chosen only in a payload whose frame
+number m has (F - m) mod 65536 of 2 or more, so its nine-byte record ends by
+payload F - 1. An announcement that has not been chosen
+by the enable with frame number F - 1 is discarded at that enable and counted
+in ``SC_LOST``. The switch still takes place at F.
+
+The lead time of 16 frames covers the longest wait of the announcement with
+eight frames to spare for the receiver. The announcement becomes available at
+enable n and is chosen at the first record boundary, because record selection
+puts it first. In the worst case a 132-byte data record began in the last
+byte of payload n - 1, and its other 131 bytes fill payloads n to n + 6 and
+five bytes of payload n + 7 in FEC8 (or five payloads and one byte in the
+standard code). An uplink core reset does not lengthen the wait, because the
+record in flight keeps its length and its markers come after the announcement.
+The nine bytes of the announcement's record then end in payload n + 7, and
+payloads n + 8 to n + 15 pass before payload n + 16, the first in the new code. Outside record mode the
+stream pauses and the announcement can be discarded as above. A change made
+there is found by the receiver from the headers.
+
+A change that is pending, and its announcement, are cleared by ``rst_ni``
+only, which also sets the code in force and the requested code to standard.
+An uplink core reset, the watchdog's included, keeps the code in force, the
+pending change, the announcement and the frame number. An announcement still
+to be sent at the core reset goes out ahead of the core-reset markers, and one
+in flight completes like any priority record. A priority reset and a channel
+reset change none of them.
+
+Receiver rules
+~~~~~~~~~~~~~~
+
+A receiver decodes each frame in the code of its schedule. The schedule starts
+in the standard code at uplink frame 0. An announcement whose record begins in
+payload m sets the schedule to the announced code from payload
+m + ((F - S) mod 65536), where S is the frame number written into the message,
+and replaces any earlier announced change not yet reached. The
+announced frame number F gives the same payload to a receiver that counts
+frame numbers from reset.
+
+A frame whose header is not exactly the header of its scheduled code is counted
+as a header error and is still decoded in the scheduled code. A receiver that
+missed an announcement falls back on the headers: when four consecutive frames
+carry exactly the header of the other code, the schedule takes that code from
+the first of the four frames on, and those frames are decoded again in it. An
+announced change not yet reached stays in place. One damaged header therefore
+costs a count and never changes the code, and a missed announcement costs no
+record while the headers are clean.
+
+``fel.py decode`` applies these rules to a capture that starts with uplink
+frame 0. It decodes frames in order, parses the records of each decoded payload
+before the next frame is decoded, follows every announcement it parses and
+applies the four-frame fallback, holding the last three frames for it. It
+reports header errors (against the scheduled code), code changes with the frame
+at which each took effect and whether it came from an announcement or from the
+fallback.
 
 Priority messages
 -----------------
@@ -732,9 +944,13 @@ Priority messages
      - ``0x01``, sequence number, command, address high, address low, data
        high, data low, status
    * - status
-     - 5
+     - 7
      - ``0x02``, status sequence number, frame number high, frame number low,
-       flags (bit 0 ``dl_locked_o``, bit 1 ``seu_alarm_o``)
+       flags, switch frame high, switch frame low
+   * - code announcement
+     - 6
+     - ``0x03``, code (``0x00`` standard, ``0x01`` FEC8), switch frame F high,
+       F low, send frame S high, S low
    * - damaged
      - 8
      - ``0x00``, seven bytes as stored (see Poisoned words)
@@ -749,17 +965,57 @@ active ``STATUS_INTERVAL`` less one. The decision at enable n uses the active
 interval as it was before that enable's load, so a newly written interval counts
 from the following enable. The timer counts frame enables from zero
 after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
-or above the interval less one. The frame number is n modulo 65536. The status
-sequence number counts status messages from zero after ``rst_ni``, including
-those dropped on a full queue. The flags are
-the output values in the cycle of enable n.
+or above the interval less one. Its frame number is that of enable n (see Code
+changes). The status sequence number counts status messages from zero after
+``rst_ni``, including those dropped on a full queue.
 
-The queue holds four messages. A message that finds it full is dropped and
-counted in ``SC_LOST``, never overwriting another. Four is enough in record
-mode: the longest record (128 payload bytes and a four-byte header) ends within
-seven frames, in which at most two requests (five frames each including the
-idle word) and one status message can arrive. In PRBS and loopback modes the
-queue does not drain, so replies may be lost and are counted.
+.. list-table::
+   :header-rows: 1
+
+   * - Flag bit
+     - Meaning
+   * - 0
+     - ``dl_locked_o`` in the cycle of enable n
+   * - 1
+     - ``seu_alarm_o`` in the cycle of enable n
+   * - 2
+     - code of payload n (0 standard, 1 FEC8)
+   * - 3
+     - a code change is pending after the steps of enable n
+   * - 4
+     - code of the pending change, 0 while none is pending
+   * - 7:5
+     - zero
+
+The switch frame bytes hold F of the pending change, and zero while none is
+pending.
+
+A code announcement is loaded, stamped with S and sent as given under Code
+changes.
+
+The queue holds six messages. A message that finds it full is dropped and
+counted in ``SC_LOST``, never overwriting another. Replies come at least 45
+cycles apart, because a request and the idle word before it take five frames,
+and status messages at least 64 frames apart. The frame builder chooses the
+records of payload m by cycle 9m + 8. Take the first message that waits, and
+let n be the enable from which it is available, so it was queued in cycle
+9n - 9 or later. Until the queue first pops, the builder sends at most:
+
+* the rest of the record in flight at enable n, at most 131 bytes;
+* the markers of one uplink core reset, 6N bytes;
+* the code announcements of the writes among the waiting requests, nine bytes
+  each, of which at most three are available before the queue's first pop.
+
+In FEC8 at 32 channels these are 131 + 192 + 27 = 350 bytes, so the first pop
+comes in payload n + 19, by cycle 9n + 179. Messages queued from cycle 9n - 9
+to then are at most five replies and one status message, which six entries
+hold. At 24 channels the bytes are 302, the pop comes in payload n + 16 by
+cycle 9n + 152, and at most five messages wait. The standard code drains
+faster and needs at most four entries at either size. The bound holds for one
+uplink core reset while messages wait. A core reset written while the markers
+of another are still pending can hold the queue longer, and a reply that then
+finds it full is counted. In PRBS and loopback modes the queue does not drain,
+so replies may be lost and are counted.
 
 Downlink frame
 --------------
@@ -958,6 +1214,11 @@ zero. A write to a read-only register has no effect and is answered with status
 field, so ``0x00FF`` written to ``BURST_SHADOW`` stores 128 and ``0x0100``
 stores 1.
 
+``UP_CODE`` bit 0 is not shadowed. The logic compares it with the target code
+at every frame enable and schedules a change as given under Code changes. Bits
+8 to 10 show the state after the steps of the last frame enable, and bit 10 is
+zero while no change is pending.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -977,8 +1238,8 @@ Global registers
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x0100``
-     -
+     - ``0x0101``
+     - 15:8 major, 7:0 minor (release 1.1)
    * - ``0x0002``
      - ``BUILD``
      - RO
@@ -1020,6 +1281,17 @@ Global registers
      - RO
      - 0
      - 0 alarm
+   * - ``0x000B``
+     - ``UP_CODE``
+     - RW, RO
+     - 0
+     - 0 requested code (RW, 0 standard, 1 FEC8), 8 code in force, 9 change
+       pending, 10 pending code
+   * - ``0x000C``
+     - ``UP_SWITCH``
+     - RO
+     - 0
+     - switch frame F of the pending change, zero while none is pending
    * - ``0x0010`` + i
      - counters
      - counter
@@ -1054,7 +1326,8 @@ Global registers
      - duplicate requests answered by replay
    * - 5
      - ``SC_LOST``
-     - priority messages dropped on a full queue
+     - priority messages dropped on a full queue, and code announcements
+       discarded unsent
    * - 6
      - ``SRAM_SBE``
      - corrected bank words (readout and scrub)
@@ -1119,7 +1392,7 @@ event in cycle d + 1. The latency is the same for every unit.
      - cycle r + 2
      - ``SEU_MONITOR`` plus two, read from cycle r + 3
 
-The slow-control agent holds its four priority-queue entries and its stored
+The slow-control agent holds its six priority-queue entries and its stored
 request and reply as SEC-DED words, which are decoded and written back in every
 cycle. A word whose syndrome is neither zero nor ``0x03`` counts as a
 disagreement of unit 9 in that cycle, so a flipped bit is corrected at the edge that ends its cycle and
@@ -1339,8 +1612,9 @@ Resets
      - first frame enable T after the write
      - ingest state and queued words, pointers, scheduler contexts, held
        bursts, staging ring and queue, frame builder records
-     - downlink, slow-control agent, register file, priority queue, encoder
-       state and frame phase
+     - downlink, slow-control agent, register file, priority queue, code
+       announcement, code in force and pending change, encoder state, frame
+       phase and frame number
    * - channel reset
      - first frame enable T' after the write at which the channel holds no
        burst
@@ -1362,9 +1636,9 @@ zero. The frame builder holds the header of the record it is sending, so
 emptying the staging queue at T does not change it. A priority record in flight
 completes normally.
 Next, one marker with reason ``0x03`` and zero bytes dropped is sent for every
-channel, channel 0 first, ahead of every other record. The scrambler and the
-frame phase keep running, so the back end never loses the frame or the record
-stream.
+channel, channel 0 first, ahead of every other record except a code
+announcement. The scrambler, the frame phase and the frame number keep running,
+so the back end never loses the frame or the record stream.
 
 Channel reset
 ~~~~~~~~~~~~~
@@ -1391,7 +1665,9 @@ Watchdog
 ~~~~~~~~
 
 In record mode, if no record boundary passes for 16 frames, the watchdog counts
-an event, raises the alarm and applies an uplink core reset.
+an event, raises the alarm and applies an uplink core reset. The longest
+record, 132 bytes, spans at most nine payloads in FEC8, so a working link
+always passes a boundary in time.
 
 Concurrent requests
 -------------------
@@ -1445,6 +1721,18 @@ Concurrent requests
      - both are counted in ``SC_LOST``, the second one cycle later
    * - disagreement or watchdog event and alarm clear in one cycle
      - the alarm stays set
+   * - switch frame of a pending change and a new requested code at one enable
+     - the switch takes effect first, and the requested code is compared with
+       the new code in force
+   * - code write while a change is pending
+     - the last write decides, with a switch frame counted from its own enable
+       (see Code changes)
+   * - code announcement, core-reset markers and queued priority messages at
+       one record boundary
+     - the announcement first
+   * - code announcement and the write's own reply
+     - both are available from the same enable, and the announcement goes
+       first
    * - channel reset and uplink core reset pending together
      - the core reset acts first and the channel reset is then complete
    * - channel clear or core reset and the channel's flags
@@ -1543,7 +1831,8 @@ disagreement of the three synchronized resets separately.
    * - frame builder
      - encoder
      - ``kk_payload_t``, valid
-     - the payload for enable n, valid in cycle 9n + 9
+     - the payload for enable n and its code, valid in cycle 9n + 9, with
+       bytes 18 to 25 zero in FEC8
    * - aligner
      - decoder
      - ``kk_dl_frame_t``
