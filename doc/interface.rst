@@ -1830,9 +1830,23 @@ disagreement of the three synchronized resets separately.
      - oldest queued priority message
    * - frame builder
      - encoder
-     - ``kk_payload_t``, valid
+     - ``kk_payload_t``, valid, ``kk_up_code_e``
      - the payload for enable n and its code, valid in cycle 9n + 9, with
        bytes 18 to 25 zero in FEC8
+   * - code schedule
+     - frame builder, agent, register file
+     - ``kk_code_state_t``
+     - frame number, code in force, pending change and switch frame as
+       examined at enable n, from cycle 9n + 1 to the next enable
+   * - code schedule
+     - frame builder
+     - announcement load: valid, code, switch frame
+     - one cycle, in cycle 9n + 1 after the enable n that set a change
+       pending
+   * - frame builder
+     - register file
+     - announcement discarded
+     - one cycle, counted in ``SC_LOST`` with the agent's lost replies
    * - aligner
      - decoder
      - ``kk_dl_frame_t``

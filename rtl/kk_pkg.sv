@@ -74,13 +74,16 @@ package kk_pkg;
 
   // uplink frame
   localparam int unsigned KK_UP_PAYLOAD_BYTES = 26;
+  localparam int unsigned KK_UP_PAYLOAD_BYTES_FEC8 = 18;
   localparam int unsigned KK_UP_PAYLOAD_W = KK_UP_PAYLOAD_BYTES * 8;
   localparam int unsigned KK_UP_FRAME_BYTES = 36;
   localparam int unsigned KK_UP_WORD_W = 32;
   localparam int unsigned KK_UP_WORDS = 9;
   localparam logic [15:0] KK_UP_HEADER = 16'hF628;
+  localparam logic [15:0] KK_UP_HEADER_FEC8 = 16'hF990;
   localparam int unsigned KK_UP_RS_N = 17;
   localparam int unsigned KK_UP_RS_K = 13;
+  localparam int unsigned KK_UP_RS_K_FEC8 = 9;
   localparam int unsigned KK_UP_SCRAMBLER_W = 58;
   localparam int unsigned KK_UP_SCRAMBLER_TAP = 39;
   localparam logic [8:0] KK_GF_POLY = 9'h11D;
@@ -142,10 +145,12 @@ package kk_pkg;
   localparam logic [7:0] KK_MSG_REPLY = 8'h01;
   localparam logic [7:0] KK_MSG_STATUS = 8'h02;
   localparam logic [7:0] KK_MSG_DAMAGED = 8'h00;
+  localparam logic [7:0] KK_MSG_ANNOUNCE = 8'h03;
   localparam int unsigned KK_REPLY_BYTES = 8;
-  localparam int unsigned KK_STATUS_BYTES = 5;
+  localparam int unsigned KK_STATUS_BYTES = 7;
+  localparam int unsigned KK_ANNOUNCE_BYTES = 6;
   localparam int unsigned KK_PRIO_MAX_BYTES = 16;
-  localparam int unsigned KK_PRIO_DEPTH = 4;
+  localparam int unsigned KK_PRIO_DEPTH = 6;
 
   // uplink payload select
   typedef enum logic [1:0] {
@@ -154,6 +159,26 @@ package kk_pkg;
     KK_MODE_LOOPBACK = 2'd2,
     KK_MODE_RESERVED = 2'd3
   } kk_up_mode_e;
+
+  // uplink code
+  typedef enum logic {
+    KK_CODE_STANDARD = 1'b0,
+    KK_CODE_FEC8     = 1'b1
+  } kk_up_code_e;
+
+  localparam int unsigned KK_FRAME_NUM_W = 16;
+  localparam int unsigned KK_CODE_LEAD_FRAMES = 16;
+
+  typedef logic [KK_FRAME_NUM_W-1:0] kk_frame_num_t;
+
+  // code schedule, as examined at the last frame enable
+  typedef struct packed {
+    kk_frame_num_t frame_number;
+    kk_up_code_e   code;
+    logic          pending;
+    kk_up_code_e   pending_code;
+    kk_frame_num_t switch_frame;
+  } kk_code_state_t;
 
   // slow control words
   localparam logic [3:0] KK_SC_START_TAG = 4'hA;
@@ -214,7 +239,7 @@ package kk_pkg;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
   localparam logic [15:0] KK_ID_VALUE = 16'h4B46;
-  localparam logic [15:0] KK_VERSION_VALUE = 16'h0100;
+  localparam logic [15:0] KK_VERSION_VALUE = 16'h0101;
   localparam logic [15:0] KK_STATUS_INTERVAL_RESET = 16'd1024;
   localparam logic [15:0] KK_STATUS_INTERVAL_MIN = 16'd64;
 
@@ -288,6 +313,7 @@ package kk_pkg;
     logic        prio_reset;
     logic        alarm_clear;
     kk_up_mode_e up_mode;
+    kk_up_code_e up_code;
     logic [15:0] status_interval;
     logic        prbs_check;
   } kk_reg2hw_t;
@@ -318,6 +344,7 @@ package kk_pkg;
     logic                       dl_locked;
     logic [KK_DL_OFFSET_W-1:0]  dl_offset;
     logic                       seu_alarm;
+    kk_code_state_t             code_state;
   } kk_hw2reg_t;
 
   // bank access
