@@ -360,3 +360,117 @@ same way before the RTL was changed.
      - None. This is lost data, never changed data, after two upsets in one
        ring word.
      - listed in the known issues
+
+Run-time FEC mode
+-----------------
+
+The plan of the run-time FEC mode carried two findings of the review of the
+later work (rows 35 and 36). Its specification was then read by a reviewer
+who had no part in it, who worked concrete cases through the new text and
+recomputed its figures. Rows 37 to 47 are that reviewer's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - With each frame's code taken from its header, a five-bit burst in the
+       header of an FEC8 frame made it pass as a clean standard frame, and
+       eight parity bytes entered the record stream with no error seen.
+     - high
+     - The code changes on a schedule announced by a priority message, the
+       switch is exact, and the header is only a check.
+     - top-level ``fec8_header_burst``; model tests of the decoder
+   * - 36
+     - The four-entry priority queue was sized for 26 bytes a frame, and in
+       FEC8 a record in flight and the markers of an uplink core reset hold
+       the queue long enough for five replies and a status message.
+     - medium
+     - Six entries, with the depth argument given for both codes.
+     - top-level ``fec8_core_reset_sc``, ``fec8_core_reset_sc_large``
+   * - 37
+     - A write back to the old code acted on after the first announcement had
+       gone out replaced the pending change, so the receiver switched at the
+       first switch frame while the block did not, and FEC8 frames were read
+       as standard frames with no error seen.
+     - high
+     - A pending change is never replaced. A write made meanwhile is compared
+       again at the switch enable and becomes a second announced change.
+     - top-level ``fec8_second_write``; ``make test TEST=up_framer``
+   * - 38
+     - After a missed announcement, a header burst on the switch frame made
+       the four-header fallback start one frame late, so that frame was read
+       in the wrong code with no error seen.
+     - medium
+     - The fallback decodes again from the frame after the last exact header
+       of the scheduled code.
+     - model tests of the decoder (missed announcement with header bursts)
+   * - 39
+     - The decoder text parsed records before a fallback could decode the same
+       frames again, and did not say what happened to their header errors.
+     - medium
+     - The decoder keeps every frame and its descrambler history and
+       withdraws what a fallback decodes again.
+     - model tests of the decoder
+   * - 40
+     - A change loaded while the previous announcement was still being sent
+       could overwrite the bytes of the message in flight.
+     - medium
+     - The frame builder copies the whole message when it chooses it, and a
+       new announcement is loaded only with no change pending.
+     - ``make test TEST=up_framer``
+   * - 41
+     - Outside record mode an announcement could be discarded, or paused in
+       mid-record past its switch, so the code changed unannounced and the
+       loss counter had three sources in one cycle.
+     - medium
+     - ``UP_MODE`` is held while a change is pending, and a change is set
+       pending only in record mode, so every announcement is sent whole
+       before its switch and none is discarded.
+     - top-level ``fec8_mode_hold``; ``make test TEST=up_framer``
+   * - 42
+     - The queue argument counted at most three announcements before the
+       first pop, where four could come.
+     - low
+     - With changes never replaced, announcements are 16 frames apart and at
+       most two come. The figures are recomputed.
+     - top-level ``fec8_core_reset_sc_large``
+   * - 43
+     - The reasons given for the choice of the FEC8 header were false: other
+       values match the standard header's own figures, and three values tie.
+     - low
+     - The text states the rule adopted and the tie.
+     - model tests (header distance table)
+   * - 44
+     - A write of the pending code was said to change nothing in one place and
+       to move the switch frame in another.
+     - low
+     - One rule, given under Code changes, and the table row follows it.
+     - ``make test TEST=up_framer``
+   * - 45
+     - The announcement was available from the enable that loaded it, but the
+       load came a cycle later, and a register read in an enable cycle was
+       ambiguous.
+     - low
+     - The announcement is available from the next enable, like a queued
+       message, and a read in the cycle of enable n shows the state after
+       enable n - 1.
+     - ``make test TEST=up_framer``, ``make test TEST=control``
+   * - 46
+     - An announcement chosen in the last frames before its switch left the
+       receiver no time to parse it.
+     - low
+     - With the mode held, the announcement ends at least seven frames before
+       its switch.
+     - top-level ``fec8_switch``
+   * - 47
+     - The upsets of the code schedule's cells had no unit for ``SEU_*``
+       counting.
+     - low
+     - They count in the frame builder's counter.
+     - top-level ``fec8_seu``

@@ -642,7 +642,7 @@ The record that begins in the payload built for frame enable n is chosen from
 the state sampled at enable n, less what earlier records of the same payload
 took. At each record boundary the next record is, in this order:
 
-1. a code announcement that can be chosen (see Code changes);
+1. the code announcement, if one is loaded and available (see Code changes);
 2. a pending core-reset marker, lowest channel first;
 3. the oldest queued priority message;
 4. a pending channel-reset marker, lowest channel first;
@@ -703,7 +703,8 @@ record are therefore exactly those with a byte in it.
 Payload modes
 ~~~~~~~~~~~~~
 
-``UP_MODE`` selects the payload of each frame, changing only at frame enables.
+``UP_MODE`` selects the payload of each frame, changing only at frame enables
+and never while a code change is pending (see Code changes).
 In record mode the payload is the record stream. In PRBS mode every payload
 bit (208 a frame in the standard code, 144 in FEC8) comes from a PRBS-31
 generator (x^31 + x^28 + 1), MSB of byte 0 first, whose state is set to all
@@ -832,10 +833,11 @@ data.
 At shifts 13 to 15 every overlapping bit differs in all four cases. So every
 window that overlaps either header at another shift differs from both headers
 in at least min(3, 16 - s) bits, which is the figure of ``0xF628`` against
-itself at its worst shifts. An exhaustive search over the 65,536 header values
-shows that no value at distance 8 or more from ``0xF628`` matches the figures of ``0xF628`` against itself shift by shift.
-Only three values meet min(3, 16 - s) against both headers, and ``0xF990`` has
-the largest sum of distances of the three.
+itself at its worst shifts. No value at distance 8 or more from ``0xF628``
+matches the figures of ``0xF628`` shift by shift against both headers, so the
+rule adopted is min(3, 16 - s) against both. Three values meet it (``0xF950``,
+``0xF990`` and ``0xF9C0``), with equal sums of distances, and ``0xF990`` is
+used.
 
 Code changes
 ~~~~~~~~~~~~
@@ -845,54 +847,56 @@ The frame number is a 16-bit count of frame enables. It is 0 at enable 0 after
 enable n has frame number n mod 65536. Payload n, the payload built for enable
 n, has the frame number of enable n. Only ``rst_ni`` resets the count.
 
-The code in force, and any pending change (its code and its switch frame F),
-are examined at every frame enable n, in this order:
+The code in force, any pending change (its code and its switch frame F) and the
+active ``UP_MODE`` are examined at every frame enable n, in this order:
 
 1. If a change is pending and the frame number of n is F, the pending code
    comes into force and the change is no longer pending. Payload n is the
    first in the new code, so uplink frame n + 1 is the first to carry its
    header and parity.
-2. If ``UP_CODE`` bit 0 (the requested code) differs from the target code,
-   which is the pending code while a change is pending and the code in force
-   otherwise, a change to the requested code becomes pending with
-   F = (n + 16) mod 65536, and its announcement is loaded, replacing any
-   announcement whose record has not yet been chosen. The announcement is
-   available from enable n.
+2. If no change is pending, ``UP_MODE`` loads its shadow value. While a change
+   is pending the active mode is held, and a mode written meanwhile loads at
+   the first enable after the switch.
+3. If no change is pending, the active mode is record mode and ``UP_CODE``
+   bit 0 (the requested code) differs from the code in force, a change to the
+   requested code becomes pending with F = (n + 16) mod 65536, and its
+   announcement is loaded into the announcement register in cycle 9n + 1.
 
 A write of ``UP_CODE`` whose register access is in cycle w is therefore acted
-on at the first frame enable after w, and the switch comes 16 frames later. A
-write of the code already pending, or of the code in force while nothing is
-pending, changes nothing and sends no announcement. A second write before the
-switch that names another code replaces the pending change. Its new switch
-frame counts from the enable of the second write, and it is announced again. A
-write of the code in force while a change is pending is such a write: the
-pending change becomes a change to the code in force, announced with its own
-switch frame, at which nothing changes. A receiver that missed the earlier
-announcement then sees no switch at all.
+on at the first frame enable after w at which no change is pending and the
+mode is record mode, and the switch comes 16 frames later. A write of the code
+in force, with no change pending, changes nothing and sends no announcement.
+A write made while a change is pending never replaces it, because its
+announcement may already be on the link. It is compared again at the switch
+enable F, after the switch, so a write back to the old code becomes a second
+change with switch frame F + 16 and an announcement of its own, and a write of
+the pending code changes nothing. A write made outside record mode waits for
+record mode, and the code in force does not change while the payload carries
+no records.
 
-The announcement is a priority message (see Priority messages) held in its own
-register beside the priority queue, so it never meets a full queue and never
-waits behind queued messages or core-reset markers. The frame builder writes
-the frame number of the payload in which its record begins into the message
-when it chooses the record, and an announcement loaded after that waits for a
-later boundary. The announcement can be chosen only in a payload whose frame
-number m has (F - m) mod 65536 of 2 or more, so its nine-byte record ends by
-payload F - 1. An announcement that has not been chosen
-by the enable with frame number F - 1 is discarded at that enable and counted
-in ``SC_LOST``. The switch still takes place at F.
+The announcement is a priority message (see Priority messages). It is loaded
+in cycle 9n + 1 after the enable n that set the change pending, so like a
+queued message it is available from enable n + 1. It is held in its own
+register beside the priority queue and never meets a full queue or waits
+behind queued messages or core-reset markers. When the frame builder chooses
+its record, it copies the message whole, with the frame number S of the
+payload in which the record begins written into it, as it copies a queued
+message. A new announcement is loaded only at an enable with no change
+pending, after the previous announcement has been sent, so the two never
+meet.
 
 The lead time of 16 frames covers the longest wait of the announcement with
-eight frames to spare for the receiver. The announcement becomes available at
-enable n and is chosen at the first record boundary, because record selection
-puts it first. In the worst case a 132-byte data record began in the last
-byte of payload n - 1, and its other 131 bytes fill payloads n to n + 6 and
-five bytes of payload n + 7 in FEC8 (or five payloads and one byte in the
-standard code). An uplink core reset does not lengthen the wait, because the
-record in flight keeps its length and its markers come after the announcement.
-The nine bytes of the announcement's record then end in payload n + 7, and
-payloads n + 8 to n + 15 pass before payload n + 16, the first in the new code. Outside record mode the
-stream pauses and the announcement can be discarded as above. A change made
-there is found by the receiver from the headers.
+seven frames to spare for the receiver. The announcement becomes available at
+enable n + 1 and is chosen at the first record boundary, because record
+selection puts it first. In the worst case a 132-byte data record began in the
+last byte of payload n, and its other 131 bytes fill payloads n + 1 to n + 7
+and five bytes of payload n + 8 in FEC8 (or payloads n + 1 to n + 5 and one
+byte of n + 6 in the standard code). An uplink core reset does not lengthen
+the wait, because the record in flight keeps its length and its markers come
+after the announcement. The nine bytes of the announcement's record then end
+in payload n + 8, and payloads n + 9 to n + 15 pass before payload n + 16, the
+first in the new code. The mode stays record mode while the change is
+pending, so the announcement is always sent whole before its switch.
 
 A change that is pending, and its announcement, are cleared by ``rst_ni``
 only, which also sets the code in force and the requested code to standard.
@@ -902,6 +906,10 @@ to be sent at the core reset goes out ahead of the core-reset markers, and one
 in flight completes like any priority record. A priority reset and a channel
 reset change none of them.
 
+The code schedule's voted cells (frame number, code in force, pending change
+and announcement register) belong to the frame builder (unit 4) for
+``SEU_*`` counting.
+
 Receiver rules
 ~~~~~~~~~~~~~~
 
@@ -909,25 +917,29 @@ A receiver decodes each frame in the code of its schedule. The schedule starts
 in the standard code at uplink frame 0. An announcement whose record begins in
 payload m sets the schedule to the announced code from payload
 m + ((F - S) mod 65536), where S is the frame number written into the message,
-and replaces any earlier announced change not yet reached. The
-announced frame number F gives the same payload to a receiver that counts
-frame numbers from reset.
+and replaces any earlier announced change not yet reached. The announced
+frame number F gives the same payload to a receiver that counts frame numbers
+from reset. Because the announcement ends at least seven frames before its
+switch, the receiver has parsed it before the first frame in the new code.
 
 A frame whose header is not exactly the header of its scheduled code is counted
 as a header error and is still decoded in the scheduled code. A receiver that
 missed an announcement falls back on the headers: when four consecutive frames
 carry exactly the header of the other code, the schedule takes that code from
-the first of the four frames on, and those frames are decoded again in it. An
-announced change not yet reached stays in place. One damaged header therefore
-costs a count and never changes the code, and a missed announcement costs no
-record while the headers are clean.
+the frame after the last frame that carried exactly the header of the
+scheduled code, and every frame from there on is decoded again in the new
+code, with the descrambler history, the records parsed from those frames and
+their header errors withdrawn and taken again. An announced change not yet
+reached stays in place. One damaged header therefore costs a count and never
+changes the code, and a header burst on the first frames after a missed switch
+cannot hide the switch frame.
 
 ``fel.py decode`` applies these rules to a capture that starts with uplink
-frame 0. It decodes frames in order, parses the records of each decoded payload
-before the next frame is decoded, follows every announcement it parses and
-applies the four-frame fallback, holding the last three frames for it. It
-reports header errors (against the scheduled code), code changes with the frame
-at which each took effect and whether it came from an announcement or from the
+frame 0. It keeps every decoded frame and its descrambler history, so that a
+fallback can decode again from any earlier frame. It reports header errors
+(against the code each frame is finally decoded in), corrected and
+uncorrectable codewords per code, and code changes with the frame at which
+each took effect and whether it came from an announcement or from the
 fallback.
 
 Priority messages
@@ -1003,13 +1015,14 @@ let n be the enable from which it is available, so it was queued in cycle
 
 * the rest of the record in flight at enable n, at most 131 bytes;
 * the markers of one uplink core reset, 6N bytes;
-* the code announcements of the writes among the waiting requests, nine bytes
-  each, of which at most three are available before the queue's first pop.
+* code announcements, nine bytes each. Announcements are at least 16 frames
+  apart, because a new one is loaded only at an enable with no change
+  pending, so at most two are available before the queue's first pop.
 
-In FEC8 at 32 channels these are 131 + 192 + 27 = 350 bytes, so the first pop
-comes in payload n + 19, by cycle 9n + 179. Messages queued from cycle 9n - 9
+In FEC8 at 32 channels these are 131 + 192 + 18 = 341 bytes, so the first pop
+comes in payload n + 18, by cycle 9n + 170. Messages queued from cycle 9n - 9
 to then are at most five replies and one status message, which six entries
-hold. At 24 channels the bytes are 302, the pop comes in payload n + 16 by
+hold. At 24 channels the bytes are 293, the pop comes in payload n + 16 by
 cycle 9n + 152, and at most five messages wait. The standard code drains
 faster and needs at most four entries at either size. The bound holds for one
 uplink core reset while messages wait. A core reset written while the markers
@@ -1214,10 +1227,12 @@ zero. A write to a read-only register has no effect and is answered with status
 field, so ``0x00FF`` written to ``BURST_SHADOW`` stores 128 and ``0x0100``
 stores 1.
 
-``UP_CODE`` bit 0 is not shadowed. The logic compares it with the target code
-at every frame enable and schedules a change as given under Code changes. Bits
-8 to 10 show the state after the steps of the last frame enable, and bit 10 is
-zero while no change is pending.
+``UP_CODE`` bit 0 is not shadowed. The logic compares it with the code in
+force at frame enables and schedules a change as given under Code changes.
+Bits 8 to 10 and ``UP_SWITCH`` show the state after the steps of the last
+frame enable before the read, so a read whose register access is in the cycle
+of enable n shows the state after enable n - 1. Bit 10 is zero while no change
+is pending.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1326,8 +1341,7 @@ Global registers
      - duplicate requests answered by replay
    * - 5
      - ``SC_LOST``
-     - priority messages dropped on a full queue, and code announcements
-       discarded unsent
+     - priority messages dropped on a full queue
    * - 6
      - ``SRAM_SBE``
      - corrected bank words (readout and scrub)
@@ -1725,14 +1739,17 @@ Concurrent requests
      - the switch takes effect first, and the requested code is compared with
        the new code in force
    * - code write while a change is pending
-     - the last write decides, with a switch frame counted from its own enable
-       (see Code changes)
+     - the pending change stands, and the requested code is compared again at
+       its switch enable (see Code changes)
+   * - ``UP_MODE`` write while a code change is pending
+     - the active mode is held until the switch enable, where it loads after
+       the switch
    * - code announcement, core-reset markers and queued priority messages at
        one record boundary
      - the announcement first
    * - code announcement and the write's own reply
-     - both are available from the same enable, and the announcement goes
-       first
+     - the reply is available from the enable that acts on the write, and the
+       announcement from the next one
    * - channel reset and uplink core reset pending together
      - the core reset acts first and the channel reset is then complete
    * - channel clear or core reset and the channel's flags
@@ -1843,10 +1860,10 @@ disagreement of the three synchronized resets separately.
      - announcement load: valid, code, switch frame
      - one cycle, in cycle 9n + 1 after the enable n that set a change
        pending
-   * - frame builder
-     - register file
-     - announcement discarded
-     - one cycle, counted in ``SC_LOST`` with the agent's lost replies
+   * - code schedule
+     - frame builder
+     - active ``UP_MODE``
+     - loaded at enable n by step 2 of Code changes, from cycle 9n + 1
    * - aligner
      - decoder
      - ``kk_dl_frame_t``
