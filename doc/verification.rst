@@ -115,8 +115,10 @@ Unit testbenches
        copy reported, masked and repaired
    * - ``up_encoder``
      - frame timer, scrambler, RS encoders, gearbox
-     - every frame against reedsolo and galois, zero syndromes of every
-       codeword read back, resets in mid-traffic
+     - every frame in both codes against reedsolo and galois, the code
+       changing from frame to frame in both directions with the scrambler
+       history carried across, zero syndromes of every codeword read back,
+       resets in mid-traffic
    * - ``up_framer``
      - frame builder
      - payload bytes against a behavioral model of the record stream, the
@@ -217,8 +219,10 @@ formal-long``. A frame is nine cycles.
        the vote one cycle after the free drive stops
      - ``kk_tmr_reg``, ``kk_tmr_counter``, ``kk_tmr_fsm``
      - unbounded (abc pdr)
-   * - every codeword has zero syndrome at alpha^0 to alpha^3, for free data
-       bytes and any codeword length
+   * - every codeword has zero syndrome at alpha^0 to alpha^3 in the standard
+       code and at alpha^0 to alpha^7 in FEC8, for free data bytes, any
+       codeword length and a code that changes with the first bytes of a
+       codeword
      - ``kk_up_rs_enc``
      - unbounded (k-induction on a step lemma proved for every state)
    * - exact headers at a free fixed offset o lock by cycle (o + 151) / 8 + 1,

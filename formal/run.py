@@ -17,7 +17,8 @@ PROOFS = [
     ("tmr_counter", "formal/tmr/kk_tmr_counter.sby", {}, False),
     ("tmr_fsm", "formal/tmr/kk_tmr_fsm.sby", {}, False),
     ("up_rs_enc", "formal/up_encoder/kk_up_rs_enc.sby",
-     {"facts": "every state", "steps": "every state"}, False),
+     {f"{kind}_root{j}": "every state" for kind in ("facts", "steps", "update")
+      for j in range(8)}, False),
     ("dl_aligner", "formal/dl_aligner/kk_dl_aligner.sby", {}, True),
     ("readout", "formal/readout/kk_readout.sby", {}, True),
 ]

@@ -12,8 +12,7 @@ module tb_up_encoder;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned FRAME_W = 8 * KK_UP_FRAME_BYTES;
   localparam int unsigned CODE_BYTES = KK_UP_RS_N;
-  localparam int unsigned SYNDROMES = KK_UP_RS_N - KK_UP_RS_K;
-  localparam int unsigned NUM_CELLS = 8;
+  localparam int unsigned NUM_CELLS = 9;
   localparam int unsigned UpsetBits = 256;
 
   // per cycle, in parts per 10,000, during the upset run
@@ -28,12 +27,14 @@ module tb_up_encoder;
   logic                           timer_mismatch;
   kk_payload_t                    payload;
   logic                           payload_valid;
+  kk_up_code_e                    payload_code;
   logic        [KK_UP_WORD_W-1:0] up_data;
   logic                           up_frame;
   logic                           encoder_mismatch;
 
   logic        [            31:0] runs             [    MAX_RUNS];
   kk_payload_t                    payloads         [MAX_PAYLOADS];
+  logic        [             3:0] codes            [MAX_PAYLOADS];
   frame_t                         frames           [  MAX_FRAMES];
 
   int unsigned                    passed;
@@ -41,6 +42,9 @@ module tb_up_encoder;
   int unsigned                    cycle_total;
   int unsigned                    mismatch_cycles;
   int unsigned                    upsets;
+  int unsigned                    fec8_frames;
+  int unsigned                    to_fec8;
+  int unsigned                    to_standard;
   bit                             upset_run;
   bit                             in_reset;
   logic        [   UpsetBits-1:0] upset_value;
@@ -75,6 +79,7 @@ module tb_up_encoder;
       .frame_en_i     (frame_en),
       .payload_i      (payload),
       .payload_valid_i(payload_valid),
+      .payload_code_i (payload_code),
       .up_data_o      (up_data),
       .up_frame_o     (up_frame),
       .mismatch_o     (encoder_mismatch)
@@ -94,11 +99,11 @@ module tb_up_encoder;
   endfunction
 
   // syndrome j is the codeword at alpha^j, first byte the highest power
-  function automatic bit syndromes_zero(byte_t code[CODE_BYTES]);
+  function automatic bit syndromes_zero(byte_t code[CODE_BYTES], int unsigned roots);
     byte_t root;
     byte_t sum;
     root = 8'h01;
-    for (int j = 0; j < SYNDROMES; j++) begin
+    for (int unsigned j = 0; j < roots; j++) begin
       sum = '0;
       for (int i = 0; i < CODE_BYTES; i++) begin
         sum = gf_mul(sum, root) ^ code[i];
@@ -175,6 +180,7 @@ module tb_up_encoder;
       4: `TB_COPY_UPSET(u_dut.u_rs_a.u_parity, copy, bit_index, @(posedge clk))
       5: `TB_COPY_UPSET(u_dut.u_rs_b.u_parity, copy, bit_index, @(posedge clk))
       6: `TB_COPY_UPSET(u_dut.u_step.u_reg, copy, bit_index, @(posedge clk))
+      7: `TB_COPY_UPSET(u_dut.u_code, copy, bit_index, @(posedge clk))
       default: `TB_COPY_UPSET(u_timer.u_phase.u_reg, copy, bit_index, @(posedge clk))
     endcase
     // verilator lint_on WIDTHTRUNC
@@ -189,14 +195,20 @@ module tb_up_encoder;
   // one run from reset with frame 0, one frame per payload and one frame without a payload
   task automatic run_frames(input int unsigned count, input int unsigned payload_base,
                             input int unsigned frame_base);
-    int unsigned last_cycle;
-    int unsigned cut_cycle;
-    int unsigned frame_index;
-    int unsigned word_index;
-    frame_t      seen;
-    frame_t      expected;
-    byte_t       code_a      [CODE_BYTES];
-    byte_t       code_b      [CODE_BYTES];
+    int unsigned        last_cycle;
+    int unsigned        cut_cycle;
+    int unsigned        frame_index;
+    int unsigned        word_index;
+    frame_t             seen;
+    frame_t             expected;
+    kk_up_code_e        frame_code;
+    kk_up_code_e        cut_code;
+    kk_payload_t        cut_payload;
+    kk_up_code_e        last_code;
+    logic        [15:0] header;
+    int unsigned        roots;
+    byte_t              code_a      [CODE_BYTES];
+    byte_t              code_b      [CODE_BYTES];
 
     // reset at a random point in a cycle, held for a random time
     // the delay is at least one time unit, so the zero-delay scheduling is never needed
@@ -224,13 +236,21 @@ module tb_up_encoder;
           cycle / KK_FRAME_CYCLES <= count) begin
         payload_valid <= 1'b1;
         payload <= payloads[payload_base+cycle/KK_FRAME_CYCLES-1];
+        payload_code <= kk_up_code_e'(codes[payload_base+cycle/KK_FRAME_CYCLES-1][0]);
       end else if (cycle == KK_FRAME_CYCLES * (count + 2)) begin
         // traffic that the reset cuts
+        cut_code = kk_up_code_e'($urandom_range(1));
+        cut_payload = random_payload();
+        if (cut_code == KK_CODE_FEC8) begin
+          cut_payload[8*(KK_UP_PAYLOAD_BYTES-KK_UP_PAYLOAD_BYTES_FEC8)-1:0] = '0;
+        end
         payload_valid <= 1'b1;
-        payload <= random_payload();
+        payload <= cut_payload;
+        payload_code <= cut_code;
       end else begin
         payload_valid <= 1'b0;
         payload <= random_payload();
+        payload_code <= kk_up_code_e'($urandom_range(1));
       end
       @(posedge clk);
 
@@ -247,17 +267,41 @@ module tb_up_encoder;
           report_failure($sformatf("frame marker wrong in cycle %0d", cycle));
         end
         if (word_index == KK_UP_WORDS - 1) begin
+          // frame 0 and the frame after the last payload carry no payload, so standard
+          if (frame_index >= 1 && frame_index <= count) begin
+            frame_code = kk_up_code_e'(codes[payload_base+frame_index-1][0]);
+          end else begin
+            frame_code = KK_CODE_STANDARD;
+          end
+          header = frame_code == KK_CODE_FEC8 ? KK_UP_HEADER_FEC8 : KK_UP_HEADER;
+          roots = frame_code == KK_CODE_FEC8 ? KK_UP_RS_N - KK_UP_RS_K_FEC8 :
+              KK_UP_RS_N - KK_UP_RS_K;
           expected = frames[frame_base+frame_index];
           check(seen == expected, $sformatf(
-                "frame %0d of a run: got %h, expected %h", frame_index, seen, expected));
-          check(seen[FRAME_W-1-:16] == KK_UP_HEADER, $sformatf(
+                "frame %0d of a run, code %0d: got %h, expected %h",
+                frame_index,
+                frame_code,
+                seen,
+                expected
+                ));
+          check(seen[FRAME_W-1-:16] == header, $sformatf(
                 "frame %0d header %h", frame_index, seen[FRAME_W-1-:16]));
           for (int i = 0; i < CODE_BYTES; i++) begin
             code_a[i] = seen[FRAME_W-1-8*(2+2*i)-:8];
             code_b[i] = seen[FRAME_W-1-8*(3+2*i)-:8];
           end
-          check(syndromes_zero(code_a), $sformatf("frame %0d codeword A syndrome", frame_index));
-          check(syndromes_zero(code_b), $sformatf("frame %0d codeword B syndrome", frame_index));
+          check(syndromes_zero(code_a, roots), $sformatf(
+                "frame %0d codeword A syndrome", frame_index));
+          check(syndromes_zero(code_b, roots), $sformatf(
+                "frame %0d codeword B syndrome", frame_index));
+
+          // code changes and their scrambler history, checked by the frame comparison above
+          if (frame_code == KK_CODE_FEC8) fec8_frames++;
+          if (frame_index > 0 && frame_code != last_code && seen == expected) begin
+            if (frame_code == KK_CODE_FEC8) to_fec8++;
+            else to_standard++;
+          end
+          last_code = frame_code;
         end
       end else if (cycle == last_cycle + 1) begin
         check(up_frame, "frame after the last checked one missing");
@@ -275,15 +319,20 @@ module tb_up_encoder;
     cycle_total = 0;
     mismatch_cycles = 0;
     upsets = 0;
+    fec8_frames = 0;
+    to_fec8 = 0;
+    to_standard = 0;
     upset_run = 1'b0;
     in_reset = 1'b1;
     rst_n = '1;
     payload = '0;
     payload_valid = 1'b0;
+    payload_code = KK_CODE_STANDARD;
     #1 rst_n = '0;
 
     $readmemh(find_file("up_encoder_segments.hex"), runs);
     $readmemh(find_file("up_encoder_payloads.hex"), payloads);
+    $readmemh(find_file("up_encoder_codes.hex"), codes);
     $readmemh(find_file("up_encoder_frames.hex"), frames);
 
     payload_base = 0;
@@ -301,7 +350,15 @@ module tb_up_encoder;
     check(run_count >= 2, "fewer runs than expected in the reference files");
     check(upsets > 0 && mismatch_cycles > 0, $sformatf(
           "upsets %0d, disagreement cycles %0d", upsets, mismatch_cycles));
+    check(fec8_frames > 0 && to_fec8 > 0 && to_standard > 0, $sformatf(
+          "FEC8 frames %0d, changes to FEC8 %0d, changes to standard %0d",
+          fec8_frames,
+          to_fec8,
+          to_standard
+          ));
     $display("tb_up_encoder: %0d runs, %0d frames, %0d upsets", run_count, frame_base, upsets);
+    $display("tb_up_encoder: %0d FEC8 frames, %0d changes to FEC8, %0d changes to standard",
+             fec8_frames, to_fec8, to_standard);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_up_encoder: %0d checks failed", failed);
