@@ -18,6 +18,7 @@ rtl/kk_rd_ring.sv
 rtl/kk_rd_head.sv
 rtl/kk_rd_stage.sv
 rtl/kk_readout.sv
+rtl/kk_up_code.sv
 rtl/kk_up_records.sv
 rtl/kk_up_framer.sv
 rtl/kk_up_scrambler.sv

@@ -165,6 +165,27 @@ module kk_fel_top
       .mismatch_stage_o    (stage_mismatch)
   );
 
+  // uplink code schedule
+  kk_code_state_t code_state;
+  logic           announce_valid;
+  kk_up_code_e    announce_code;
+  kk_frame_num_t  announce_switch;
+  logic           code_mismatch;
+
+  kk_up_code #(
+      .CFG(CFG)
+  ) u_code (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .frame_en_i       (frame_en),
+      .requested_i      (reg2hw.up_code),
+      .state_o          (code_state),
+      .announce_valid_o (announce_valid),
+      .announce_code_o  (announce_code),
+      .announce_switch_o(announce_switch),
+      .mismatch_o       (code_mismatch)
+  );
+
   // uplink frame builder and encoder
   logic                                       prio_valid;
   logic         [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count;
@@ -173,6 +194,8 @@ module kk_fel_top
   logic         [                       47:0] loop_data;
   kk_payload_t                                payload;
   logic                                       payload_valid;
+  kk_up_code_e                                payload_code;
+  logic                                       announce_lost;
   kk_saved_t                                  saved;
   logic                                       boundary;
   logic                                       framer_mismatch;
@@ -181,25 +204,31 @@ module kk_fel_top
   kk_up_framer #(
       .CFG(CFG)
   ) u_framer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .frame_en_i     (frame_en),
-      .up_mode_i      (reg2hw.up_mode),
-      .core_clear_i   (core_clear),
-      .rec_head_i     (rec_head),
-      .rec_pull_o     (rec_pull),
-      .chm_i          (channel_marker),
-      .chm_pop_o      (channel_marker_pop),
-      .prio_valid_i   (prio_valid),
-      .prio_count_i   (prio_count),
-      .prio_msg_i     (prio_msg),
-      .prio_pop_o     (prio_pop),
-      .loop_data_i    (loop_data),
-      .payload_o      (payload),
-      .payload_valid_o(payload_valid),
-      .saved_o        (saved),
-      .boundary_o     (boundary),
-      .mismatch_o     (framer_mismatch)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .frame_en_i       (frame_en),
+      .up_mode_i        (reg2hw.up_mode),
+      .core_clear_i     (core_clear),
+      .rec_head_i       (rec_head),
+      .rec_pull_o       (rec_pull),
+      .chm_i            (channel_marker),
+      .chm_pop_o        (channel_marker_pop),
+      .prio_valid_i     (prio_valid),
+      .prio_count_i     (prio_count),
+      .prio_msg_i       (prio_msg),
+      .prio_pop_o       (prio_pop),
+      .loop_data_i      (loop_data),
+      .code_state_i     (code_state),
+      .announce_valid_i (announce_valid),
+      .announce_code_i  (announce_code),
+      .announce_switch_i(announce_switch),
+      .announce_lost_o  (announce_lost),
+      .payload_o        (payload),
+      .payload_valid_o  (payload_valid),
+      .payload_code_o   (payload_code),
+      .saved_o          (saved),
+      .boundary_o       (boundary),
+      .mismatch_o       (framer_mismatch)
   );
 
   kk_up_encoder #(
@@ -340,7 +369,7 @@ module kk_fel_top
     unit_mismatch[KK_UNIT_BUFFER] = buffer_mismatch;
     unit_mismatch[KK_UNIT_SCHED] = sched_mismatch;
     unit_mismatch[KK_UNIT_STAGE] = stage_mismatch;
-    unit_mismatch[KK_UNIT_FRAMER] = framer_mismatch || timer_mismatch;
+    unit_mismatch[KK_UNIT_FRAMER] = framer_mismatch || timer_mismatch || code_mismatch;
     unit_mismatch[KK_UNIT_ENCODER] = encoder_mismatch;
     unit_mismatch[KK_UNIT_ALIGNER] = aligner_mismatch;
     unit_mismatch[KK_UNIT_DECODER] = decoder_mismatch;
@@ -376,7 +405,7 @@ module kk_fel_top
     hw2reg.counter_event[KK_CNT_SC_CRC] = sc_crc_error;
     hw2reg.counter_event[KK_CNT_SC_ABORT] = sc_abort;
     hw2reg.counter_event[KK_CNT_SC_DUPLICATE] = sc_duplicate;
-    hw2reg.counter_event[KK_CNT_SC_LOST] = sc_lost;
+    hw2reg.counter_event[KK_CNT_SC_LOST] = sc_lost || announce_lost;
     hw2reg.counter_event[KK_CNT_SRAM_SBE] = sram_sbe;
     hw2reg.counter_event[KK_CNT_SRAM_DED] = sram_ded;
     hw2reg.counter_event[KK_CNT_DL_PRBS] = prbs_error;
@@ -393,6 +422,7 @@ module kk_fel_top
     hw2reg.dl_locked = dl_locked;
     hw2reg.dl_offset = dl_offset;
     hw2reg.seu_alarm = seu_alarm_o;
+    hw2reg.code_state = code_state;
   end
 
 `ifndef SYNTHESIS

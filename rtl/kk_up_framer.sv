@@ -7,25 +7,31 @@ module kk_up_framer
     parameter type MARK_T = kk_chm_t,
     parameter type MSG_T = kk_prio_msg_t
 ) (
-    input  logic                                      clk_i,
-    input  kk_rst_t                                   rst_ni,
-    input  logic                                      frame_en_i,
-    input  kk_up_mode_e                               up_mode_i,
-    input  logic                                      core_clear_i,
-    input  HEAD_T                                     rec_head_i,
-    output PULL_T                                     rec_pull_o,
-    input  MARK_T                                     chm_i,
-    output logic                                      chm_pop_o,
-    input  logic                                      prio_valid_i,
-    input  logic        [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count_i,
-    input  MSG_T                                      prio_msg_i,
-    output logic                                      prio_pop_o,
-    input  logic        [        KK_DL_DATA_BITS-1:0] loop_data_i,
-    output kk_payload_t                               payload_o,
-    output logic                                      payload_valid_o,
-    output kk_saved_t                                 saved_o,
-    output logic                                      boundary_o,
-    output logic                                      mismatch_o
+    input  logic                                         clk_i,
+    input  kk_rst_t                                      rst_ni,
+    input  logic                                         frame_en_i,
+    input  kk_up_mode_e                                  up_mode_i,
+    input  logic                                         core_clear_i,
+    input  HEAD_T                                        rec_head_i,
+    output PULL_T                                        rec_pull_o,
+    input  MARK_T                                        chm_i,
+    output logic                                         chm_pop_o,
+    input  logic                                         prio_valid_i,
+    input  logic           [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count_i,
+    input  MSG_T                                         prio_msg_i,
+    output logic                                         prio_pop_o,
+    input  logic           [        KK_DL_DATA_BITS-1:0] loop_data_i,
+    input  kk_code_state_t                               code_state_i,
+    input  logic                                         announce_valid_i,
+    input  kk_up_code_e                                  announce_code_i,
+    input  kk_frame_num_t                                announce_switch_i,
+    output logic                                         announce_lost_o,
+    output kk_payload_t                                  payload_o,
+    output logic                                         payload_valid_o,
+    output kk_up_code_e                                  payload_code_o,
+    output kk_saved_t                                    saved_o,
+    output logic                                         boundary_o,
+    output logic                                         mismatch_o
 );
 
   localparam int unsigned PayloadBytes = KK_UP_PAYLOAD_BYTES;
@@ -41,11 +47,14 @@ module kk_up_framer
   localparam logic [StepWidth-1:0] LastBuildStep = StepWidth'(KK_FRAME_CYCLES - 2);
   localparam logic [StepWidth-1:0] IdleStep = StepWidth'(KK_FRAME_CYCLES - 1);
   localparam logic [SpaceWidth-1:0] FullPointer = SpaceWidth'(PayloadBytes);
+  localparam logic [SpaceWidth-1:0] FullPointerFec8 = SpaceWidth'(KK_UP_PAYLOAD_BYTES_FEC8);
+  localparam int unsigned Fec8Width = KK_UP_PAYLOAD_BYTES_FEC8 * 8;
 
   typedef logic [PrbsWidth-1:0] prbs_t;
 
   typedef struct packed {
     kk_up_mode_e           mode;
+    kk_up_code_e           code;
     logic                  prbs_running;
     logic [SpaceWidth-1:0] pointer;
     logic                  valid;
@@ -66,6 +75,9 @@ module kk_up_framer
 
   logic                               first_step;
   kk_up_mode_e                        mode;
+  kk_up_code_e                        code;
+  logic                               fec8;
+  logic         [SpaceWidth-1:0]      full;
   logic                               record_mode;
   logic                               build;
   logic         [SpaceWidth-1:0]      space;
@@ -113,8 +125,19 @@ module kk_up_framer
   assign first_step = step == '0;
   assign mode = first_step ? up_mode_i : state_q.mode;
   assign record_mode = mode == KK_MODE_RECORDS || mode == KK_MODE_RESERVED;
-  assign space = FullPointer - state_q.pointer;
-  assign build = record_mode && step <= LastBuildStep && state_q.pointer < FullPointer;
+
+  // code of this payload, in force from the enable
+  assign code = first_step ? code_state_i.code : state_q.code;
+  assign fec8 = code == KK_CODE_FEC8;
+
+  // the pending change reaches the builder only through the announcement load
+  logic unused_pending;
+  assign unused_pending = ^{
+    code_state_i.pending, code_state_i.pending_code, code_state_i.switch_frame
+  };
+  assign full = fec8 ? FullPointerFec8 : FullPointer;
+  assign space = full - state_q.pointer;
+  assign build = record_mode && step <= LastBuildStep && state_q.pointer < full;
 
   kk_up_records #(
       .CFG   (CFG),
@@ -123,31 +146,37 @@ module kk_up_framer
       .MARK_T(MARK_T),
       .MSG_T (MSG_T)
   ) u_records (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .frame_en_i  (frame_en_i),
-      .build_i     (build),
-      .space_i     (space),
-      .core_clear_i(core_clear_i),
-      .rec_head_i  (rec_head_i),
-      .rec_pull_o  (rec_pull_o),
-      .chm_i       (chm_i),
-      .chm_pop_o   (chm_pop_o),
-      .prio_valid_i(prio_valid_i),
-      .prio_count_i(prio_count_i),
-      .prio_msg_i  (prio_msg_i),
-      .prio_pop_o  (prio_pop_o),
-      .lanes_o     (lanes),
-      .count_o     (count),
-      .fill_o      (fill),
-      .saved_o     (saved_o),
-      .boundary_o  (boundary_o),
-      .mismatch_o  (records_mismatch)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .frame_en_i       (frame_en_i),
+      .build_i          (build),
+      .space_i          (space),
+      .core_clear_i     (core_clear_i),
+      .frame_number_i   (code_state_i.frame_number),
+      .announce_valid_i (announce_valid_i),
+      .announce_code_i  (announce_code_i),
+      .announce_switch_i(announce_switch_i),
+      .announce_lost_o  (announce_lost_o),
+      .rec_head_i       (rec_head_i),
+      .rec_pull_o       (rec_pull_o),
+      .chm_i            (chm_i),
+      .chm_pop_o        (chm_pop_o),
+      .prio_valid_i     (prio_valid_i),
+      .prio_count_i     (prio_count_i),
+      .prio_msg_i       (prio_msg_i),
+      .prio_pop_o       (prio_pop_o),
+      .lanes_o          (lanes),
+      .count_o          (count),
+      .fill_o           (fill),
+      .saved_o          (saved_o),
+      .boundary_o       (boundary_o),
+      .mismatch_o       (records_mismatch)
   );
 
   // prbs-31, one payload per frame
   assign prbs_seed = state_q.prbs_running ? prbs_q : '1;
 
+  // the generator state after a payload is its last 31 bits, so an fec8 payload stops it early
   always_comb begin
     prbs_t history;
     logic  next_bit;
@@ -158,6 +187,10 @@ module kk_up_framer
       history = {history[PrbsWidth-2:0], next_bit};
     end
     prbs_next = history;
+    if (fec8) begin
+      prbs_next = prbs_payload[PayloadWidth-Fec8Width+:PrbsWidth];
+      prbs_payload[PayloadWidth-Fec8Width-1:0] = '0;
+    end
   end
 
   assign prbs_d = first_step && mode == KK_MODE_PRBS ? prbs_next : prbs_q;
@@ -186,7 +219,9 @@ module kk_up_framer
     end else if (build) begin
       for (int unsigned p = 0; p < PayloadBytes; p++) begin
         distance = SpaceWidth'(p) - state_q.pointer;
-        if (SpaceWidth'(p) >= state_q.pointer) begin
+        if (p >= KK_UP_PAYLOAD_BYTES_FEC8 && fec8) begin
+          payload_d[PayloadWidth-1-8*p-:8] = 8'h00;
+        end else if (SpaceWidth'(p) >= state_q.pointer) begin
           if (fill) begin
             // idle records 00 00 check, repeating from the fill point
             phase = mod3(distance);
@@ -218,13 +253,14 @@ module kk_up_framer
     end
     if (first_step) begin
       state_d.mode = mode;
+      state_d.code = code;
       state_d.prbs_running = mode == KK_MODE_PRBS;
       if (!record_mode) begin
-        state_d.pointer = FullPointer;
+        state_d.pointer = full;
       end
     end
     if (build) begin
-      state_d.pointer = fill ? FullPointer : state_q.pointer + SpaceWidth'(count);
+      state_d.pointer = fill ? full : state_q.pointer + SpaceWidth'(count);
     end
   end
 
@@ -240,6 +276,7 @@ module kk_up_framer
 
   assign payload_o = payload_q;
   assign payload_valid_o = state_q.valid;
+  assign payload_code_o = state_q.code;
   assign mismatch_o = step_mismatch || state_mismatch || payload_mismatch || prbs_mismatch ||
       records_mismatch;
 
@@ -255,10 +292,16 @@ module kk_up_framer
 
   a_payload_complete :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      payload_valid_o |-> state_q.pointer == FullPointer);
+      payload_valid_o |-> state_q.pointer == (state_q.code == KK_CODE_FEC8 ? FullPointerFec8 :
+      FullPointer));
 
   a_pointer_range :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) state_q.pointer <= FullPointer);
+
+  a_fec8_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      payload_valid_o && payload_code_o == KK_CODE_FEC8 |->
+      payload_o[PayloadWidth-Fec8Width-1:0] == '0);
 
   a_count_fits :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

@@ -7,26 +7,31 @@ module kk_up_records
     parameter type MARK_T = kk_chm_t,
     parameter type MSG_T = kk_prio_msg_t
 ) (
-    input  logic                                               clk_i,
-    input  kk_rst_t                                            rst_ni,
-    input  logic                                               frame_en_i,
-    input  logic                                               build_i,
-    input  logic      [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      space_i,
-    input  logic                                               core_clear_i,
-    input  HEAD_T                                              rec_head_i,
-    output PULL_T                                              rec_pull_o,
-    input  MARK_T                                              chm_i,
-    output logic                                               chm_pop_o,
-    input  logic                                               prio_valid_i,
-    input  logic      [      $clog2(KK_PRIO_DEPTH+1)-1:0]      prio_count_i,
-    input  MSG_T                                               prio_msg_i,
-    output logic                                               prio_pop_o,
-    output logic      [                              7:0][7:0] lanes_o,
-    output logic      [                              3:0]      count_o,
-    output logic                                               fill_o,
-    output kk_saved_t                                          saved_o,
-    output logic                                               boundary_o,
-    output logic                                               mismatch_o
+    input  logic                                                   clk_i,
+    input  kk_rst_t                                                rst_ni,
+    input  logic                                                   frame_en_i,
+    input  logic                                                   build_i,
+    input  logic          [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      space_i,
+    input  logic                                                   core_clear_i,
+    input  kk_frame_num_t                                          frame_number_i,
+    input  logic                                                   announce_valid_i,
+    input  kk_up_code_e                                            announce_code_i,
+    input  kk_frame_num_t                                          announce_switch_i,
+    output logic                                                   announce_lost_o,
+    input  HEAD_T                                                  rec_head_i,
+    output PULL_T                                                  rec_pull_o,
+    input  MARK_T                                                  chm_i,
+    output logic                                                   chm_pop_o,
+    input  logic                                                   prio_valid_i,
+    input  logic          [      $clog2(KK_PRIO_DEPTH+1)-1:0]      prio_count_i,
+    input  MSG_T                                                   prio_msg_i,
+    output logic                                                   prio_pop_o,
+    output logic          [                              7:0][7:0] lanes_o,
+    output logic          [                              3:0]      count_o,
+    output logic                                                   fill_o,
+    output kk_saved_t                                              saved_o,
+    output logic                                                   boundary_o,
+    output logic                                                   mismatch_o
 );
 
   localparam int unsigned Lanes = 8;
@@ -39,6 +44,11 @@ module kk_up_records
   localparam kk_ch_t LastChannel = kk_ch_t'(CFG.channels - 1);
   localparam logic [7:0] IdleCheck = kk_crc8_byte(kk_crc8_byte(KK_CRC8_INIT, 8'h00), 8'h00);
   localparam logic [7:0] MarkerLength = 8'(KK_MARK_BYTES);
+  localparam logic [7:0] AnnounceLength = 8'(KK_ANNOUNCE_BYTES);
+  localparam int unsigned LeadWidth = $clog2(KK_CODE_LEAD_FRAMES + 1);
+  localparam logic [LeadWidth-1:0] Lead = LeadWidth'(KK_CODE_LEAD_FRAMES);
+  // the last payload that may carry the record is the one before the switch frame
+  localparam logic [LeadWidth-1:0] LastLead = LeadWidth'(2);
 
   typedef enum logic [1:0] {
     SRC_IDLE  = 2'd0,
@@ -66,7 +76,16 @@ module kk_up_records
     logic       last;
   } fit_t;
 
+  // lead counts the frames from the payload being built to the switch frame
   typedef struct packed {
+    logic                 valid;
+    kk_up_code_e          code;
+    kk_frame_num_t        switch_frame;
+    logic [LeadWidth-1:0] lead;
+  } announce_t;
+
+  typedef struct packed {
+    logic                  lost;
     logic                  core_pending;
     kk_ch_t                core_channel;
     logic [CountWidth-1:0] prio_available;
@@ -83,8 +102,13 @@ module kk_up_records
   control_t                         control_d;
   control_t                         control_q;
   logic                             control_mismatch;
+  announce_t                        announce_d;
+  announce_t                        announce_q;
+  logic                             announce_mismatch;
+  announce_t                        announce;
 
   logic                             starting;
+  logic                             take_announce;
   logic                             take_core;
   logic                             take_prio;
   logic                             take_mark;
@@ -127,13 +151,25 @@ module kk_up_records
     return sum[1:0];
   endfunction
 
+  // announcement, loaded in the first build cycle and usable in it
+  always_comb begin
+    announce = announce_q;
+    if (announce_valid_i) begin
+      announce.valid = 1'b1;
+      announce.code = announce_code_i;
+      announce.switch_frame = announce_switch_i;
+      announce.lead = Lead;
+    end
+  end
+
   // selection at a record boundary
-  assign starting   = !record_q.active;
-  assign take_core  = control_q.core_pending;
-  assign take_prio  = !take_core && control_q.prio_available != '0 && prio_valid_i;
-  assign take_mark  = !take_core && !take_prio && chm_i.valid;
-  assign take_stage = !take_core && !take_prio && !take_mark && rec_head_i.valid;
-  assign take_idle  = !take_core && !take_prio && !take_mark && !take_stage;
+  assign starting = !record_q.active;
+  assign take_announce = announce.valid;
+  assign take_core = !take_announce && control_q.core_pending;
+  assign take_prio = !take_announce && !take_core && control_q.prio_available != '0 && prio_valid_i;
+  assign take_mark = !take_announce && !take_core && !take_prio && chm_i.valid;
+  assign take_stage = !take_announce && !take_core && !take_prio && !take_mark && rec_head_i.valid;
+  assign take_idle = !take_announce && !take_core && !take_prio && !take_mark && !take_stage;
 
   // header of the record that would start now
   always_comb begin
@@ -142,7 +178,17 @@ module kk_up_records
     offset = '0;
     fresh = '0;
     fresh_inner = '0;
-    if (take_core) begin
+    if (take_announce) begin
+      tag.kind = KK_REC_PRIO;
+      length = AnnounceLength;
+      fresh.source = SRC_PRIO;
+      fresh_inner[0] = KK_MSG_ANNOUNCE;
+      fresh_inner[1] = 8'(announce.code);
+      fresh_inner[2] = announce.switch_frame[15:8];
+      fresh_inner[3] = announce.switch_frame[7:0];
+      fresh_inner[4] = frame_number_i[15:8];
+      fresh_inner[5] = frame_number_i[7:0];
+    end else if (take_core) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = control_q.core_channel;
       length = MarkerLength;
@@ -337,7 +383,8 @@ module kk_up_records
     end else if (prio_pop_o) begin
       control_d.prio_available = control_q.prio_available - CountWidth'(1);
     end
-    if (build_i && starting && take_prio && rec_head_i.valid) begin
+    control_d.lost = frame_en_i && announce_q.valid && announce_q.lead <= LastLead;
+    if (build_i && starting && (take_announce || take_prio) && rec_head_i.valid) begin
       control_d.saved.valid   = 1'b1;
       control_d.saved.channel = rec_head_i.channel;
     end
@@ -361,9 +408,35 @@ module kk_up_records
       .mismatch_o(control_mismatch)
   );
 
+  // announcement register, kept through a core clear
+  // an announcement still waiting at the enable of the frame before the switch is dropped
+  always_comb begin
+    announce_d = announce;
+    if (build_i && starting && take_announce) begin
+      announce_d.valid = 1'b0;
+    end
+    if (frame_en_i && announce_q.valid) begin
+      announce_d.lead = announce_q.lead - LeadWidth'(1);
+      if (announce_q.lead <= LastLead) begin
+        announce_d.valid = 1'b0;
+      end
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(announce_t)
+  ) u_announce (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (announce_d),
+      .q_o       (announce_q),
+      .mismatch_o(announce_mismatch)
+  );
+
   assign saved_o = control_q.saved;
   assign boundary_o = control_q.boundary;
-  assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch;
+  assign announce_lost_o = control_q.lost;
+  assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch || announce_mismatch;
 
 `ifndef SYNTHESIS
   logic rst_vote_n;
@@ -407,6 +480,18 @@ module kk_up_records
   a_header_range :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       record_q.header_left <= 3'(HeaderBytes));
+
+  a_announce_load :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |-> !frame_en_i);
+
+  a_announce_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      announce_q.valid |-> announce_q.lead >= LastLead && announce_q.lead <= Lead);
+
+  a_announce_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      build_i && starting && take_announce |->
+      announce.switch_frame - frame_number_i >= kk_frame_num_t'(LastLead));
 
   a_progress :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) build_i && !fill_o |-> count_o != '0);

@@ -30,6 +30,7 @@ UNITS = (
     ("u_framer", 4),
     ("u_encoder", 5),
     ("u_timer", 4),
+    ("u_code", 4),
     ("u_aligner", 6),
     ("u_decoder", 7),
     ("u_fc", 8),

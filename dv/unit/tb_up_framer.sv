@@ -12,15 +12,17 @@ module tb_up_framer;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned FRAME = KK_FRAME_CYCLES;
   localparam int unsigned PAYLOAD_BYTES = KK_UP_PAYLOAD_BYTES;
+  localparam int unsigned PAYLOAD_BYTES_FEC8 = 18;
+  localparam int unsigned LEAD = 16;
   localparam int unsigned SLOTS = KK_STAGE_BURSTS;
   localparam int unsigned QUEUE_DEPTH = KK_PRIO_DEPTH;
   localparam int unsigned MESSAGE_BYTES = KK_PRIO_MAX_BYTES;
   localparam int unsigned MAX_FRAMES = 8192;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 1200000;
   localparam int unsigned UpsetBits = 512;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned COUNT_W = $clog2(KK_PRIO_DEPTH + 1);
-  localparam int unsigned NUM_CELLS = 7;
+  localparam int unsigned NUM_CELLS = 9;
 
   typedef logic [7:0] byte_t;
 
@@ -32,6 +34,7 @@ module tb_up_framer;
   localparam byte_t REASON_DED = 8'h01;
   localparam byte_t REASON_CHANNEL = 8'h02;
   localparam byte_t REASON_CORE = 8'h03;
+  localparam byte_t MESSAGE_ANNOUNCE = 8'h03;
 
   // stimulus mix of one run, probabilities in parts per 1,000
   typedef struct {
@@ -48,6 +51,9 @@ module tb_up_framer;
     int unsigned core_clear;
     int unsigned core_clear_in_record;
     int unsigned upset;
+    // code writes in parts per 10,000 cycles, and the code requested from the reset
+    int unsigned code_change;
+    bit          start_fec8;
   } profile_t;
 
   class staged_record;
@@ -64,77 +70,111 @@ module tb_up_framer;
     int unsigned cycle;
   endclass
 
-  logic                         clk;
-  kk_rst_t                      rst_n;
-  logic                         frame_en;
-  kk_up_mode_e                  up_mode;
-  logic                         core_clear;
-  kk_rec_head_t                 rec_head;
-  kk_rec_pull_t                 rec_pull;
-  kk_chm_t                      chm;
-  logic                         chm_pop;
-  logic                         prio_valid;
-  logic         [  COUNT_W-1:0] prio_count;
-  kk_prio_msg_t                 prio_msg;
-  logic                         prio_pop;
-  logic         [         47:0] loop_data;
-  kk_payload_t                  payload;
-  logic                         payload_valid;
-  kk_saved_t                    saved;
-  logic                         boundary;
-  logic                         mismatch;
+  logic                           clk;
+  kk_rst_t                        rst_n;
+  logic                           frame_en;
+  kk_up_mode_e                    up_mode;
+  logic                           core_clear;
+  kk_rec_head_t                   rec_head;
+  kk_rec_pull_t                   rec_pull;
+  kk_chm_t                        chm;
+  logic                           chm_pop;
+  logic                           prio_valid;
+  logic           [  COUNT_W-1:0] prio_count;
+  kk_prio_msg_t                   prio_msg;
+  logic                           prio_pop;
+  logic           [         47:0] loop_data;
+  kk_payload_t                    payload;
+  logic                           payload_valid;
+  kk_saved_t                      saved;
+  logic                           boundary;
+  logic                           mismatch;
+  kk_up_code_e                    requested;
+  kk_code_state_t                 code_state;
+  logic                           announce_valid;
+  kk_up_code_e                    announce_code;
+  kk_frame_num_t                  announce_switch;
+  logic                           announce_lost;
+  kk_up_code_e                    payload_code;
+  logic                           code_mismatch;
 
   // bus models of the staging slots, the marker list and the priority queue
-  staged_record                 stage_list           [         $];
-  int unsigned                  stage_taken;
-  bit                           mark_pending         [  CHANNELS];
-  logic         [         15:0] mark_dropped         [  CHANNELS];
-  prio_message                  queue                [         $];
+  staged_record                   stage_list            [         $];
+  int unsigned                    stage_taken;
+  bit                             mark_pending          [  CHANNELS];
+  logic           [         15:0] mark_dropped          [  CHANNELS];
+  prio_message                    queue                 [         $];
 
   // reference model of the record stream
-  staged_record                 model_stage          [         $];
-  prio_message                  model_prio           [         $];
-  bit                           model_mark           [  CHANNELS];
-  logic         [         15:0] model_dropped        [  CHANNELS];
-  byte_t                        flight_byte          [         $];
-  bit                           flight_payload       [         $];
-  byte_t                        flight_kind;
-  int unsigned                  core_next;
-  kk_saved_t                    model_saved;
-  bit                           prbs_running;
-  bit                           prbs_history         [         $];
+  staged_record                   model_stage           [         $];
+  prio_message                    model_prio            [         $];
+  bit                             model_mark            [  CHANNELS];
+  logic           [         15:0] model_dropped         [  CHANNELS];
+  byte_t                          flight_byte           [         $];
+  bit                             flight_payload        [         $];
+  byte_t                          flight_kind;
+  int unsigned                    core_next;
+  kk_saved_t                      model_saved;
+  bit                             prbs_running;
+  bit                             prbs_history          [         $];
 
-  kk_payload_t                  expected             [MAX_FRAMES];
-  kk_saved_t                    expected_saved       [MAX_FRAMES];
-  bit                           expected_bound       [MAX_FRAMES];
-  bit                           record_frame         [MAX_FRAMES];
-  int unsigned                  pulses               [MAX_FRAMES];
+  // reference model of the code schedule
+  bit                             model_code;
+  bit                             model_pending;
+  bit                             model_pending_code;
+  logic           [         15:0] model_switch;
+  bit                             model_announce;
+  bit                             model_announce_code;
+  logic           [         15:0] model_announce_switch;
+  bit                             requested_driven;
+  bit                             expected_code         [MAX_FRAMES];
+  kk_code_state_t                 expected_state        [MAX_FRAMES];
+  int unsigned                    expected_lost         [MAX_FRAMES];
+  int unsigned                    lost_pulses           [MAX_FRAMES];
 
-  int unsigned                  passed;
-  int unsigned                  failed;
-  int unsigned                  cycle_total;
-  int unsigned                  mismatch_cycles;
-  int unsigned                  upsets;
-  bit                           in_reset;
-  bit                           upsets_on;
-  logic         [UpsetBits-1:0] upset_value;
+  kk_payload_t                    expected              [MAX_FRAMES];
+  kk_saved_t                      expected_saved        [MAX_FRAMES];
+  bit                             expected_bound        [MAX_FRAMES];
+  bit                             record_frame          [MAX_FRAMES];
+  int unsigned                    pulses                [MAX_FRAMES];
+
+  int unsigned                    passed;
+  int unsigned                    failed;
+  int unsigned                    cycle_total;
+  int unsigned                    mismatch_cycles;
+  int unsigned                    upsets;
+  bit                             in_reset;
+  bit                             upsets_on;
+  logic           [UpsetBits-1:0] upset_value;
 
   // coverage of the stimulus, checked at the end
-  int unsigned                  seen_payloads;
-  int unsigned                  seen_data;
-  int unsigned                  seen_flags;
-  int unsigned                  seen_ded;
-  int unsigned                  seen_prio;
-  int unsigned                  seen_double_prio;
-  int unsigned                  seen_channel_markers;
-  int unsigned                  seen_core_markers;
-  int unsigned                  seen_clear_in_data;
-  int unsigned                  seen_clear_in_prio;
-  int unsigned                  seen_saved;
-  int unsigned                  seen_prbs;
-  int unsigned                  seen_loopback;
-  int unsigned                  seen_no_boundary;
-  int unsigned                  seen_resets;
+  int unsigned                    seen_payloads;
+  int unsigned                    seen_data;
+  int unsigned                    seen_flags;
+  int unsigned                    seen_ded;
+  int unsigned                    seen_prio;
+  int unsigned                    seen_double_prio;
+  int unsigned                    seen_channel_markers;
+  int unsigned                    seen_core_markers;
+  int unsigned                    seen_clear_in_data;
+  int unsigned                    seen_clear_in_prio;
+  int unsigned                    seen_saved;
+  int unsigned                    seen_prbs;
+  int unsigned                    seen_loopback;
+  int unsigned                    seen_no_boundary;
+  int unsigned                    seen_resets;
+  int unsigned                    seen_fec8;
+  int unsigned                    seen_switches;
+  int unsigned                    seen_span;
+  int unsigned                    seen_announce;
+  int unsigned                    seen_announce_first;
+  int unsigned                    seen_replaced;
+  int unsigned                    seen_discard;
+  int unsigned                    seen_prbs_fec8;
+  int unsigned                    seen_loop_fec8;
+  int unsigned                    seen_reset_pending;
+  int unsigned                    seen_clear_pending;
+  int unsigned                    seen_wrap;
 
   // clock and watchdog
   initial begin
@@ -155,25 +195,45 @@ module tb_up_framer;
   kk_up_framer #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .frame_en_i     (frame_en),
-      .up_mode_i      (up_mode),
-      .core_clear_i   (core_clear),
-      .rec_head_i     (rec_head),
-      .rec_pull_o     (rec_pull),
-      .chm_i          (chm),
-      .chm_pop_o      (chm_pop),
-      .prio_valid_i   (prio_valid),
-      .prio_count_i   (prio_count),
-      .prio_msg_i     (prio_msg),
-      .prio_pop_o     (prio_pop),
-      .loop_data_i    (loop_data),
-      .payload_o      (payload),
-      .payload_valid_o(payload_valid),
-      .saved_o        (saved),
-      .boundary_o     (boundary),
-      .mismatch_o     (mismatch)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .frame_en_i       (frame_en),
+      .up_mode_i        (up_mode),
+      .core_clear_i     (core_clear),
+      .rec_head_i       (rec_head),
+      .rec_pull_o       (rec_pull),
+      .chm_i            (chm),
+      .chm_pop_o        (chm_pop),
+      .prio_valid_i     (prio_valid),
+      .prio_count_i     (prio_count),
+      .prio_msg_i       (prio_msg),
+      .prio_pop_o       (prio_pop),
+      .loop_data_i      (loop_data),
+      .code_state_i     (code_state),
+      .announce_valid_i (announce_valid),
+      .announce_code_i  (announce_code),
+      .announce_switch_i(announce_switch),
+      .announce_lost_o  (announce_lost),
+      .payload_o        (payload),
+      .payload_valid_o  (payload_valid),
+      .payload_code_o   (payload_code),
+      .saved_o          (saved),
+      .boundary_o       (boundary),
+      .mismatch_o       (mismatch)
+  );
+
+  kk_up_code #(
+      .CFG(CFG)
+  ) u_code (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .frame_en_i       (frame_en),
+      .requested_i      (requested),
+      .state_o          (code_state),
+      .announce_valid_o (announce_valid),
+      .announce_code_o  (announce_code),
+      .announce_switch_o(announce_switch),
+      .mismatch_o       (code_mismatch)
   );
 
   task automatic report_failure(input string message);
@@ -220,6 +280,13 @@ module tb_up_framer;
     model_saved = '0;
     prbs_running = 1'b0;
     prbs_history.delete();
+    model_code = 1'b0;
+    model_pending = 1'b0;
+    model_pending_code = 1'b0;
+    model_switch = '0;
+    model_announce = 1'b0;
+    model_announce_code = 1'b0;
+    model_announce_switch = '0;
     for (int c = 0; c < CHANNELS; c++) begin
       model_mark[c] = 1'b0;
       model_dropped[c] = '0;
@@ -246,16 +313,63 @@ module tb_up_framer;
     flight_kind = kind;
   endfunction
 
+  // the code schedule at enable n, and the announcement it loads or drops
+  function automatic void model_schedule(input int unsigned frame, input bit requested_code);
+    logic        [15:0] number;
+    bit                 target;
+    int unsigned        slot;
+    number = 16'(frame);
+    slot = frame % MAX_FRAMES;
+    expected_lost[slot] = 0;
+    if (model_pending && model_switch == number) begin
+      model_code = model_pending_code;
+      model_pending = 1'b0;
+      seen_switches++;
+      if (flight_byte.size() > 0 && flight_kind != KIND_IDLE) seen_span++;
+    end
+    if (model_announce && 16'(model_announce_switch - number) == 16'd1) begin
+      model_announce = 1'b0;
+      expected_lost[slot]++;
+      seen_discard++;
+    end
+    target = model_pending ? model_pending_code : model_code;
+    if (requested_code != target) begin
+      if (model_pending) seen_replaced++;
+      model_pending = 1'b1;
+      model_pending_code = requested_code;
+      model_switch = number + 16'(LEAD);
+      model_announce = 1'b1;
+      model_announce_code = requested_code;
+      model_announce_switch = model_switch;
+    end
+    expected_state[slot].frame_number = number;
+    expected_state[slot].code = kk_up_code_e'(model_code);
+    expected_state[slot].pending = model_pending;
+    expected_state[slot].pending_code = kk_up_code_e'(model_pending && model_pending_code);
+    expected_state[slot].switch_frame = model_pending ? model_switch : 16'h0000;
+    expected_code[slot] = model_code;
+    if (model_code) seen_fec8++;
+    if (frame >= 65536 && number == 16'h0000) seen_wrap++;
+  endfunction
+
   // the payload of enable n, from the state the model holds at that enable
   function automatic void model_payload(input int unsigned frame, input kk_up_mode_e mode,
                                         input bit clear, input logic [47:0] loop_value,
                                         input int unsigned enable_cycle);
-    byte_t       bytes      [$];
-    byte_t       data       [$];
-    int unsigned available;
-    int unsigned boundaries;
-    int unsigned prio_here;
-    kk_payload_t value;
+    byte_t              bytes         [$];
+    byte_t              data          [$];
+    int unsigned        available;
+    int unsigned        boundaries;
+    int unsigned        prio_here;
+    int unsigned        payload_bytes;
+    int unsigned        slot;
+    logic        [15:0] number;
+    kk_payload_t        value;
+
+    slot = frame % MAX_FRAMES;
+    number = 16'(frame);
+    payload_bytes = model_code ? PAYLOAD_BYTES_FEC8 : PAYLOAD_BYTES;
+    value = '0;
 
     if (clear) begin
       if (flight_kind == KIND_DATA || flight_kind == KIND_MARKER) begin
@@ -266,6 +380,7 @@ module tb_up_framer;
       end else if (flight_kind == KIND_PRIO && flight_byte.size() > 0) begin
         seen_clear_in_prio++;
       end
+      if (model_pending || model_announce) seen_clear_pending++;
       core_next   = 0;
       model_saved = '0;
       model_stage.delete();
@@ -274,14 +389,14 @@ module tb_up_framer;
 
     boundaries = 0;
     prio_here = 0;
-    record_frame[frame] = 1'b0;
+    record_frame[slot] = 1'b0;
     if (mode == KK_MODE_PRBS) begin
       if (!prbs_running) begin
         prbs_history.delete();
         repeat (31) prbs_history.push_back(1'b1);
       end
       prbs_running = 1'b1;
-      for (int i = 0; i < 8 * PAYLOAD_BYTES; i++) begin
+      for (int i = 0; i < 8 * payload_bytes; i++) begin
         bit b;
         b = prbs_history[prbs_history.size()-31] ^ prbs_history[prbs_history.size()-28];
         prbs_history.push_back(b);
@@ -289,19 +404,20 @@ module tb_up_framer;
         value[8*PAYLOAD_BYTES-1-i] = b;
       end
       seen_prbs++;
+      if (model_code) seen_prbs_fec8++;
     end else if (mode == KK_MODE_LOOPBACK) begin
       prbs_running = 1'b0;
-      value = '0;
       value[8*PAYLOAD_BYTES-1-:48] = loop_value;
       seen_loopback++;
+      if (model_code) seen_loop_fec8++;
     end else begin
       prbs_running = 1'b0;
-      record_frame[frame] = 1'b1;
+      record_frame[slot] = 1'b1;
       available = 0;
       foreach (model_prio[i]) begin
         if (model_prio[i].cycle < enable_cycle) available++;
       end
-      while (bytes.size() < PAYLOAD_BYTES) begin
+      while (bytes.size() < payload_bytes) begin
         if (flight_byte.size() > 0) begin
           bytes.push_back(flight_byte.pop_front());
           void'(flight_payload.pop_front());
@@ -309,7 +425,24 @@ module tb_up_framer;
         end
         boundaries++;
         data.delete();
-        if (core_next < CHANNELS) begin
+        if (model_announce && 16'(model_announce_switch - number) >= 16'd2) begin
+          model_announce = 1'b0;
+          data = '{
+              MESSAGE_ANNOUNCE,
+              byte_t'(model_announce_code),
+              model_announce_switch[15:8],
+              model_announce_switch[7:0],
+              number[15:8],
+              number[7:0]
+          };
+          model_begin(KIND_PRIO, 1'b0, 0, 8'h00, data);
+          if (model_stage.size() > 0) begin
+            model_saved.valid   = 1'b1;
+            model_saved.channel = model_stage[0].channel;
+          end
+          if (core_next < CHANNELS || available > 0) seen_announce_first++;
+          seen_announce++;
+        end else if (core_next < CHANNELS) begin
           data = '{REASON_CORE, 8'h00, 8'h00};
           model_begin(KIND_MARKER, 1'b0, core_next, 8'h00, data);
           core_next++;
@@ -346,15 +479,15 @@ module tb_up_framer;
           model_begin(KIND_IDLE, 1'b0, 0, 8'h00, data);
         end
       end
-      for (int i = 0; i < PAYLOAD_BYTES; i++) begin
+      for (int i = 0; i < payload_bytes; i++) begin
         value[8*(PAYLOAD_BYTES-1-i)+:8] = bytes[i];
       end
       if (prio_here >= 2) seen_double_prio++;
       if (boundaries == 0) seen_no_boundary++;
     end
-    expected[frame] = value;
-    expected_saved[frame] = model_saved;
-    expected_bound[frame] = boundaries != 0;
+    expected[slot] = value;
+    expected_saved[slot] = model_saved;
+    expected_bound[slot] = boundaries != 0;
   endfunction
 
   function automatic int lowest_mark();
@@ -607,6 +740,8 @@ module tb_up_framer;
       3: `TB_COPY_UPSET(u_dut.u_step.u_reg, copy, bit_index, @(posedge clk))
       4: `TB_COPY_UPSET(u_dut.u_records.u_record, copy, bit_index, @(posedge clk))
       5: `TB_COPY_UPSET(u_dut.u_records.u_inner, copy, bit_index, @(posedge clk))
+      6: `TB_COPY_UPSET(u_dut.u_records.u_announce, copy, bit_index, @(posedge clk))
+      7: `TB_COPY_UPSET(u_code.u_schedule, copy, bit_index, @(posedge clk))
       default: `TB_COPY_UPSET(u_dut.u_records.u_control, copy, bit_index, @(posedge clk))
     endcase
     // verilator lint_on WIDTHTRUNC
@@ -643,6 +778,7 @@ module tb_up_framer;
       @(posedge clk);
       check(!payload_valid && rec_pull == '0 && !chm_pop && !prio_pop, "outputs active in reset");
     end
+    if (model_pending || model_announce) seen_reset_pending++;
     models_clear();
     model_clear();
 
@@ -659,6 +795,8 @@ module tb_up_framer;
     core_clear <= 1'b0;
     up_mode <= mode;
     loop_data <= loop_value;
+    requested_driven = profile.start_fec8;
+    requested <= kk_up_code_e'(requested_driven);
     drive_views();
 
     end_cycle = FRAME * profile.frames + $urandom_range(2 * FRAME);
@@ -670,7 +808,21 @@ module tb_up_framer;
       frame = cycle / FRAME;
       if (cycle >= FRAME && cycle % FRAME == 0) begin
         int unsigned built;
-        built = frame - 1;
+        built = (frame - 1) % MAX_FRAMES;
+        check(payload_code == kk_up_code_e'(expected_code[built]), $sformatf(
+              "%s payload %0d code %0d, expected %0d",
+              profile.name,
+              frame - 1,
+              payload_code,
+              expected_code[built]
+              ));
+        check(lost_pulses[built] == expected_lost[built], $sformatf(
+              "%s frame %0d: %0d announcement discards, expected %0d",
+              profile.name,
+              frame - 1,
+              lost_pulses[built],
+              expected_lost[built]
+              ));
         check(payload_valid, $sformatf("payload %0d not valid in cycle %0d", built, cycle));
         check(payload == expected[built], $sformatf(
               "%s payload %0d: got %h, expected %h", profile.name, built, payload, expected[built]
@@ -693,10 +845,25 @@ module tb_up_framer;
       end else if (payload_valid) begin
         report_failure($sformatf("payload valid in cycle %0d", cycle));
       end
-      if (cycle % FRAME >= 2 && boundary) begin
-        pulses[frame]++;
+      if (cycle % FRAME == 0) begin
+        lost_pulses[frame%MAX_FRAMES] = 0;
       end
-      if (cycle % FRAME == 0 || !record_frame[frame]) begin
+      if (announce_lost) begin
+        lost_pulses[frame%MAX_FRAMES]++;
+      end
+      if (cycle % FRAME == 1) begin
+        check(code_state == expected_state[frame%MAX_FRAMES], $sformatf(
+              "%s enable %0d code state %h, expected %h",
+              profile.name,
+              frame,
+              code_state,
+              expected_state[frame%MAX_FRAMES]
+              ));
+      end
+      if (cycle % FRAME >= 2 && boundary) begin
+        pulses[frame%MAX_FRAMES]++;
+      end
+      if (cycle % FRAME == 0 || !record_frame[frame%MAX_FRAMES]) begin
         if (rec_pull != '0 || chm_pop || prio_pop) begin
           report_failure($sformatf("handshake outside a record build in cycle %0d", cycle));
         end
@@ -723,7 +890,8 @@ module tb_up_framer;
           add_channel_markers(profile);
         end
         mode = pick_mode(mode, profile);
-        pulses[frame] = 0;
+        pulses[frame%MAX_FRAMES] = 0;
+        model_schedule(frame, requested_driven);
         model_payload(frame, mode, clear_now, loop_value, cycle);
       end
       if (cycle % FRAME == FRAME - 1) begin
@@ -740,6 +908,14 @@ module tb_up_framer;
         up_mode <= mode;
       end
       loop_data <= loop_value;
+      // a write shortly before the end leaves a change pending at the next reset
+      if ($urandom_range(
+              9999
+          ) < profile.code_change ||
+              (profile.code_change != 0 && cycle == end_cycle - 5 * FRAME)) begin
+        requested_driven = !requested_driven;
+      end
+      requested <= kk_up_code_e'(requested_driven);
       drive_views();
     end
     upsets_on = 1'b0;
@@ -766,20 +942,31 @@ module tb_up_framer;
     prio_count = '0;
     prio_msg = '0;
     loop_data = '0;
+    requested = KK_CODE_STANDARD;
     for (int i = 0; i < MAX_FRAMES; i++) begin
       record_frame[i] = 1'b0;
       pulses[i] = 0;
+      lost_pulses[i] = 0;
+      expected_lost[i] = 0;
     end
     #1 rst_n = '0;
 
-    // name, frames, stage, short, flag, ded, several, prio, marker, mode, clear, clear in record, upset
-    profiles.push_back('{"records", 500, 700, 150, 300, 40, 0, 15, 20, 0, 0, 0, 0});
-    profiles.push_back('{"short", 600, 950, 900, 500, 60, 500, 40, 60, 0, 0, 0, 0});
-    profiles.push_back('{"clears", 700, 800, 300, 300, 40, 200, 25, 40, 0, 8, 150, 0});
-    profiles.push_back('{"modes", 700, 700, 200, 300, 40, 200, 25, 30, 60, 10, 60, 0});
-    profiles.push_back('{"idle", 200, 40, 500, 300, 0, 0, 5, 5, 0, 0, 0, 0});
-    profiles.push_back('{"upsets", 900, 800, 300, 300, 40, 200, 25, 30, 40, 6, 80, 300});
-    profiles.push_back('{"mixed", 1500, 750, 350, 300, 50, 300, 30, 40, 30, 6, 60, 0});
+    // name, frames, stage, short, flag, ded, several, prio, marker, mode, clear, clear in record,
+    // upset, code writes, FEC8 from reset
+    profiles.push_back('{"records", 500, 700, 150, 300, 40, 0, 15, 20, 0, 0, 0, 0, 0, 0});
+    profiles.push_back('{"short", 600, 950, 900, 500, 60, 500, 40, 60, 0, 0, 0, 0, 0, 0});
+    profiles.push_back('{"clears", 700, 800, 300, 300, 40, 200, 25, 40, 0, 8, 150, 0, 0, 0});
+    profiles.push_back('{"modes", 700, 700, 200, 300, 40, 200, 25, 30, 60, 10, 60, 0, 0, 0});
+    profiles.push_back('{"idle", 200, 40, 500, 300, 0, 0, 5, 5, 0, 0, 0, 0, 0, 0});
+    profiles.push_back('{"upsets", 900, 800, 300, 300, 40, 200, 25, 30, 40, 6, 80, 300, 0, 0});
+    profiles.push_back('{"mixed", 1500, 750, 350, 300, 50, 300, 30, 40, 30, 6, 60, 0, 0, 0});
+    profiles.push_back('{"fec8", 800, 750, 300, 300, 50, 300, 30, 40, 0, 0, 0, 0, 0, 1});
+    profiles.push_back('{"switches", 1500, 800, 300, 300, 40, 200, 25, 30, 0, 6, 80, 0, 40, 0});
+    profiles.push_back('{"fec8 modes", 1500, 700, 250, 300, 40, 200, 25, 30, 25, 6, 60, 0, 40, 1});
+    profiles.push_back('{"fec8 short", 600, 950, 900, 500, 60, 500, 40, 60, 0, 8, 150, 0, 25, 1});
+    profiles.push_back('{"fec8 upsets", 900, 800, 300, 300, 40, 200, 25, 30, 40, 6, 80, 300, 30, 1
+                       });
+    profiles.push_back('{"wrap", 66000, 40, 500, 300, 0, 0, 5, 5, 5, 1, 0, 0, 2, 0});
 
     foreach (profiles[p]) begin
       run(profiles[p]);
@@ -801,6 +988,30 @@ module tb_up_framer;
     check(seen_no_boundary > 20, $sformatf("payloads without a boundary %0d", seen_no_boundary));
     check(upsets > 20 && mismatch_cycles > 0, $sformatf(
           "upsets %0d, disagreement cycles %0d", upsets, mismatch_cycles));
+    check(seen_fec8 > 2000 && seen_switches > 50 && seen_span > 20, $sformatf(
+          "fec8 payloads %0d, switches %0d, records across a switch %0d",
+          seen_fec8,
+          seen_switches,
+          seen_span
+          ));
+    check(seen_announce > 50 && seen_announce_first > 5 && seen_replaced > 10, $sformatf(
+          "announcements %0d, ahead of other records %0d, replaced %0d",
+          seen_announce,
+          seen_announce_first,
+          seen_replaced
+          ));
+    check(seen_discard > 2 && seen_prbs_fec8 > 20 && seen_loop_fec8 > 20, $sformatf(
+          "discards %0d, prbs in fec8 %0d, loopback in fec8 %0d",
+          seen_discard,
+          seen_prbs_fec8,
+          seen_loop_fec8
+          ));
+    check(seen_reset_pending > 1 && seen_clear_pending > 5 && seen_wrap > 0, $sformatf(
+          "resets while pending %0d, clears while pending %0d, frame number wraps %0d",
+          seen_reset_pending,
+          seen_clear_pending,
+          seen_wrap
+          ));
 
     $display("tb_up_framer: %0d payloads, %0d data, %0d flags, %0d ded, %0d prio (%0d doubled)",
              seen_payloads, seen_data, seen_flags, seen_ded, seen_prio, seen_double_prio);
@@ -809,6 +1020,12 @@ module tb_up_framer;
              seen_saved);
     $display("tb_up_framer: prbs %0d, loopback %0d, no boundary %0d, resets %0d, upsets %0d",
              seen_prbs, seen_loopback, seen_no_boundary, seen_resets, upsets);
+    $display("tb_up_framer: fec8 %0d, switches %0d (%0d spanned), announcements %0d (%0d first)",
+             seen_fec8, seen_switches, seen_span, seen_announce, seen_announce_first);
+    $display("tb_up_framer: replaced %0d, discarded %0d, prbs/loopback in fec8 %0d/%0d",
+             seen_replaced, seen_discard, seen_prbs_fec8, seen_loop_fec8);
+    $display("tb_up_framer: pending at reset %0d, at core clear %0d, frame number wraps %0d",
+             seen_reset_pending, seen_clear_pending, seen_wrap);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_up_framer: %0d checks failed", failed);
