@@ -196,6 +196,7 @@ module kk_fel_top
   logic                                       payload_valid;
   kk_up_code_e                                payload_code;
   logic                                       announce_lost;
+  logic                                       sc_lost;
   kk_saved_t                                  saved;
   logic                                       boundary;
   logic                                       framer_mismatch;
@@ -222,6 +223,7 @@ module kk_fel_top
       .announce_valid_i (announce_valid),
       .announce_code_i  (announce_code),
       .announce_switch_i(announce_switch),
+      .sc_lost_i        (sc_lost),
       .announce_lost_o  (announce_lost),
       .payload_o        (payload),
       .payload_valid_o  (payload_valid),
@@ -310,7 +312,6 @@ module kk_fel_top
   logic        sc_crc_error;
   logic        sc_abort;
   logic        sc_duplicate;
-  logic        sc_lost;
   logic        sc_mismatch;
   logic        regfile_mismatch;
 

@@ -25,6 +25,7 @@ module kk_up_framer
     input  logic                                         announce_valid_i,
     input  kk_up_code_e                                  announce_code_i,
     input  kk_frame_num_t                                announce_switch_i,
+    input  logic                                         sc_lost_i,
     output logic                                         announce_lost_o,
     output kk_payload_t                                  payload_o,
     output logic                                         payload_valid_o,
@@ -78,9 +79,12 @@ module kk_up_framer
   kk_up_code_e                        code;
   logic                               fec8;
   logic         [SpaceWidth-1:0]      full;
+  logic                               unused_pending;
   logic                               record_mode;
   logic                               build;
   logic         [SpaceWidth-1:0]      space;
+  logic         [SpaceWidth-1:0]      held_full;
+  logic         [SpaceWidth-1:0]      fill_space;
   logic         [     Lanes-1:0][7:0] lanes;
   logic         [           3:0]      count;
   logic                               fill;
@@ -129,15 +133,20 @@ module kk_up_framer
   // code of this payload, in force from the enable
   assign code = first_step ? code_state_i.code : state_q.code;
   assign fec8 = code == KK_CODE_FEC8;
+  assign full = fec8 ? FullPointerFec8 : FullPointer;
+  assign fill_space = full - state_q.pointer;
+
+  // the records are fitted by the code held from the first build step, which keeps the code
+  // input off the fit path; in that step the payload is empty and either size exceeds one pull
+  assign held_full = state_q.code == KK_CODE_FEC8 ? FullPointerFec8 : FullPointer;
+  assign space = held_full - state_q.pointer;
+  assign build = record_mode && step <= LastBuildStep &&
+      (first_step || state_q.pointer < held_full);
 
   // the pending change reaches the builder only through the announcement load
-  logic unused_pending;
   assign unused_pending = ^{
     code_state_i.pending, code_state_i.pending_code, code_state_i.switch_frame
   };
-  assign full = fec8 ? FullPointerFec8 : FullPointer;
-  assign space = full - state_q.pointer;
-  assign build = record_mode && step <= LastBuildStep && state_q.pointer < full;
 
   kk_up_records #(
       .CFG   (CFG),
@@ -151,11 +160,13 @@ module kk_up_framer
       .frame_en_i       (frame_en_i),
       .build_i          (build),
       .space_i          (space),
+      .fill_space_i     (fill_space),
       .core_clear_i     (core_clear_i),
       .frame_number_i   (code_state_i.frame_number),
       .announce_valid_i (announce_valid_i),
       .announce_code_i  (announce_code_i),
       .announce_switch_i(announce_switch_i),
+      .sc_lost_i        (sc_lost_i),
       .announce_lost_o  (announce_lost_o),
       .rec_head_i       (rec_head_i),
       .rec_pull_o       (rec_pull_o),
@@ -305,7 +316,11 @@ module kk_up_framer
 
   a_count_fits :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      build && !fill |-> SpaceWidth'(count) <= space);
+      build && !fill |-> SpaceWidth'(count) <= fill_space);
+
+  a_first_step_room :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      first_step |-> state_q.pointer == '0 && space >= SpaceWidth'(Lanes));
 `endif
 
 endmodule

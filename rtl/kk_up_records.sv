@@ -12,11 +12,13 @@ module kk_up_records
     input  logic                                                   frame_en_i,
     input  logic                                                   build_i,
     input  logic          [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      space_i,
+    input  logic          [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      fill_space_i,
     input  logic                                                   core_clear_i,
     input  kk_frame_num_t                                          frame_number_i,
     input  logic                                                   announce_valid_i,
     input  kk_up_code_e                                            announce_code_i,
     input  kk_frame_num_t                                          announce_switch_i,
+    input  logic                                                   sc_lost_i,
     output logic                                                   announce_lost_o,
     input  HEAD_T                                                  rec_head_i,
     output PULL_T                                                  rec_pull_o,
@@ -45,6 +47,10 @@ module kk_up_records
   localparam logic [7:0] IdleCheck = kk_crc8_byte(kk_crc8_byte(KK_CRC8_INIT, 8'h00), 8'h00);
   localparam logic [7:0] MarkerLength = 8'(KK_MARK_BYTES);
   localparam logic [7:0] AnnounceLength = 8'(KK_ANNOUNCE_BYTES);
+  localparam logic [7:0] AnnounceTag = {KK_REC_PRIO, 6'd0};
+  localparam logic [7:0] AnnounceCheck = kk_crc8_byte(
+      kk_crc8_byte(KK_CRC8_INIT, AnnounceTag), AnnounceLength
+  );
   localparam int unsigned LeadWidth = $clog2(KK_CODE_LEAD_FRAMES + 1);
   localparam logic [LeadWidth-1:0] Lead = LeadWidth'(KK_CODE_LEAD_FRAMES);
   // the last payload that may carry the record is the one before the switch frame
@@ -108,6 +114,11 @@ module kk_up_records
   announce_t                        announce;
 
   logic                             starting;
+  logic                             want_core;
+  logic                             want_prio;
+  logic                             want_mark;
+  logic                             want_stage;
+  logic                             want_idle;
   logic                             take_announce;
   logic                             take_core;
   logic                             take_prio;
@@ -121,12 +132,18 @@ module kk_up_records
   logic        [          7:0]      check;
   record_t                          fresh;
   inner_t                           fresh_inner;
+  record_t                          other;
+  inner_t                           other_inner;
+  record_t                          announce_record;
+  inner_t                           announce_inner;
   record_t                          current;
   inner_t                           current_inner;
 
   logic        [PullBytes-1:0][7:0] payload_lanes;
   fit_t                             flight_fit;
   fit_t                             fresh_fit;
+  fit_t                             other_fit;
+  fit_t                             announce_fit;
   fit_t                             stage_fit;
   fit_t                             counts;
   logic        [          2:0]      stage_header_left;
@@ -163,71 +180,88 @@ module kk_up_records
   end
 
   // selection at a record boundary
+  // the announcement overrides a choice made without it, to keep its load off the priority chain
   assign starting = !record_q.active;
-  assign take_announce = announce.valid;
-  assign take_core = !take_announce && control_q.core_pending;
-  assign take_prio = !take_announce && !take_core && control_q.prio_available != '0 && prio_valid_i;
-  assign take_mark = !take_announce && !take_core && !take_prio && chm_i.valid;
-  assign take_stage = !take_announce && !take_core && !take_prio && !take_mark && rec_head_i.valid;
-  assign take_idle = !take_announce && !take_core && !take_prio && !take_mark && !take_stage;
+  assign want_core = control_q.core_pending;
+  assign want_prio = !want_core && control_q.prio_available != '0 && prio_valid_i;
+  assign want_mark = !want_core && !want_prio && chm_i.valid;
+  assign want_stage = !want_core && !want_prio && !want_mark && rec_head_i.valid;
+  assign want_idle = !want_core && !want_prio && !want_mark && !want_stage;
 
-  // header of the record that would start now
+  assign take_announce = announce.valid;
+  assign take_core = want_core && !take_announce;
+  assign take_prio = want_prio && !take_announce;
+  assign take_mark = want_mark && !take_announce;
+  assign take_stage = want_stage && !take_announce;
+  assign take_idle = want_idle && !take_announce;
+
+  // announcement record, with its constant header
+  always_comb begin
+    announce_record = '0;
+    announce_record.active = 1'b1;
+    announce_record.source = SRC_PRIO;
+    announce_record.header_left = 3'd3;
+    announce_record.header = {AnnounceTag, AnnounceLength, AnnounceCheck, 8'h00};
+    announce_record.payload_left = AnnounceLength;
+    announce_inner = '0;
+    announce_inner[0] = KK_MSG_ANNOUNCE;
+    announce_inner[1] = 8'(announce.code);
+    announce_inner[2] = announce.switch_frame[15:8];
+    announce_inner[3] = announce.switch_frame[7:0];
+    announce_inner[4] = frame_number_i[15:8];
+    announce_inner[5] = frame_number_i[7:0];
+  end
+
+  // header of any other record that would start now
   always_comb begin
     tag = '0;
     length = '0;
     offset = '0;
-    fresh = '0;
-    fresh_inner = '0;
-    if (take_announce) begin
-      tag.kind = KK_REC_PRIO;
-      length = AnnounceLength;
-      fresh.source = SRC_PRIO;
-      fresh_inner[0] = KK_MSG_ANNOUNCE;
-      fresh_inner[1] = 8'(announce.code);
-      fresh_inner[2] = announce.switch_frame[15:8];
-      fresh_inner[3] = announce.switch_frame[7:0];
-      fresh_inner[4] = frame_number_i[15:8];
-      fresh_inner[5] = frame_number_i[7:0];
-    end else if (take_core) begin
+    other = '0;
+    other_inner = '0;
+    if (want_core) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = control_q.core_channel;
       length = MarkerLength;
-      fresh.source = SRC_MARK;
-      fresh_inner[0] = KK_MARK_CORE_RESET;
-    end else if (take_prio) begin
+      other.source = SRC_MARK;
+      other_inner[0] = KK_MARK_CORE_RESET;
+    end else if (want_prio) begin
       tag.kind = KK_REC_PRIO;
       length = 8'(prio_msg_i.length);
-      fresh.source = SRC_PRIO;
-      fresh_inner = prio_msg_i.bytes;
-    end else if (take_mark) begin
+      other.source = SRC_PRIO;
+      other_inner = prio_msg_i.bytes;
+    end else if (want_mark) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = chm_i.channel;
       length = MarkerLength;
-      fresh.source = SRC_MARK;
-      fresh_inner[0] = KK_MARK_CHANNEL_RESET;
-      fresh_inner[1] = chm_i.dropped[15:8];
-      fresh_inner[2] = chm_i.dropped[7:0];
-    end else if (take_stage) begin
+      other.source = SRC_MARK;
+      other_inner[0] = KK_MARK_CHANNEL_RESET;
+      other_inner[1] = chm_i.dropped[15:8];
+      other_inner[2] = chm_i.dropped[7:0];
+    end else if (want_stage) begin
       tag.kind = rec_head_i.kind;
       tag.start_flag = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA;
       tag.channel = rec_head_i.channel;
       length = rec_head_i.length;
       offset = rec_head_i.start_offset;
-      fresh.source = SRC_STAGE;
+      other.source = SRC_STAGE;
     end
 
     check = kk_crc8_byte(kk_crc8_byte(KK_CRC8_INIT, tag), length);
     if (tag.start_flag) begin
       check = kk_crc8_byte(check, offset);
-      fresh.header = {tag, length, offset, check};
-      fresh.header_left = 3'd4;
+      other.header = {tag, length, offset, check};
+      other.header_left = 3'd4;
     end else begin
-      fresh.header = {tag, length, check, 8'h00};
-      fresh.header_left = 3'd3;
+      other.header = {tag, length, check, 8'h00};
+      other.header_left = 3'd3;
     end
-    fresh.payload_left = length;
-    fresh.active = 1'b1;
+    other.payload_left = length;
+    other.active = 1'b1;
   end
+
+  assign fresh = take_announce ? announce_record : other;
+  assign fresh_inner = take_announce ? announce_inner : other_inner;
 
   assign current = starting ? fresh : record_q;
   assign current_inner = starting ? fresh_inner : inner_q;
@@ -267,7 +301,9 @@ module kk_up_records
   endfunction
 
   assign flight_fit = fit(record_q.header_left, record_q.payload_left, space_i);
-  assign fresh_fit = fit(fresh.header_left, fresh.payload_left, space_i);
+  assign other_fit = fit(other.header_left, other.payload_left, space_i);
+  assign announce_fit = fit(announce_record.header_left, announce_record.payload_left, space_i);
+  assign fresh_fit = take_announce ? announce_fit : other_fit;
   assign counts = starting ? fresh_fit : flight_fit;
   assign header_count = counts.header_count;
   assign payload_count = counts.payload_count;
@@ -314,7 +350,7 @@ module kk_up_records
 
   // record state
   // an idle fill runs to the end of the payload, and the last idle record may carry over
-  assign idle_rest  = mod3(space_i);
+  assign idle_rest  = mod3(fill_space_i);
 
   always_comb begin
     record_d = record_q;
@@ -383,7 +419,9 @@ module kk_up_records
     end else if (prio_pop_o) begin
       control_d.prio_available = control_q.prio_available - CountWidth'(1);
     end
-    control_d.lost = frame_en_i && announce_q.valid && announce_q.lead <= LastLead;
+    // a discard waits out the agent's own lost events, which share the counter's one event line
+    control_d.lost = frame_en_i && announce_q.valid && announce_q.lead <= LastLead ||
+        control_q.lost && sc_lost_i;
     if (build_i && starting && (take_announce || take_prio) && rec_head_i.valid) begin
       control_d.saved.valid   = 1'b1;
       control_d.saved.channel = rec_head_i.channel;
@@ -435,7 +473,7 @@ module kk_up_records
 
   assign saved_o = control_q.saved;
   assign boundary_o = control_q.boundary;
-  assign announce_lost_o = control_q.lost;
+  assign announce_lost_o = control_q.lost && !sc_lost_i;
   assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch || announce_mismatch;
 
 `ifndef SYNTHESIS
@@ -480,6 +518,10 @@ module kk_up_records
   a_header_range :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       record_q.header_left <= 3'(HeaderBytes));
+
+  a_lost_delivered :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      control_q.lost && frame_en_i |-> !(announce_q.valid && announce_q.lead <= LastLead));
 
   a_announce_load :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |-> !frame_en_i);

@@ -95,6 +95,7 @@ module tb_up_framer;
   kk_up_code_e                    announce_code;
   kk_frame_num_t                  announce_switch;
   logic                           announce_lost;
+  logic                           agent_lost;
   kk_up_code_e                    payload_code;
   logic                           code_mismatch;
 
@@ -175,6 +176,8 @@ module tb_up_framer;
   int unsigned                    seen_reset_pending;
   int unsigned                    seen_clear_pending;
   int unsigned                    seen_wrap;
+  int unsigned                    seen_lost_wait;
+  int unsigned                    lost_waits;
 
   // clock and watchdog
   initial begin
@@ -213,6 +216,7 @@ module tb_up_framer;
       .announce_valid_i (announce_valid),
       .announce_code_i  (announce_code),
       .announce_switch_i(announce_switch),
+      .sc_lost_i        (agent_lost),
       .announce_lost_o  (announce_lost),
       .payload_o        (payload),
       .payload_valid_o  (payload_valid),
@@ -762,6 +766,7 @@ module tb_up_framer;
     kk_up_mode_e        mode;
     bit                 clear_next;
     bit                 clear_now;
+    int unsigned        agent_lost_run;
     logic        [47:0] loop_value;
 
     // asynchronous reset at a random point in a cycle
@@ -797,6 +802,8 @@ module tb_up_framer;
     loop_data <= loop_value;
     requested_driven = profile.start_fec8;
     requested <= kk_up_code_e'(requested_driven);
+    agent_lost_run = 0;
+    agent_lost <= 1'b0;
     drive_views();
 
     end_cycle = FRAME * profile.frames + $urandom_range(2 * FRAME);
@@ -850,7 +857,10 @@ module tb_up_framer;
       end
       if (announce_lost) begin
         lost_pulses[frame%MAX_FRAMES]++;
+        check(!agent_lost, $sformatf("discard pulse beside an agent loss in cycle %0d", cycle));
+        if (lost_waits > 0) seen_lost_wait++;
       end
+      lost_waits = agent_lost ? lost_waits + 1 : 0;
       if (cycle % FRAME == 1) begin
         check(code_state == expected_state[frame%MAX_FRAMES], $sformatf(
               "%s enable %0d code state %h, expected %h",
@@ -916,6 +926,13 @@ module tb_up_framer;
         requested_driven = !requested_driven;
       end
       requested <= kk_up_code_e'(requested_driven);
+      // the agent reports at most two losses in a row
+      if (agent_lost_run > 0) begin
+        agent_lost_run--;
+      end else if (profile.code_change != 0 && chance(150)) begin
+        agent_lost_run = $urandom_range(1, 2);
+      end
+      agent_lost <= agent_lost_run > 0;
       drive_views();
     end
     upsets_on = 1'b0;
@@ -943,6 +960,8 @@ module tb_up_framer;
     prio_msg = '0;
     loop_data = '0;
     requested = KK_CODE_STANDARD;
+    agent_lost = 1'b0;
+    lost_waits = 0;
     for (int i = 0; i < MAX_FRAMES; i++) begin
       record_frame[i] = 1'b0;
       pulses[i] = 0;
@@ -1000,6 +1019,7 @@ module tb_up_framer;
           seen_announce_first,
           seen_replaced
           ));
+    check(seen_lost_wait > 0, $sformatf("discards held behind an agent loss %0d", seen_lost_wait));
     check(seen_discard > 2 && seen_prbs_fec8 > 20 && seen_loop_fec8 > 20, $sformatf(
           "discards %0d, prbs in fec8 %0d, loopback in fec8 %0d",
           seen_discard,
@@ -1026,6 +1046,7 @@ module tb_up_framer;
              seen_replaced, seen_discard, seen_prbs_fec8, seen_loop_fec8);
     $display("tb_up_framer: pending at reset %0d, at core clear %0d, frame number wraps %0d",
              seen_reset_pending, seen_clear_pending, seen_wrap);
+    $display("tb_up_framer: discards held behind an agent loss %0d", seen_lost_wait);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_up_framer: %0d checks failed", failed);
