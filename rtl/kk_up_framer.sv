@@ -237,7 +237,9 @@ module kk_up_framer
             // idle records 00 00 check, repeating from the fill point
             phase = mod3(distance);
             payload_d[PayloadWidth-1-8*p-:8] = phase == 2'd2 ? IdleCheck : 8'h00;
-          end else if (distance < SpaceWidth'(count)) begin
+          end else if (distance < SpaceWidth'(Lanes)) begin
+            // lanes past the count are written too and rewritten by the next pull, which keeps
+            // the count off the byte path
             payload_d[PayloadWidth-1-8*p-:8] = lanes[distance[2:0]];
           end
         end

@@ -40,6 +40,7 @@ module kk_up_records
   localparam int unsigned PullBytes = 4;
   localparam int unsigned HeaderBytes = 4;
   localparam int unsigned InnerBytes = KK_PRIO_MAX_BYTES;
+  localparam int unsigned TakenWidth = $clog2(KK_PRIO_MAX_BYTES);
   localparam int unsigned SpaceWidth = $clog2(KK_UP_PAYLOAD_BYTES + 1);
   localparam int unsigned CountWidth = $clog2(KK_PRIO_DEPTH + 1);
   localparam int unsigned IdleBytes = 3;
@@ -66,14 +67,15 @@ module kk_up_records
   typedef logic [HeaderBytes-1:0][7:0] header_t;
   typedef logic [InnerBytes-1:0][7:0] inner_t;
 
-  // the next header byte sits in the top lane
+  // the next header byte sits in the top lane, and taken counts the inner bytes sent
   typedef struct packed {
-    logic       active;
-    source_e    source;
-    logic       zero;
-    logic [2:0] header_left;
-    header_t    header;
-    logic [7:0] payload_left;
+    logic                  active;
+    source_e               source;
+    logic                  zero;
+    logic [2:0]            header_left;
+    header_t               header;
+    logic [7:0]            payload_left;
+    logic [TakenWidth-1:0] taken;
   } record_t;
 
   typedef struct packed {
@@ -130,8 +132,9 @@ module kk_up_records
   logic        [          7:0]      length;
   logic        [          7:0]      offset;
   logic        [          7:0]      check;
-  record_t                          fresh;
-  inner_t                           fresh_inner;
+  logic                             start_other;
+  record_t                          held;
+  inner_t                           held_inner;
   record_t                          other;
   inner_t                           other_inner;
   record_t                          announce_record;
@@ -141,7 +144,7 @@ module kk_up_records
 
   logic        [PullBytes-1:0][7:0] payload_lanes;
   fit_t                             flight_fit;
-  fit_t                             fresh_fit;
+  fit_t                             held_fit;
   fit_t                             other_fit;
   fit_t                             announce_fit;
   fit_t                             stage_fit;
@@ -260,11 +263,12 @@ module kk_up_records
     other.active = 1'b1;
   end
 
-  assign fresh = take_announce ? announce_record : other;
-  assign fresh_inner = take_announce ? announce_inner : other_inner;
-
-  assign current = starting ? fresh : record_q;
-  assign current_inner = starting ? fresh_inner : inner_q;
+  // the selected record enters the last mux, behind the announcement and the record in flight
+  assign start_other = starting && !take_announce;
+  assign held = starting ? announce_record : record_q;
+  assign held_inner = starting ? announce_inner : inner_q;
+  assign current = start_other ? other : held;
+  assign current_inner = start_other ? other_inner : held_inner;
 
   // payload bytes of this cycle
   always_comb begin
@@ -273,8 +277,12 @@ module kk_up_records
         payload_lanes[k] = '0;
       end else if (current.source == SRC_STAGE) begin
         payload_lanes[k] = rec_head_i.bytes[8*(PullBytes-1-k)+:8];
+      end else if (start_other) begin
+        payload_lanes[k] = other_inner[k];
+      end else if (starting) begin
+        payload_lanes[k] = announce_inner[k];
       end else begin
-        payload_lanes[k] = current_inner[k];
+        payload_lanes[k] = inner_q[record_q.taken+TakenWidth'(k)];
       end
     end
   end
@@ -303,8 +311,8 @@ module kk_up_records
   assign flight_fit = fit(record_q.header_left, record_q.payload_left, space_i);
   assign other_fit = fit(other.header_left, other.payload_left, space_i);
   assign announce_fit = fit(announce_record.header_left, announce_record.payload_left, space_i);
-  assign fresh_fit = take_announce ? announce_fit : other_fit;
-  assign counts = starting ? fresh_fit : flight_fit;
+  assign held_fit = starting ? announce_fit : flight_fit;
+  assign counts = start_other ? other_fit : held_fit;
   assign header_count = counts.header_count;
   assign payload_count = counts.payload_count;
 
@@ -374,7 +382,8 @@ module kk_up_records
         record_d.header_left = current.header_left - header_count;
         record_d.payload_left = current.payload_left - 8'(payload_count);
         record_d.active = record_d.header_left != '0 || record_d.payload_left != '0;
-        inner_d = current_inner >> (8 * payload_count);
+        record_d.taken = current.taken + TakenWidth'(payload_count);
+        inner_d = current_inner;
       end
     end
     if (core_clear_i && record_d.active &&

@@ -76,7 +76,7 @@ localparam int UpsetWidth[UpsetSites] = '{
     133, 133, 133, 133, 133, 133, 133, 133, 133, 133, 10, 10, 10, 14, 14, 14,
     15, 15, 15, 20, 20, 20, 76, 76, 76, 140, 140, 140, 1, 1, 1, 1,
     1, 1, 81, 81, 81, 81, 81, 81, 9, 9, 9, 36, 36, 36, 4, 4,
-    4, 47, 47, 47, 128, 128, 128, 17, 17, 17, 23, 23, 23, 31, 31, 31,
+    4, 51, 51, 51, 128, 128, 128, 17, 17, 17, 23, 23, 23, 31, 31, 31,
     208, 208, 208, 10, 10, 10, 4, 4, 4, 208, 208, 208, 58, 58, 58, 32,
     32, 32, 32, 32, 32, 256, 256, 256, 33, 33, 33, 72, 72, 72, 371, 371,
     371, 73, 73, 73, 50, 50, 50, 5, 5, 5, 4, 4, 4, 51, 51, 51,
@@ -1693,9 +1693,9 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1134: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy0.q, 3, )
     1135: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy1.q, 3, )
     1136: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy2.q, 3, )
-    1137: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy0.q, 46, )
-    1138: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy1.q, 46, )
-    1139: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy2.q, 46, )
+    1137: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy0.q, 50, )
+    1138: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy1.q, 50, )
+    1139: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy2.q, 50, )
     1140: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy0.q, 127, )
     1141: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy1.q, 127, )
     1142: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy2.q, 127, )
