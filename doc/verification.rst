@@ -118,9 +118,14 @@ Unit testbenches
      - every frame against reedsolo and galois, zero syndromes of every
        codeword read back, resets in mid-traffic
    * - ``up_framer``
-     - frame builder
-     - payload bytes against a behavioral model of the record stream, the
-       selection order, core clear, PRBS and loopback
+     - frame builder, code schedule
+     - payload bytes and their code against a behavioral model of the record
+       stream and the code schedule, the selection order, core clear, PRBS and
+       loopback in both codes, the switch frame with records across it, the
+       code announcement and its send frame, second writes before the switch,
+       discards outside record mode held clear of the agent's lost events,
+       ``rst_ni`` and core clears with a change pending, and a frame number
+       wrap
    * - ``ingest_buf``
      - channel ingest, buffer manager
      - committed streams byte for byte through banks and bypass, roll-back,
