@@ -125,9 +125,9 @@ two bank words given double-bit errors through the macro model. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
 (`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
 at the default size: the frame timer, one channel ingest, the buffer manager
-with its eight bank macros, the readout, the frame builder, the encoder, the
-aligner, the decoder, the fast-command unit, the slow-control agent, the
-register file and the monitor. Each routed netlist is proved equal to its RTL,
+with its eight bank macros, the readout, the code schedule, the frame builder,
+the encoder, the aligner, the decoder, the fast-command unit, the slow-control
+agent, the register file and the monitor. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
