@@ -147,10 +147,10 @@ package kk_pkg;
   localparam logic [7:0] KK_MSG_DAMAGED = 8'h00;
   localparam logic [7:0] KK_MSG_ANNOUNCE = 8'h03;
   localparam int unsigned KK_REPLY_BYTES = 8;
-  localparam int unsigned KK_STATUS_BYTES = 5;
+  localparam int unsigned KK_STATUS_BYTES = 7;
   localparam int unsigned KK_ANNOUNCE_BYTES = 6;
   localparam int unsigned KK_PRIO_MAX_BYTES = 16;
-  localparam int unsigned KK_PRIO_DEPTH = 4;
+  localparam int unsigned KK_PRIO_DEPTH = 6;
 
   // uplink payload select
   typedef enum logic [1:0] {
@@ -233,13 +233,15 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_SCHED_STATUS = 16'h0008;
   localparam logic [15:0] KK_ADDR_DL_STATUS = 16'h0009;
   localparam logic [15:0] KK_ADDR_SEU_STATUS = 16'h000A;
+  localparam logic [15:0] KK_ADDR_UP_CODE = 16'h000B;
+  localparam logic [15:0] KK_ADDR_UP_SWITCH = 16'h000C;
   localparam logic [15:0] KK_ADDR_COUNTER_BASE = 16'h0010;
   localparam logic [15:0] KK_ADDR_SEU_BASE = 16'h0020;
   localparam logic [15:0] KK_ADDR_CHANNEL_BASE = 16'h0100;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
   localparam logic [15:0] KK_ID_VALUE = 16'h4B46;
-  localparam logic [15:0] KK_VERSION_VALUE = 16'h0100;
+  localparam logic [15:0] KK_VERSION_VALUE = 16'h0101;
   localparam logic [15:0] KK_STATUS_INTERVAL_RESET = 16'd1024;
   localparam logic [15:0] KK_STATUS_INTERVAL_MIN = 16'd64;
 

@@ -8,6 +8,7 @@ module kk_prio_queue
     input  kk_word_t                                   reply_i,
     input  logic                                       reply_fill_i,
     input  logic         [                       23:0] fill_i,
+    input  kk_word_t                                   status_fill_i,
     input  logic                                       status_valid_i,
     input  kk_word_t                                   status_i,
     output logic                                       valid_o,
@@ -20,11 +21,15 @@ module kk_prio_queue
 
   localparam int unsigned Depth = KK_PRIO_DEPTH;
   localparam int unsigned IndexWidth = $clog2(Depth);
-  localparam int unsigned CountWidth = IndexWidth + 1;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned EntryBytes = KK_WORD_BYTES;
   localparam int unsigned FillBytes = 3;
   localparam int unsigned FillFirst = KK_REPLY_BYTES - FillBytes;
   localparam int unsigned DamagedBytes = EntryBytes;
+  localparam int unsigned SumWidth = IndexWidth + 2;
+
+  // status bytes written in the cycle after the message: frame number, code flags, switch frame
+  localparam kk_word_t StatusFillMask = 64'h00FF_FF1C_FFFF_0000;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -39,6 +44,8 @@ module kk_prio_queue
   typedef struct packed {
     logic   armed;
     index_t slot;
+    logic   status_armed;
+    index_t status_slot;
     logic   lost_extra;
   } pending_t;
 
@@ -70,19 +77,27 @@ module kk_prio_queue
   entry_t                head_entry;
   logic                  head_damaged;
 
+  function automatic index_t wrap(logic [SumWidth-1:0] sum);
+    return sum >= SumWidth'(Depth) ? index_t'(sum - SumWidth'(Depth)) : index_t'(sum);
+  endfunction
+
+  function automatic entry_t status_filled(entry_t stored, kk_word_t fill);
+    return entry_t'((kk_word_t'(stored) & ~StatusFillMask) | (fill & StatusFillMask));
+  endfunction
+
   // admission
   // a message that finds the queue full is dropped even when a pop happens in the same
   // cycle, and a reply goes ahead of a status message
-  assign tail = pointers_q.head + index_t'(pointers_q.count);
+  assign tail = wrap(SumWidth'(pointers_q.head) + SumWidth'(pointers_q.count));
   assign reply_take = reply_valid_i && pointers_q.count < count_t'(Depth);
   assign status_take = status_valid_i &&
       (pointers_q.count + count_t'(reply_take)) < count_t'(Depth);
-  assign status_slot = tail + index_t'(reply_take);
+  assign status_slot = wrap(SumWidth'(tail) + SumWidth'(reply_take));
   assign drops = 2'(reply_valid_i && !reply_take) + 2'(status_valid_i && !status_take);
   assign pop = pop_i && valid_o;
 
   always_comb begin
-    pointers_d.head = pointers_q.head + index_t'(pop);
+    pointers_d.head = wrap(SumWidth'(pointers_q.head) + SumWidth'(pop));
     pointers_d.count = pointers_q.count - count_t'(pop) + count_t'(reply_take) +
         count_t'(status_take);
   end
@@ -97,12 +112,14 @@ module kk_prio_queue
       .mismatch_o(pointers_mismatch)
   );
 
-  // reply completion and second drop
+  // reply and status completion, second drop
   // replies and status messages each come at most once per frame, which keeps a drop
   // carried into the next cycle clear of any other
   always_comb begin
     pending_d.armed = reply_take && reply_fill_i;
     pending_d.slot = tail;
+    pending_d.status_armed = status_take;
+    pending_d.status_slot = status_slot;
     pending_d.lost_extra = drops == 2'd2;
   end
 
@@ -165,6 +182,9 @@ module kk_prio_queue
           entry_kept[k][FillFirst+b] = fill_i[8*(FillBytes-1-b)+:8];
         end
       end
+      if (pending_q.status_armed && pending_q.status_slot == index_t'(k)) begin
+        entry_kept[k] = status_filled(entry[k], status_fill_i);
+      end
     end
 
     kk_secded_enc u_enc (
@@ -195,17 +215,25 @@ module kk_prio_queue
   end
 
   // head message
+  // a poisoned head goes out whole as a damaged message, whatever its type byte reads
   always_comb begin
-    head_entry = entry[pointers_q.head];
+    head_entry   = '0;
+    head_damaged = 1'b0;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      if (pointers_q.head == index_t'(k)) begin
+        head_entry   = entry[k];
+        head_damaged = entry_ded[k];
+      end
+    end
     if (pending_q.armed && pending_q.slot == pointers_q.head) begin
       for (int unsigned b = 0; b < FillBytes; b++) begin
         head_entry[FillFirst+b] = fill_i[8*(FillBytes-1-b)+:8];
       end
     end
+    if (pending_q.status_armed && pending_q.status_slot == pointers_q.head) begin
+      head_entry = status_filled(head_entry, status_fill_i);
+    end
   end
-
-  // a poisoned head goes out whole as a damaged message, whatever its type byte reads
-  assign head_damaged = entry_ded[pointers_q.head];
 
   always_comb begin
     msg_o = '0;
@@ -238,6 +266,9 @@ module kk_prio_queue
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) pointers_q.count <= count_t'(Depth));
 
+  a_head_range :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) pointers_q.head < index_t'(Depth));
+
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) pop_i |-> valid_o);
 
@@ -245,6 +276,11 @@ module kk_prio_queue
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       pending_q.armed |-> !(reply_take && tail == pending_q.slot) &&
       !(status_take && status_slot == pending_q.slot));
+
+  a_status_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      pending_q.status_armed |-> !(reply_take && tail == pending_q.status_slot) &&
+      !status_take && !(pending_q.armed && pending_q.slot == pending_q.status_slot));
 
   a_lost_extra_alone :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) pending_q.lost_extra |-> drops == '0);

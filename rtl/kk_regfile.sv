@@ -34,6 +34,7 @@ module kk_regfile
     logic [1:0] up_mode;
     data_t      status_interval;
     logic       prbs_check;
+    logic       up_code;
   } config_t;
 
   typedef struct packed {
@@ -61,7 +62,8 @@ module kk_regfile
   localparam config_t ConfigReset = '{
       up_mode: 2'(KK_MODE_RECORDS),
       status_interval: KK_STATUS_INTERVAL_RESET,
-      prbs_check: 1'b0
+      prbs_check: 1'b0,
+      up_code: 1'(KK_CODE_STANDARD)
   };
 
   localparam active_t ActiveReset = '{
@@ -75,38 +77,41 @@ module kk_regfile
       count: KK_COUNT_RESET
   };
 
-  logic       [         NumCells-1:0]                      cell_mismatch;
+  logic           [         NumCells-1:0]                      cell_mismatch;
 
-  logic                                                    write;
-  logic       [    KK_REG_ADDR_W-1:0]                      addr;
-  data_t                                                   wdata;
-  logic                                                    global_page;
-  logic       [                  7:0]                      global_offset;
-  logic       [ChannelIndexWidth-1:0]                      channel_index;
-  logic                                                    channel_page;
-  logic       [                  3:0]                      register_offset;
+  logic                                                        write;
+  logic           [    KK_REG_ADDR_W-1:0]                      addr;
+  data_t                                                       wdata;
+  logic                                                        global_page;
+  logic           [                  7:0]                      global_offset;
+  logic           [ChannelIndexWidth-1:0]                      channel_index;
+  logic                                                        channel_page;
+  logic           [                  3:0]                      register_offset;
 
-  config_t                                                 config_d;
-  config_t                                                 config_q;
-  active_t                                                 active_d;
-  active_t                                                 active_q;
-  pulse_t                                                  pulse_d;
-  pulse_t                                                  pulse_q;
-  RSP_T                                                    rsp_d;
+  config_t                                                     config_d;
+  config_t                                                     config_q;
+  active_t                                                     active_d;
+  active_t                                                     active_q;
+  pulse_t                                                      pulse_d;
+  pulse_t                                                      pulse_q;
+  RSP_T                                                        rsp_d;
 
-  logic       [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
-  logic       [     KK_NUM_UNITS-1:0][      DataWidth-1:0] seu_value;
-  ch_config_t [         Channels-1:0]                      ch_config_q;
-  ch_pulse_t  [         Channels-1:0]                      ch_pulse_q;
-  data_t      [         Channels-1:0][ChannelCounters-1:0] ch_counter_value;
-  logic       [         Channels-1:0]                      channel_write;
-  data_t      [         Channels-1:0]                      channel_read;
+  logic           [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
+  logic           [     KK_NUM_UNITS-1:0][      DataWidth-1:0] seu_value;
+  ch_config_t     [         Channels-1:0]                      ch_config_q;
+  ch_pulse_t      [         Channels-1:0]                      ch_pulse_q;
+  data_t          [         Channels-1:0][ChannelCounters-1:0] ch_counter_value;
+  logic           [         Channels-1:0]                      channel_write;
+  data_t          [         Channels-1:0]                      channel_read;
 
-  logic                                                    hit;
-  data_t      [                 15:0]                      counter_table;
-  data_t      [                 15:0]                      seu_table;
-  data_t      [  KK_MAX_CHANNELS-1:0]                      channel_table;
-  data_t                                                   read_value;
+  logic                                                        hit;
+  data_t          [                 15:0]                      counter_table;
+  data_t          [                 15:0]                      seu_table;
+  data_t          [  KK_MAX_CHANNELS-1:0]                      channel_table;
+  data_t                                                       read_value;
+  kk_code_state_t                                              code_state;
+  logic                                                        pending_fec8;
+  kk_frame_num_t                                               switch_frame;
 
   // request decode
   assign write = reg_req_i.valid && reg_req_i.write;
@@ -135,6 +140,9 @@ module kk_regfile
     end
     if (write_to(write, addr, KK_ADDR_DL_CONTROL)) begin
       config_d.prbs_check = wdata[0];
+    end
+    if (write_to(write, addr, KK_ADDR_UP_CODE)) begin
+      config_d.up_code = wdata[0];
     end
   end
 
@@ -198,6 +206,7 @@ module kk_regfile
     reg2hw_o.up_mode = kk_up_mode_e'(active_q.up_mode);
     reg2hw_o.status_interval = active_q.status_interval;
     reg2hw_o.prbs_check = config_q.prbs_check;
+    reg2hw_o.up_code = kk_up_code_e'(config_q.up_code);
   end
 
   // global counters
@@ -360,6 +369,11 @@ module kk_regfile
     channel_table[Channels-1:0] = channel_read;
   end
 
+  // code schedule view
+  assign code_state   = hw2reg_i.code_state;
+  assign pending_fec8 = code_state.pending && code_state.pending_code == KK_CODE_FEC8;
+  assign switch_frame = code_state.pending ? code_state.switch_frame : '0;
+
   always_comb begin
     hit = 1'b0;
     read_value = '0;
@@ -385,6 +399,16 @@ module kk_regfile
         end
         KK_ADDR_DL_STATUS[7:0]: read_value = data_t'({hw2reg_i.dl_offset, hw2reg_i.dl_locked});
         KK_ADDR_SEU_STATUS[7:0]: read_value = data_t'(hw2reg_i.seu_alarm);
+        KK_ADDR_UP_CODE[7:0]: begin
+          read_value = data_t'({
+            pending_fec8,
+            code_state.pending,
+            code_state.code == KK_CODE_FEC8,
+            7'b0,
+            config_q.up_code
+          });
+        end
+        KK_ADDR_UP_SWITCH[7:0]: read_value = switch_frame;
         default: begin
           if (global_offset >= KK_ADDR_COUNTER_BASE[7:0] &&
               global_offset < KK_ADDR_COUNTER_BASE[7:0] + 8'(KK_NUM_COUNTERS)) begin
@@ -422,6 +446,10 @@ module kk_regfile
   );
 
   assign mismatch_o = |cell_mismatch;
+
+  // the frame number has no register
+  logic unused_regfile;
+  assign unused_regfile = ^code_state.frame_number;
 
 `ifndef SYNTHESIS
   logic rst_vote_n;

@@ -5,25 +5,26 @@ module kk_sc_agent
     parameter type     REQ_T = kk_pkg::kk_reg_req_t,
     parameter type     RSP_T = kk_pkg::kk_reg_rsp_t
 ) (
-    input  logic                                        clk_i,
-    input  kk_rst_t                                     rst_ni,
-    input  logic                                        rst_vote_ni,
-    input  logic                                        frame_en_i,
-    input  kk_dl_fields_t                               fields_i,
-    output REQ_T                                        reg_req_o,
-    input  RSP_T                                        reg_rsp_i,
-    output logic                                        prio_valid_o,
-    output logic          [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count_o,
-    output kk_prio_msg_t                                prio_msg_o,
-    input  logic                                        prio_pop_i,
-    input  logic          [                       15:0] status_interval_i,
-    input  logic                                        dl_locked_i,
-    input  logic                                        seu_alarm_i,
-    output logic                                        crc_error_o,
-    output logic                                        abort_o,
-    output logic                                        duplicate_o,
-    output logic                                        lost_o,
-    output logic                                        mismatch_o
+    input  logic                                         clk_i,
+    input  kk_rst_t                                      rst_ni,
+    input  logic                                         rst_vote_ni,
+    input  logic                                         frame_en_i,
+    input  kk_dl_fields_t                                fields_i,
+    output REQ_T                                         reg_req_o,
+    input  RSP_T                                         reg_rsp_i,
+    output logic                                         prio_valid_o,
+    output logic           [$clog2(KK_PRIO_DEPTH+1)-1:0] prio_count_o,
+    output kk_prio_msg_t                                 prio_msg_o,
+    input  logic                                         prio_pop_i,
+    input  logic           [                       15:0] status_interval_i,
+    input  logic                                         dl_locked_i,
+    input  logic                                         seu_alarm_i,
+    input  kk_code_state_t                               code_state_i,
+    output logic                                         crc_error_o,
+    output logic                                         abort_o,
+    output logic                                         duplicate_o,
+    output logic                                         lost_o,
+    output logic                                         mismatch_o
 );
 
   localparam int unsigned WaitWidth = 4;
@@ -109,17 +110,16 @@ module kk_sc_agent
   logic                            stored_error;
 
   logic        [             15:0] status_timer;
-  logic        [             15:0] frame_number;
   logic        [              7:0] status_seq;
   logic                            status_due;
   logic                            status_push;
   logic                            timer_mismatch;
-  logic                            frame_mismatch;
   logic                            seq_mismatch;
   logic                            queue_mismatch;
 
   message_t                        reply_msg;
   message_t                        status_msg;
+  message_t                        status_fill;
   logic        [KK_REG_DATA_W-1:0] fill_data;
   logic        [              7:0] fill_status;
 
@@ -353,21 +353,6 @@ module kk_sc_agent
   );
 
   kk_tmr_counter #(
-      .WIDTH    (16),
-      .MAX_VALUE(16'hFFFF),
-      .SATURATE (1'b0)
-  ) u_frame_number (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .load_i      (1'b0),
-      .load_value_i('0),
-      .inc_i       (frame_en_i),
-      .q_o         (frame_number),
-      .mismatch_o  (frame_mismatch)
-  );
-
-  kk_tmr_counter #(
       .WIDTH    (8),
       .MAX_VALUE(8'hFF),
       .SATURATE (1'b0)
@@ -382,13 +367,30 @@ module kk_sc_agent
       .mismatch_o  (seq_mismatch)
   );
 
+  // The code schedule shows the state after enable n only from the next cycle, so the queue
+  // completes the frame number, code flags and switch frame of a status message one cycle late.
   always_comb begin
     status_msg = '0;
     status_msg[0] = KK_MSG_STATUS;
     status_msg[1] = status_seq;
-    status_msg[2] = frame_number[15:8];
-    status_msg[3] = frame_number[7:0];
     status_msg[4] = {6'b0, seu_alarm_i, dl_locked_i};
+  end
+
+  always_comb begin
+    status_fill = '0;
+    status_fill[2] = code_state_i.frame_number[15:8];
+    status_fill[3] = code_state_i.frame_number[7:0];
+    status_fill[4] = {
+      3'b0,
+      code_state_i.pending && code_state_i.pending_code == KK_CODE_FEC8,
+      code_state_i.pending,
+      code_state_i.code == KK_CODE_FEC8,
+      2'b00
+    };
+    if (code_state_i.pending) begin
+      status_fill[5] = code_state_i.switch_frame[15:8];
+      status_fill[6] = code_state_i.switch_frame[7:0];
+    end
   end
 
   // priority queue
@@ -400,6 +402,7 @@ module kk_sc_agent
       .reply_i       (kk_word_t'(reply_msg)),
       .reply_fill_i  (access),
       .fill_i        ({fill_data, fill_status}),
+      .status_fill_i (kk_word_t'(status_fill)),
       .status_valid_i(status_push),
       .status_i      (kk_word_t'(status_msg)),
       .valid_o       (prio_valid_o),
@@ -411,7 +414,7 @@ module kk_sc_agent
   );
 
   assign mismatch_o = state_mismatch || request_mismatch || exec_mismatch || events_mismatch ||
-      timer_mismatch || frame_mismatch || seq_mismatch || queue_mismatch || stored_error;
+      timer_mismatch || seq_mismatch || queue_mismatch || stored_error;
 
   logic unused_agent;
   assign unused_agent = state_illegal ^ stored_sbe ^ reg_rsp_i.valid ^ (^stored.pad) ^
