@@ -34,7 +34,10 @@ module tb_control;
   localparam int unsigned FrameCycles = 9;
   localparam int unsigned FcDelay = 4;
   localparam int unsigned ExecDelay = 10;
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 6;
+  localparam int unsigned StoredWord = QueueDepth;
+  localparam int unsigned StatusBytes = 7;
+  localparam int unsigned LeadFrames = 16;
   localparam int unsigned WatchdogFrames = 16;
   localparam longint unsigned CycleLimit = 1_500_000;
   localparam int unsigned MaxReports = 30;
@@ -50,6 +53,9 @@ module tb_control;
   localparam logic [15:0] AddrSchedStatus = 16'h0008;
   localparam logic [15:0] AddrDlStatus = 16'h0009;
   localparam logic [15:0] AddrSeuStatus = 16'h000A;
+  localparam logic [15:0] AddrUpCode = 16'h000B;
+  localparam logic [15:0] AddrUpSwitch = 16'h000C;
+  localparam logic [15:0] VersionValue = 16'h0101;
   localparam logic [15:0] AddrCounters = 16'h0010;
   localparam logic [15:0] AddrSeu = 16'h0020;
   localparam logic [15:0] AddrChannels = 16'h0100;
@@ -174,6 +180,7 @@ module tb_control;
   logic [NumUnits-1:0] hw_seu_event = '0;
   logic [NumUnits-1:0] seu_event_in;
   kk_hw2reg_t hw_status = '0;
+  kk_code_state_t code_state = '0;
 
   kk_sc_agent #(
       .CFG  (Cfg),
@@ -194,6 +201,7 @@ module tb_control;
       .status_interval_i(reg2hw.status_interval),
       .dl_locked_i      (status_locked),
       .seu_alarm_i      (status_alarm),
+      .code_state_i     (code_state),
       .crc_error_o      (sc_crc_error),
       .abort_o          (sc_abort),
       .duplicate_o      (sc_duplicate),
@@ -210,6 +218,7 @@ module tb_control;
     hw2reg.counter_event[CntScDuplicate] = sc_duplicate;
     hw2reg.counter_event[CntScLost] = sc_lost;
     hw2reg.seu_event = seu_event_in;
+    hw2reg.code_state = code_state;
   end
 
   kk_regfile #(
@@ -417,6 +426,11 @@ module tb_control;
   int unsigned m_timer;
   int unsigned m_frame;
   int unsigned m_status_seq;
+  logic m_up_code;
+  kk_code_state_t m_sched;
+  kk_code_state_t m_sched_after;
+  bit m_sched_load;
+  kk_code_state_t after_trace[int unsigned];
 
   logic [1:0] m_mode_shadow;
   logic [1:0] m_mode_active;
@@ -458,6 +472,40 @@ module tb_control;
   logic [1:0] m_mode_shadow_before;
   logic [15:0] m_interval_shadow_before;
 
+  // stand-in for the code schedule, by the steps of Code changes, or random states
+  bit sched_random = 1'b0;
+
+  function automatic kk_code_state_t schedule_reset();
+    kk_code_state_t s;
+    s = '0;
+    s.frame_number = 16'hFFFF;
+    return s;
+  endfunction
+
+  function automatic kk_code_state_t schedule_step(kk_code_state_t s, logic requested,
+                                                   bit record);
+    s.frame_number = s.frame_number + 16'd1;
+    if (sched_random) begin
+      s.code = kk_up_code_e'(chance(1, 2));
+      s.pending = chance(1, 2);
+      s.pending_code = kk_up_code_e'(chance(1, 2));
+      s.switch_frame = 16'(rand32());
+      return s;
+    end
+    if (s.pending && s.frame_number == s.switch_frame) begin
+      s.code = s.pending_code;
+      s.pending = 1'b0;
+      s.pending_code = KK_CODE_STANDARD;
+      s.switch_frame = '0;
+    end
+    if (!s.pending && record && requested != s.code) begin
+      s.pending = 1'b1;
+      s.pending_code = kk_up_code_e'(requested);
+      s.switch_frame = s.frame_number + 16'(LeadFrames);
+    end
+    return s;
+  endfunction
+
   task automatic model_reset();
     m_state = M_WAIT;
     m_req = '0;
@@ -474,6 +522,10 @@ module tb_control;
     m_timer = 0;
     m_frame = 0;
     m_status_seq = 0;
+    m_up_code = 1'b0;
+    m_sched = schedule_reset();
+    m_sched_after = m_sched;
+    m_sched_load = 1'b0;
     m_mode_shadow = 2'd0;
     m_mode_active = 2'd0;
     m_interval_shadow = 16'd1024;
@@ -527,6 +579,16 @@ module tb_control;
     return offset <= 10;
   endfunction
 
+  // UP_CODE bits 0 and 8 to 10, and UP_SWITCH
+  function automatic logic [15:0] up_code_value(logic requested, kk_code_state_t s);
+    return 16'(requested) | (16'(s.code == KK_CODE_FEC8) << 8) | (16'(s.pending) << 9) |
+        (16'(s.pending && s.pending_code == KK_CODE_FEC8) << 10);
+  endfunction
+
+  function automatic logic [15:0] up_switch_value(kk_code_state_t s);
+    return s.pending ? s.switch_frame : 16'h0000;
+  endfunction
+
   function automatic bit model_read(logic [15:0] addr, output logic [15:0] value);
     int channel;
     int offset;
@@ -534,7 +596,7 @@ module tb_control;
     if (addr == AddrId) begin
       value = 16'h4B46;
     end else if (addr == AddrVersion) begin
-      value = 16'h0100;
+      value = VersionValue;
     end else if (addr == AddrBuild) begin
       value = 16'(Channels) | (16'd10 << 8);
     end else if (addr == AddrControl) begin
@@ -553,6 +615,10 @@ module tb_control;
       value = 16'(hw_status.dl_locked) | (16'(hw_status.dl_offset) << 1);
     end else if (addr == AddrSeuStatus) begin
       value = 16'(hw_status.seu_alarm);
+    end else if (addr == AddrUpCode) begin
+      value = up_code_value(m_up_code, m_sched);
+    end else if (addr == AddrUpSwitch) begin
+      value = up_switch_value(m_sched);
     end else if (addr >= AddrCounters && addr < AddrCounters + 16'(NumCounters)) begin
       value = 16'(m_counter[addr-AddrCounters]);
     end else if (addr >= AddrSeu && addr < AddrSeu + 16'(NumUnits)) begin
@@ -641,6 +707,8 @@ module tb_control;
               $sformatf("active interval %0d, expected %0d", reg2hw.status_interval,
                         m_interval_active))
     `TB_CHECK(reg2hw.prbs_check == m_prbs, "prbs_check differs")
+    `TB_CHECK(reg2hw.up_code == kk_up_code_e'(m_up_code), $sformatf(
+              "requested code %0d, expected %0d", reg2hw.up_code, m_up_code))
     for (int c = 0; c < Channels; c++) begin
       `TB_CHECK(
           ch_reg2hw[c].enable == m_ch_enable[c] &&
@@ -733,6 +801,13 @@ module tb_control;
     have_reply = 1'b0;
     reply = '0;
 
+    // code schedule at the enable, from the requested code before this cycle's write
+    if (frame_en) begin
+      m_sched_after = schedule_step(m_sched, m_up_code, m_mode_shadow_before == 2'd0);
+      m_sched_load = 1'b1;
+      after_trace[m_frame] = m_sched_after;
+    end
+
     // request words
     if (fields.valid) begin
       case (m_state)
@@ -806,6 +881,8 @@ module tb_control;
             m_interval_shadow = r.data < 16'd64 ? 16'd64 : r.data;
           end else if (r.addr == AddrDlControl) begin
             m_prbs = r.data[0];
+          end else if (r.addr == AddrUpCode) begin
+            m_up_code = r.data[0];
           end else if (r.addr == AddrControl) begin
             next_pulse = {r.data[2], r.data[1], r.data[0]};
           end else if (r.addr >= AddrCounters && r.addr < AddrCounters + 16'(NumCounters)) begin
@@ -874,12 +951,23 @@ module tb_control;
       if (m_timer + 1 >= int'(m_interval_active)) begin
         msg_t status;
         status = '0;
-        status.length = 5'd5;
+        status.length = 5'(StatusBytes);
         status.bytes[0] = 8'h02;
         status.bytes[1] = 8'(m_status_seq);
         status.bytes[2] = 8'(m_frame >> 8);
         status.bytes[3] = 8'(m_frame);
-        status.bytes[4] = {6'b0, status_alarm, status_locked};
+        status.bytes[4] = {
+          3'b0,
+          m_sched_after.pending && m_sched_after.pending_code == KK_CODE_FEC8,
+          m_sched_after.pending,
+          m_sched_after.code == KK_CODE_FEC8,
+          status_alarm,
+          status_locked
+        };
+        if (m_sched_after.pending) begin
+          status.bytes[5] = m_sched_after.switch_frame[15:8];
+          status.bytes[6] = m_sched_after.switch_frame[7:0];
+        end
         m_status_seq++;
         m_timer = 0;
         if (room > 0) begin
@@ -1071,6 +1159,13 @@ module tb_control;
 
     frame_en = cycle % FrameCycles == 0;
 
+    // code schedule state, from the cycle after the enable
+    if (m_sched_load) begin
+      m_sched = m_sched_after;
+      m_sched_load = 1'b0;
+    end
+    code_state = m_sched;
+
     // downlink frames
     next = '0;
     if (frame_countdown > 0) begin
@@ -1181,6 +1276,7 @@ module tb_control;
       reset_hold--;
       in_reset = 1'b1;
       model_reset();
+      code_state = m_sched;
       fields = '0;
       prio_pop = 1'b0;
       frame_en = 1'b0;
@@ -1385,7 +1481,7 @@ module tb_control;
     write_register(AddrControl, 16'h0007);
     expect_read(AddrControl, 16'h0000, "CONTROL reads zero");
     expect_read(AddrId, 16'h4B46, "ID");
-    expect_read(AddrVersion, 16'h0100, "VERSION");
+    expect_read(AddrVersion, VersionValue, "VERSION");
     expect_read(AddrBuild, 16'h0A18, "BUILD");
     end_test();
   endtask
@@ -1424,8 +1520,8 @@ module tb_control;
     send_request(4'h2, 8'h05, AddrVersion, 16'h0001);
     drain();
     expected.push_back(reply_bytes(8'h05, 4'h2, AddrId, 16'h4B46, 8'h00));
-    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, 16'h0100, 8'h00));
-    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, VersionValue, 8'h00));
+    expected.push_back(reply_bytes(8'h05, 4'h2, AddrVersion, VersionValue, 8'h00));
     expect_replies(expected);
     expect_read(AddrCounters + 16'(CntScDuplicate), 16'd0, "no duplicates counted");
     end_test();
@@ -1496,7 +1592,7 @@ module tb_control;
     send_request(4'h2, 8'h22, AddrVersion, 16'h0000);
     send_request(4'h2, 8'h23, AddrId, 16'h0000);
     drain();
-    expected.push_back(reply_bytes(8'h22, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expected.push_back(reply_bytes(8'h22, 4'h2, AddrVersion, VersionValue, 8'h00));
     expected.push_back(reply_bytes(8'h23, 4'h2, AddrId, 16'h4B46, 8'h00));
     expect_replies(expected);
     expect_read(AddrCounters + 16'(CntScAbort), 16'd0, "a lost start word is no abort");
@@ -1584,15 +1680,15 @@ module tb_control;
     tx_q.delete();
     pop_enable = 1'b0;
     mark_log();
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < QueueDepth + 2; i++) begin
       send_request(4'h2, 8'(8'h60 + i), AddrVersion, 16'(i));
     end
     drain();
-    expect_true(prio_valid, "queue holds messages");
+    expect_true(prio_count == 3'(QueueDepth), $sformatf("%0d messages held", prio_count));
     pop_enable = 1'b1;
-    wait_cycles(6 * FrameCycles);
-    for (int i = 0; i < 4; i++) begin
-      expected.push_back(reply_bytes(8'(8'h60 + i), 4'h2, AddrVersion, 16'h0100, 8'h00));
+    wait_cycles((QueueDepth + 2) * FrameCycles);
+    for (int i = 0; i < QueueDepth; i++) begin
+      expected.push_back(reply_bytes(8'(8'h60 + i), 4'h2, AddrVersion, VersionValue, 8'h00));
     end
     expect_replies(expected);
     read_register(AddrCounters + 16'(CntScLost), value, status);
@@ -1606,12 +1702,12 @@ module tb_control;
     int unsigned previous;
     begin_test("pop_in_cycle_of_full_queue");
     pop_enable = 1'b0;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < QueueDepth; i++) begin
       send_request(4'h2, next_seq, AddrId, 16'(i));
       next_seq++;
     end
     drain();
-    expect_true(m_queue.size() == 4, "queue full before the test");
+    expect_true(m_queue.size() == QueueDepth, "queue full before the test");
     previous = pop_meets_full;
     mark_log();
     align_phase = 8;
@@ -1625,7 +1721,8 @@ module tb_control;
     pop_enable = 1'b1;
     wait_cycles(6 * FrameCycles);
     take_replies(got);
-    expect_true(got.size() == 4, $sformatf("%0d replies, expected 4", got.size()));
+    expect_true(got.size() == QueueDepth, $sformatf("%0d replies, expected %0d", got.size(),
+                                                    QueueDepth));
     for (int i = 0; i < got.size(); i++) begin
       expect_true({got[i].bytes[3], got[i].bytes[4]} == AddrId, "the late reply was dropped");
     end
@@ -1846,7 +1943,7 @@ module tb_control;
   endtask
 
   // flipped bits in a SEC-DED word of the agent, which rewrites it at the next edge
-  // words 0 to 3 are the queue's slots and word 4 the stored request, and the reference learns
+  // words 0 to 5 are the queue's slots and word 6 the stored request, and the reference learns
   // of a double-bit error as the word is read
   kk_code_t word_value;
 
@@ -1865,8 +1962,8 @@ module tb_control;
     int position;
     at_cycle(target);
     if ($countones(flips) == 2) begin
-      if (word < 4) begin
-        position = (word - int'(u_agent.u_queue.pointers_q.head) + 4) % 4;
+      if (word < QueueDepth) begin
+        position = (word - int'(u_agent.u_queue.pointers_q.head) + QueueDepth) % QueueDepth;
         if (position < m_queue.size()) begin
           m_queue[position] = damaged_message(m_queue[position], flips);
         end else if (ref_syndrome(flips) != 8'h03) begin
@@ -1897,6 +1994,16 @@ module tb_control;
         word_value = u_agent.u_queue.code_q[3] ^ flips;
         force u_agent.u_queue.code_q[3] = word_value;
         #2 release u_agent.u_queue.code_q[3];
+      end
+      4: begin
+        word_value = u_agent.u_queue.code_q[4] ^ flips;
+        force u_agent.u_queue.code_q[4] = word_value;
+        #2 release u_agent.u_queue.code_q[4];
+      end
+      5: begin
+        word_value = u_agent.u_queue.code_q[5] ^ flips;
+        force u_agent.u_queue.code_q[5] = word_value;
+        #2 release u_agent.u_queue.code_q[5];
       end
       default: begin
         word_value = u_agent.stored_code_q ^ flips;
@@ -1998,14 +2105,14 @@ module tb_control;
     wait_cycles(4 * FrameCycles);
     take_replies(got);
     expect_true(got.size() == 1 && got[0] == reply_bytes(next_seq - 8'd1, 4'h2, AddrVersion,
-                                                         16'h0100, 8'h00), "corrected reply");
+                                                         VersionValue, 8'h00), "corrected reply");
 
     // flipped bits in the stored request, which still answers a retry
     read_register(AddrCounters + 16'(CntScDuplicate), duplicates, status);
     read_register(AddrSeu + 16'(UnitSc), value, status);
     expect_true(value == 16'd1, $sformatf("SEU counter of unit 9 is %0d, expected 1", value));
-    upset_word(4, 5, cycle + 3);
-    upset_word(4, 70, cycle + 3);
+    upset_word(StoredWord, 5, cycle + 3);
+    upset_word(StoredWord, 70, cycle + 3);
     mark_log();
     send_request(4'h2, next_seq - 8'd1, AddrSeu + 16'(UnitSc), 16'h0000);
     drain();
@@ -2058,13 +2165,14 @@ module tb_control;
                 expected));
   endtask
 
-  // a reply and three status messages held in the queue: two go out damaged and one is
-  // corrected, and the word poisoned through check bits 0 and 1 alone is never counted
+  // a reply and five status messages held in the queue: the reply and two status messages go out
+  // damaged and three are corrected, and the word poisoned through check bits 0 and 1 alone is
+  // never counted
   task automatic test_poisoned_messages();
     msg_t held[$];
     msg_t expected[$];
     msg_t got[$];
-    kk_code_t flips[4];
+    kk_code_t flips[QueueDepth];
     int reply_position;
     int status_seen;
     int unsigned counted;
@@ -2099,13 +2207,14 @@ module tb_control;
         status_seen++;
       end
     end
-    expect_true(reply_position >= 0 && status_seen == 3, "a reply and three status messages held");
+    expect_true(reply_position >= 0 && status_seen == QueueDepth - 1,
+                "a reply and five status messages held");
     counted = sc_mismatch_cycles;
     for (int i = 0; i < QueueDepth; i++) begin
       upset_word_bits(queue_slot(i), flips[i], cycle + 2);
     end
     wait_cycles(5 * FrameCycles);
-    expect_counted(counted, 3, "three upsets outside check bits 0 and 1");
+    expect_counted(counted, QueueDepth - 1, "five upsets outside check bits 0 and 1");
 
     for (int i = 0; i < QueueDepth; i++) begin
       expected.push_back($countones(flips[i]) == 2 ? damaged_message(held[i], flips[i]) :
@@ -2179,7 +2288,7 @@ module tb_control;
     wait_cycles(3 * FrameCycles);
     expect_counted(counted, 1, "double-bit error in an empty entry");
     mark_log();
-    expected.push_back(reply_bytes(next_seq, 4'h2, AddrVersion, 16'h0100, 8'h00));
+    expected.push_back(reply_bytes(next_seq, 4'h2, AddrVersion, VersionValue, 8'h00));
     send_request(4'h2, next_seq, AddrVersion, 16'h0000);
     next_seq++;
     drain();
@@ -2208,7 +2317,7 @@ module tb_control;
       drain();
       expect_true(m_queue.size() == 0, "queue empty");
       mark_log();
-      reply = reply_bytes(next_seq, 4'h2, AddrVersion, 16'h0100, 8'h00);
+      reply = reply_bytes(next_seq, 4'h2, AddrVersion, VersionValue, 8'h00);
       send_request(4'h2, next_seq, AddrVersion, 16'h0000);
       next_seq++;
       while (!m_exec_valid) begin
@@ -2250,7 +2359,7 @@ module tb_control;
     wait_cycles(20);
     hw_saturate = 1'b0;
     counted = sc_mismatch_cycles;
-    upset_word_bits(4, FlipsStored, cycle + 2);
+    upset_word_bits(StoredWord, FlipsStored, cycle + 2);
     send_request(4'h1, next_seq, addr, 16'h5A5A);
     next_seq++;
     drain();
@@ -2273,7 +2382,7 @@ module tb_control;
       w = m_exec_cycle;
       accesses = access_cycle.size();
       counted = sc_mismatch_cycles;
-      upset_word_bits(4, FlipsStored, w + longint'(offset));
+      upset_word_bits(StoredWord, FlipsStored, w + longint'(offset));
       drain();
       expect_true((access_cycle.size() == accesses + 1 && access_cycle[$] == w) == (offset <= 0),
                   $sformatf("upset %0d cycles from the access: retry executed %b", offset,
@@ -2303,6 +2412,8 @@ module tb_control;
       if (popped[i].bytes[0] == 8'h02) begin
         seqs.push_back(popped[i].bytes[1]);
         frames.push_back({popped[i].bytes[2], popped[i].bytes[3]});
+        expect_true(popped[i].length == 5'(StatusBytes), $sformatf(
+                    "status message of %0d bytes", popped[i].length));
       end
     end
     expect_true(seqs.size() >= 1000, $sformatf("%0d status messages", seqs.size()));
@@ -2320,6 +2431,151 @@ module tb_control;
     end
     expect_true(seq_wraps != 0, "status sequence wrapped from 255 to 0");
     expect_true(frame_wraps != 0, "frame number wrapped past 65535");
+    write_register(AddrInterval, 16'd1024);
+    end_test();
+  endtask
+
+  // UP_CODE and UP_SWITCH through one change to FEC8 and one back
+  function automatic int unsigned acting_frame(longint unsigned access);
+    return int'((access / FrameCycles + 1) % 65536);
+  endfunction
+
+  function automatic bit in_pending_window(longint unsigned read_access, int unsigned acting,
+                                           int unsigned switch_frame);
+    return read_access >= FrameCycles * acting + 1 && read_access <= FrameCycles * switch_frame;
+  endfunction
+
+  task automatic test_code_registers();
+    int unsigned acting;
+    int unsigned switch_frame;
+    logic [15:0] value;
+    logic [7:0] status;
+    begin_test("up_code_registers");
+    sched_random = 1'b0;
+    pop_enable = 1'b1;
+    write_register(AddrUpMode, 16'h0000);
+    expect_read(AddrUpCode, 16'h0000, "UP_CODE reset value");
+    expect_read(AddrUpSwitch, 16'h0000, "UP_SWITCH reset value");
+
+    // to FEC8, read while pending and after the switch
+    write_register(AddrUpCode, 16'hFFFF);
+    acting = acting_frame(access_cycle[$]);
+    switch_frame = (acting + LeadFrames) % 65536;
+    read_register(AddrUpCode, value, status);
+    expect_true(in_pending_window(access_cycle[$], acting, switch_frame),
+                "UP_CODE read while the change is pending");
+    expect_true(value == 16'h0601 && status == 8'h00, $sformatf(
+                "UP_CODE pending FEC8 reads %h status %h, expected 0601", value, status));
+    wait_cycles(4 * FrameCycles);
+    read_register(AddrUpSwitch, value, status);
+    expect_true(access_cycle[$] > FrameCycles * switch_frame, "UP_SWITCH read after the switch");
+    expect_true(value == 16'h0000 && status == 8'h00, $sformatf(
+                "UP_SWITCH after the switch reads %h, expected 0", value));
+    expect_read(AddrUpCode, 16'h0101, "UP_CODE in FEC8");
+
+    // read-only switch frame
+    write_register(AddrUpSwitch, 16'h1234);
+    expect_read(AddrUpSwitch, 16'h0000, "UP_SWITCH write has no effect");
+
+    // back to standard
+    write_register(AddrUpCode, 16'hFFFE);
+    acting = acting_frame(access_cycle[$]);
+    switch_frame = (acting + LeadFrames) % 65536;
+    read_register(AddrUpSwitch, value, status);
+    expect_true(in_pending_window(access_cycle[$], acting, switch_frame),
+                "UP_SWITCH read while the change is pending");
+    expect_true(value == 16'(switch_frame) && status == 8'h00, $sformatf(
+                "UP_SWITCH reads %h, expected %h", value, 16'(switch_frame)));
+    wait_cycles(10 * FrameCycles);
+    expect_read(AddrUpCode, 16'h0000, "UP_CODE back in the standard code");
+    expect_read(AddrUpSwitch, 16'h0000, "UP_SWITCH with no change pending");
+    end_test();
+  endtask
+
+  // a read whose access falls in the cycle of enable n shows the state after enable n - 1
+  task automatic test_enable_cycle_read();
+    logic [15:0] addr;
+    logic [15:0] value;
+    logic [15:0] shown;
+    logic [15:0] next;
+    logic [7:0] status;
+    longint unsigned access;
+    int unsigned frame;
+    int unsigned telling;
+    begin_test("code_read_in_enable_cycle");
+    sched_random = 1'b1;
+    pop_enable = 1'b1;
+    telling = 0;
+    for (int i = 0; i < 12; i++) begin
+      addr = i % 2 == 0 ? AddrUpCode : AddrUpSwitch;
+      align_phase = 8;
+      wait_cycles(2 * FrameCycles);
+      read_register(addr, value, status);
+      access = access_cycle[$];
+      frame = int'((access / FrameCycles) % 65536);
+      expect_true(access % FrameCycles == 0, $sformatf("access in cycle %0d, not an enable",
+                                                       access));
+      if (after_trace.exists((frame + 65535) % 65536) && after_trace.exists(frame)) begin
+        shown = addr == AddrUpCode ? up_code_value(m_up_code, after_trace[(frame+65535)%65536]) :
+            up_switch_value(after_trace[(frame+65535)%65536]);
+        next = addr == AddrUpCode ? up_code_value(m_up_code, after_trace[frame]) :
+            up_switch_value(after_trace[frame]);
+        expect_true(value == shown && status == 8'h00, $sformatf(
+                    "read of %h at enable %0d is %h, the state after the previous enable is %h",
+                    addr, frame, value, shown));
+        telling += int'(shown != next);
+      end else begin
+        report($sformatf("no schedule state recorded around frame %0d", frame));
+      end
+      @(posedge clk);
+    end
+    expect_true(telling >= 4, $sformatf("%0d reads told the two states apart", telling));
+    sched_random = 1'b0;
+    end_test();
+  endtask
+
+  // the status message of enable n carries the code state after the steps of enable n
+  task automatic test_status_code_flags();
+    kk_code_state_t s;
+    kk_code_state_t previous;
+    logic [7:0] flags;
+    int unsigned frame;
+    int unsigned messages;
+    int unsigned telling;
+    begin_test("status_code_flags");
+    sched_random = 1'b1;
+    pop_enable = 1'b1;
+    write_register(AddrInterval, 16'd64);
+    mark_log();
+    wait_cycles(64 * 16 * FrameCycles);
+    sched_random = 1'b0;
+    messages = 0;
+    telling = 0;
+    for (int i = log_mark; i < popped.size(); i++) begin
+      if (popped[i].bytes[0] != 8'h02) continue;
+      messages++;
+      frame = {popped[i].bytes[2], popped[i].bytes[3]};
+      expect_true(popped[i].length == 5'(StatusBytes) && popped[i].bytes[7] == 8'h00, $sformatf(
+                  "status message of %0d bytes %h", popped[i].length, popped[i].bytes));
+      if (!after_trace.exists(frame) || !after_trace.exists((frame + 65535) % 65536)) begin
+        report($sformatf("no schedule state recorded for frame %0d", frame));
+        continue;
+      end
+      s = after_trace[frame];
+      previous = after_trace[(frame+65535)%65536];
+      flags = popped[i].bytes[4];
+      expect_true(flags[7:2] == {3'b000, s.pending && s.pending_code == KK_CODE_FEC8, s.pending,
+                                 s.code == KK_CODE_FEC8}, $sformatf(
+                  "status flags %b of frame %0d, code state %p", flags, frame, s));
+      expect_true({popped[i].bytes[5], popped[i].bytes[6]} == up_switch_value(s), $sformatf(
+                  "status switch frame %h of frame %0d, expected %h", {popped[i].bytes[5],
+                                                                       popped[i].bytes[6]},
+                  frame, up_switch_value(s)));
+      telling += int'(up_code_value(1'b0, s) != up_code_value(1'b0, previous) ||
+                      up_switch_value(s) != up_switch_value(previous));
+    end
+    expect_true(messages >= 12, $sformatf("%0d status messages", messages));
+    expect_true(telling >= 6, $sformatf("%0d messages told the two states apart", telling));
     write_register(AddrInterval, 16'd1024);
     end_test();
   endtask
@@ -2395,7 +2651,11 @@ module tb_control;
       if (chance(1, 40)) begin
         glitch_net = int'(below(3));
       end
+      if (chance(1, 100)) begin
+        sched_random = !sched_random;
+      end
     end
+    sched_random = 1'b0;
     pop_enable  = 1'b1;
     pop_anytime = 1'b0;
     drain();
@@ -2426,6 +2686,7 @@ module tb_control;
     test_crc_reference();
     test_first_access();
     test_round_trip();
+    test_code_registers();
     test_unknown_address();
     test_same_sequence();
     test_retry_replays();
@@ -2440,6 +2701,8 @@ module tb_control;
     test_status_messages(16'd10, 64);
     test_status_messages(16'd100, 100);
     test_shadow_timing();
+    test_enable_cycle_read();
+    test_status_code_flags();
     test_counter_saturation();
     test_bunch_counter();
     test_fast_commands();
