@@ -14,6 +14,8 @@
 #define KK_FEL_SCHED_STATUS          0x0008u
 #define KK_FEL_DL_STATUS             0x0009u
 #define KK_FEL_SEU_STATUS            0x000Au
+#define KK_FEL_UP_CODE               0x000Bu
+#define KK_FEL_UP_SWITCH             0x000Cu
 #define KK_FEL_COUNTER_BASE          0x0010u
 #define KK_FEL_SEU_BASE              0x0020u
 #define KK_FEL_CHANNEL_BASE          0x0100u
@@ -21,7 +23,7 @@
 
 /* reset values */
 #define KK_FEL_ID_VALUE              0x4B46u
-#define KK_FEL_VERSION_VALUE         0x0100u
+#define KK_FEL_VERSION_VALUE         0x0101u
 #define KK_FEL_CONTROL_RESET         0x0000u
 #define KK_FEL_UP_MODE_RESET         0x0000u
 #define KK_FEL_STATUS_INTERVAL_RESET 1024u
@@ -29,6 +31,8 @@
 #define KK_FEL_SCHED_STATUS_RESET    0x0000u
 #define KK_FEL_DL_STATUS_RESET       0x0000u
 #define KK_FEL_SEU_STATUS_RESET      0x0000u
+#define KK_FEL_UP_CODE_RESET         0x0000u
+#define KK_FEL_UP_SWITCH_RESET       0x0000u
 #define KK_FEL_COUNTER_RESET         0x0000u
 #define KK_FEL_COUNTER_MAX           0xFFFFu
 
@@ -82,6 +86,22 @@
 /* SEU_STATUS */
 #define KK_FEL_SEU_STATUS_ALARM_SHIFT 0u
 #define KK_FEL_SEU_STATUS_ALARM       0x0001u
+
+/* UP_CODE, bit 0 read-write, bits 8 to 10 read-only */
+#define KK_FEL_UP_CODE_STANDARD           0u
+#define KK_FEL_UP_CODE_FEC8               1u
+#define KK_FEL_UP_CODE_REQUESTED_SHIFT    0u
+#define KK_FEL_UP_CODE_REQUESTED          0x0001u
+#define KK_FEL_UP_CODE_IN_FORCE_SHIFT     8u
+#define KK_FEL_UP_CODE_IN_FORCE           0x0100u
+#define KK_FEL_UP_CODE_PENDING_SHIFT      9u
+#define KK_FEL_UP_CODE_PENDING            0x0200u
+#define KK_FEL_UP_CODE_PENDING_CODE_SHIFT 10u
+#define KK_FEL_UP_CODE_PENDING_CODE       0x0400u
+#define KK_FEL_UP_CODE_LEAD_FRAMES        16u
+
+/* UP_SWITCH, switch frame of the pending change */
+#define KK_FEL_UP_SWITCH_MASK 0xFFFFu
 
 /* global counters, offsets from KK_FEL_COUNTER_BASE */
 #define KK_FEL_CNT_DL_CORRECTED     0u
@@ -167,12 +187,21 @@
 #define KK_FEL_MSG_REPLY          0x01u
 #define KK_FEL_MSG_STATUS         0x02u
 #define KK_FEL_MSG_DAMAGED        0x00u
+#define KK_FEL_MSG_ANNOUNCE       0x03u
 #define KK_FEL_MSG_REPLY_BYTES    8u
-#define KK_FEL_MSG_STATUS_BYTES   5u
+#define KK_FEL_MSG_STATUS_BYTES   7u
+#define KK_FEL_MSG_ANNOUNCE_BYTES 6u
+#define KK_FEL_MSG_DAMAGED_BYTES  8u
+#define KK_FEL_PRIO_QUEUE_DEPTH   6u
 #define KK_FEL_REPLY_OK           0x00u
 #define KK_FEL_REPLY_BAD_ADDRESS  0x01u
-#define KK_FEL_STATUS_FLAG_LOCKED 0x01u
-#define KK_FEL_STATUS_FLAG_ALARM  0x02u
+
+/* status message flags, byte 4 */
+#define KK_FEL_STATUS_FLAG_LOCKED       0x01u
+#define KK_FEL_STATUS_FLAG_ALARM        0x02u
+#define KK_FEL_STATUS_FLAG_FEC8         0x04u
+#define KK_FEL_STATUS_FLAG_PENDING      0x08u
+#define KK_FEL_STATUS_FLAG_PENDING_FEC8 0x10u
 
 /* uplink frame and record stream */
 #define KK_FEL_UP_HEADER              0xF628u
