@@ -334,7 +334,7 @@ module kk_fel_top
       .status_interval_i(reg2hw.status_interval),
       .dl_locked_i      (dl_locked_o),
       .seu_alarm_i      (seu_alarm_o),
-      .code_state_i     (hw2reg.code_state),
+      .code_state_i     (code_state),
       .crc_error_o      (sc_crc_error),
       .abort_o          (sc_abort),
       .duplicate_o      (sc_duplicate),
