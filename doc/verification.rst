@@ -156,8 +156,11 @@ Unit testbenches
        the PRBS check after a gap
    * - ``control``
      - fast-command unit, agent, register file, monitor
-     - request round trips, duplicates and replay, aborts, CRC errors, queue
-       full, status timing, counters, bunch counter, the alarm cycle by cycle
+     - request round trips, duplicates and replay, aborts, CRC errors, six
+       queue entries and a full queue, status timing, ``UP_CODE`` and
+       ``UP_SWITCH`` through a change to FEC8 and back and in the cycle of an
+       enable, the code flags and switch frame of status messages against a
+       stand-in code schedule, counters, bunch counter, the alarm cycle by cycle
        and every ``SEU_*`` counter after upsets of the monitor, register file,
        agent SEC-DED words and one reset net, the wrap of the status
        sequence and frame numbers, and double-bit errors in priority-queue

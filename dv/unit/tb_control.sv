@@ -1,8 +1,11 @@
 `include "tb_common.svh"
 
 `define TB_CHECK(COND, TEXT) \
-  if (!(COND)) begin \
-    report(TEXT); \
+  begin \
+    checks++; \
+    if (!(COND)) begin \
+      report(TEXT); \
+    end \
   end
 
 // the reference model mixes int, longint and bus widths on purpose, its per-cycle process
@@ -348,6 +351,7 @@ module tb_control;
   longint unsigned cycle = 0;
   longint unsigned total_cycles = 0;
   int errors = 0;
+  longint unsigned checks = 0;
   int tests_passed = 0;
   int tests_failed = 0;
   int test_errors_at_start = 0;
@@ -376,6 +380,7 @@ module tb_control;
   endtask
 
   task automatic expect_true(bit condition, string text);
+    checks++;
     if (!condition) begin
       report(text);
     end
@@ -2721,6 +2726,7 @@ module tb_control;
         "cycles %0d, requests executed %0d, duplicates %0d, aborts %0d, CRC errors %0d, lost %0d",
         total_cycles, access_cycle.size(), stat_total[2], stat_total[1], stat_total[0],
         stat_total[3]);
+    $display("%0d checks, %0d failed", checks, errors);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
