@@ -41,15 +41,6 @@ Missing features and unfinished checks
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
-   * - Run-time FEC8 code, partly wired
-     - The code schedule and the frame builder follow the FEC8 code, but the
-       encoder has no payload code input yet, so the builder's payload code is
-       left unconnected and every frame is still encoded in the standard code.
-       The register file neither holds ``UP_CODE`` (its requested code reads
-       as standard) nor reads the code state, and the agent does not yet put
-       the code state into status messages. ``make lint`` reports the unused
-       payload code in the top and the unused code state bits of the register
-       file until these land.
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase

@@ -241,7 +241,7 @@ module kk_fel_top
       .frame_en_i     (frame_en),
       .payload_i      (payload),
       .payload_valid_i(payload_valid),
-      .payload_code_i (KK_CODE_STANDARD),
+      .payload_code_i (payload_code),
       .up_data_o      (up_data_o),
       .up_frame_o     (up_frame_o),
       .mismatch_o     (encoder_mismatch)
