@@ -375,6 +375,7 @@ package kk_pkg;
     logic           ready;
     logic           cut;
     logic           flag;
+    logic           starts;
     logic [2:0]     age;
     kk_ch_t         channel;
     kk_bptr_t       start;

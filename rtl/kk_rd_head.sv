@@ -10,6 +10,8 @@ module kk_rd_head
     input  kk_rd_burst_t         head_i,
     input  kk_rd_burst_t         next_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 head_due_i,
+    input  logic                 next_due_i,
     output kk_ring_index_t [2:0] ring_index_o,
     input  kk_word_t       [2:0] ring_data_i,
     input  logic           [2:0] ring_error_i,
@@ -19,6 +21,9 @@ module kk_rd_head
     output logic                 loaded_o,
     output logic                 release_o,
     output logic                 ring_error_o,
+    output logic                 damage_o,
+    output logic                 due_taken_o,
+    output kk_ch_t               due_channel_o,
     output logic                 mismatch_o
 );
 
@@ -29,6 +34,7 @@ module kk_rd_head
     logic           loaded;
     logic           marker;
     logic           damaged;
+    logic           forced;
     kk_word_t       current;
     kk_word_t       upcoming;
     logic [2:0]     offset;
@@ -98,13 +104,16 @@ module kk_rd_head
   assign release_o = head_valid && rec_pull_i.done &&
       (window_q.marker || !head_i.cut && !window_q.damaged && !damage_q);
   assign loaded_o = window_q.loaded;
+  assign damage_o = damage_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic window_t load_window(kk_rd_burst_t burst, kk_word_t first, kk_word_t second);
+  function automatic window_t load_window(kk_rd_burst_t burst, logic due, kk_word_t first,
+                                          kk_word_t second);
     window_t window;
     window.loaded = 1'b1;
     window.marker = burst.cut && burst.cut_length == '0;
     window.damaged = 1'b0;
+    window.forced = due && burst.starts;
     window.current = first;
     window.upcoming = second;
     window.offset = window.marker ? '0 : burst.start[2:0];
@@ -133,20 +142,23 @@ module kk_rd_head
     logic [3:0] moved;
     window_d = window_q;
     ring_take = '0;
+    due_taken_o = 1'b0;
     moved = 4'(window_q.offset) + 4'(rec_pull_i.take);
     if (!window_q.loaded) begin
       if (head_i.held && head_i.staged) begin
-        window_d = load_window(head_i, ring_data_i[0], ring_data_i[1]);
+        window_d = load_window(head_i, head_due_i, ring_data_i[0], ring_data_i[1]);
         ring_take[0] = carries(head_i, kk_ring_index_t'(0));
         ring_take[1] = carries(head_i, kk_ring_index_t'(1));
+        due_taken_o = window_d.forced;
       end
     end else if (head_valid && rec_pull_i.done) begin
       if (release_o) begin
         window_d.loaded = 1'b0;
         if (next_i.held && next_i.staged) begin
-          window_d = load_window(next_i, ring_data_i[0], ring_data_i[1]);
+          window_d = load_window(next_i, next_due_i, ring_data_i[0], ring_data_i[1]);
           ring_take[0] = carries(next_i, kk_ring_index_t'(0));
           ring_take[1] = carries(next_i, kk_ring_index_t'(1));
+          due_taken_o = window_d.forced;
         end
       end else begin
         window_d.marker = 1'b1;
@@ -166,10 +178,13 @@ module kk_rd_head
     window_d.damaged = window_d.damaged || damage_q;
 
     if (core_clear_i) begin
-      window_d  = '0;
-      ring_take = '0;
+      window_d    = '0;
+      ring_take   = '0;
+      due_taken_o = 1'b0;
     end
   end
+
+  assign due_channel_o = loading.channel;
 
   assign ring_error_d = |(ring_take & ring_error_i);
   assign damage_d = |(ring_take & ring_double_i);
@@ -193,7 +208,7 @@ module kk_rd_head
         valid: head_valid,
         kind: window_q.marker ? KK_REC_MARKER : KK_REC_DATA,
         channel: head_i.channel,
-        start_flag: !window_q.marker && head_i.flag,
+        start_flag: !window_q.marker && (head_i.flag || window_q.forced),
         start_offset: window_q.marker ? '0 : head_i.pkt_left,
         length: record_length,
         bytes: pair[2*KK_WORD_W-1-8*window_q.offset-:32]
@@ -237,6 +252,10 @@ module kk_rd_head
   a_damage_in_record :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       !window_q.damaged && window_d.damaged |-> window_d.loaded && !window_q.marker);
+
+  a_forced_start :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      head_valid && window_q.forced |-> head_i.starts);
 
   a_window_in_burst :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

@@ -18,6 +18,7 @@ module kk_rd_stage
     input  logic         [             7:0] grant_burst_i,
     input  logic         [             7:0] grant_pkt_left_i,
     input  logic         [             2:0] grant_since_flag_i,
+    input  logic         [CFG.channels-1:0] channel_clear_i,
     output logic                            room_o,
     output logic         [CFG.channels-1:0] staging_o,
     output logic         [CFG.channels-1:0] holding_o,
@@ -83,22 +84,24 @@ module kk_rd_stage
     return channel_mask_t'(1) << channel;
   endfunction
 
-  kk_rd_burst_t [BURSTS-1:0] burst_q;
-  kk_rd_burst_t [BURSTS-1:0] burst_d;
-  queue_t                    queue_q;
-  queue_t                    queue_d;
-  ring_t                     ring_q;
-  ring_t                     ring_d;
-  engine_t                   engine_q;
-  engine_t                   engine_d;
-  kk_rd_req_t                request_q;
-  kk_rd_req_t                request_d;
-  tag_t         [       3:0] tag_q;
-  tag_t         [       3:0] tag_d;
+  kk_rd_burst_t  [BURSTS-1:0] burst_q;
+  kk_rd_burst_t  [BURSTS-1:0] burst_d;
+  queue_t                     queue_q;
+  queue_t                     queue_d;
+  ring_t                      ring_q;
+  ring_t                      ring_d;
+  engine_t                    engine_q;
+  engine_t                    engine_d;
+  kk_rd_req_t                 request_q;
+  kk_rd_req_t                 request_d;
+  tag_t          [       3:0] tag_q;
+  tag_t          [       3:0] tag_d;
+  channel_mask_t              flag_due_q;
+  channel_mask_t              flag_due_d;
 
-  logic         [BURSTS-1:0] burst_mismatch;
-  logic         [       6:0] misc_mismatch;
-  logic                      ring_error_taken;
+  logic          [BURSTS-1:0] burst_mismatch;
+  logic          [       7:0] misc_mismatch;
+  logic                       ring_error_taken;
 
   // voted state
   for (genvar b = 0; b < BURSTS; b++) begin : g_burst
@@ -161,6 +164,16 @@ module kk_rd_stage
       .d_i       (tag_d),
       .q_o       (tag_q),
       .mismatch_o(misc_mismatch[4])
+  );
+
+  kk_tmr_reg #(
+      .T(channel_mask_t)
+  ) u_flag_due (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (flag_due_d),
+      .q_o       (flag_due_q),
+      .mismatch_o(misc_mismatch[7])
   );
 
   // ring words read with an error count as disagreements
@@ -230,12 +243,18 @@ module kk_rd_stage
   assign rd_req_o = request_q;
 
   // ring words and record head
-  kk_ring_index_t [2:0] ring_index;
-  kk_word_t       [2:0] ring_data;
-  logic           [2:0] ring_error;
-  logic           [2:0] ring_double;
-  logic                 head_loaded;
-  logic                 release_head;
+  kk_ring_index_t  [2:0] ring_index;
+  kk_word_t        [2:0] ring_data;
+  logic            [2:0] ring_error;
+  logic            [2:0] ring_double;
+  logic                  head_loaded;
+  logic                  release_head;
+  logic                  damage_found;
+  logic                  due_taken;
+  kk_ch_t                due_channel;
+  kk_queue_index_t       next;
+
+  assign next = head + kk_queue_index_t'(1);
 
   kk_rd_ring #(
       .READS(3)
@@ -257,7 +276,9 @@ module kk_rd_stage
       .frame_en_i   (frame_en_i),
       .core_clear_i (core_clear_i),
       .head_i       (burst_q[head]),
-      .next_i       (burst_q[head+kk_queue_index_t'(1)]),
+      .next_i       (burst_q[next]),
+      .head_due_i   (|(flag_due_q & channel_bit(burst_q[head].channel))),
+      .next_due_i   (|(flag_due_q & channel_bit(burst_q[next].channel))),
       .ring_index_o (ring_index),
       .ring_data_i  (ring_data),
       .ring_error_i (ring_error),
@@ -267,8 +288,28 @@ module kk_rd_stage
       .loaded_o     (head_loaded),
       .release_o    (release_head),
       .ring_error_o (ring_error_taken),
+      .damage_o     (damage_found),
+      .due_taken_o  (due_taken),
+      .due_channel_o(due_channel),
       .mismatch_o   (misc_mismatch[5])
   );
+
+  // flag-due channels
+  // The damaged record is still the head in the cycle after its word is read, so that cycle sets
+  // the head's channel. The set lands a cycle after the damage is found, which no load of the
+  // channel can see, because its next record loads only after the damaged burst is released.
+  always_comb begin
+    flag_due_d = flag_due_q & ~channel_clear_i;
+    if (due_taken) begin
+      flag_due_d &= ~channel_bit(due_channel);
+    end
+    if (damage_found) begin
+      flag_due_d |= channel_bit(burst_q[head].channel);
+    end
+    if (core_clear_i) begin
+      flag_due_d = '0;
+    end
+  end
 
   // packet starts
   logic       scan_done;
@@ -322,6 +363,7 @@ module kk_rd_stage
       // registered a cycle after the grant or the cut to keep these adders off the enable paths
       burst_d[b].finish = burst_q[b].start + kk_bptr_t'(burst_q[b].length);
       burst_d[b].dropped = burst_q[b].commit - burst_q[b].start - kk_bptr_t'(burst_q[b].cut_length);
+      burst_d[b].starts = burst_q[b].pkt_left < kept;
       burst_d[b].flag = burst_q[b].since_flag == SINCE_MAX && burst_q[b].pkt_left < kept;
 
       // staging completes at the fifth enable after the grant
@@ -359,6 +401,7 @@ module kk_rd_stage
           ready: 1'b0,
           cut: 1'b0,
           flag: 1'b0,
+          starts: 1'b0,
           age: '0,
           channel: grant_channel_i,
           start: grant_start_i,
@@ -466,6 +509,10 @@ module kk_rd_stage
   a_ring_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_vote_ni)
       used <= kk_ring_ptr_t'(KK_RING_WORDS) && waiting <= used);
+
+  a_flag_due_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_ni)
+      damage_found |-> burst_q[head].held && int'(burst_q[head].channel) < CFG.channels);
 
   a_empty_ring :
   assert property (@(posedge clk_i) disable iff (!rst_vote_ni) queue_q.count == '0 |-> used == '0);

@@ -42,6 +42,11 @@ module kk_readout
   logic     [             7:0] grant_burst;
   logic     [             7:0] grant_pkt_left;
   logic     [             2:0] grant_since_flag;
+  logic     [CFG.channels-1:0] channel_clear;
+
+  for (genvar c = 0; c < CFG.channels; c++) begin : g_clear
+    assign channel_clear[c] = ingest_o[c].clear;
+  end
 
   kk_rd_sched #(
       .CFG(CFG)
@@ -94,6 +99,7 @@ module kk_readout
       .grant_burst_i     (grant_burst),
       .grant_pkt_left_i  (grant_pkt_left),
       .grant_since_flag_i(grant_since_flag),
+      .channel_clear_i   (channel_clear),
       .room_o            (room),
       .staging_o         (staging),
       .holding_o         (holding),
