@@ -43,6 +43,8 @@ module tb_readout;
     bit        damaged;
     int        kept;
     bit        flag;
+    bit        decided;
+    bit        forced;
     bit [15:0] dropped;
     bit [15:0] next_read;
     int        next_pkt_left;
@@ -154,6 +156,7 @@ module tb_readout;
   bit                  m_reset_request     [     N];
   bit                  m_reset_pending     [     N];
   bit                  m_marker_valid      [     N];
+  bit                  m_flag_due          [     N];
   bit           [15:0] m_marker_dropped    [     N];
   int                  m_burst             [     N];
   int                  m_count             [     N];
@@ -177,6 +180,9 @@ module tb_readout;
   longint              last_grant_cycle    [     N];
   int                  markers_ded;
   int                  markers_ring;
+  int                  due_taken;
+  int                  forced_flags;
+  bit           [15:0] forced_starts       [     $];
   int                  markers_reset       [     N];
   int                  core_clears;
   int                  event_pulses        [     N];
@@ -357,6 +363,7 @@ module tb_readout;
       m_reset_pending[c] = 1'b0;
       m_marker_valid[c] = 1'b0;
       m_marker_dropped[c] = '0;
+      m_flag_due[c] = 1'b0;
       m_burst[c] = 128;
       m_count[c] = 1;
       m_events[c] = 0;
@@ -427,6 +434,8 @@ module tb_readout;
       end
     end
     slot.flag = slot.since_flag == 7 && slot.pkt_left < slot.kept;
+    slot.decided = 1'b0;
+    slot.forced = 1'b0;
     slot.dropped = slot.commit - (slot.start + 16'(slot.kept));
     if (slot.cut) begin
       slot.next_read = slot.commit;
@@ -514,6 +523,7 @@ module tb_readout;
         m_reset_request[c] = 1'b0;
         m_reset_pending[c] = 1'b0;
         m_marker_valid[c] = 1'b0;
+        m_flag_due[c] = 1'b0;
         clear_ingest(c);
       end
       m_slots.delete();
@@ -546,6 +556,7 @@ module tb_readout;
         m_commit[c] = '0;
         m_pkt_left[c] = 0;
         m_since_flag[c] = 7;
+        m_flag_due[c] = 1'b0;
         m_pending[c] = 1'b0;
         request[c] = 1'b0;
         clear_ingest(c);
@@ -663,8 +674,27 @@ module tb_readout;
     return stream[m_slots[0].channel][m_slots[0].start+16'(index)];
   endfunction
 
+  // A data record of a flag-due channel with a packet start in its kept bytes carries the start
+  // flag. Nothing changes the channel's flag-due state between the release of the burst ahead and
+  // the load, so the choice is made at whichever of the two the model meets first.
+  task automatic decide_flag(int slot);
+    int channel;
+    if (m_slots[slot].decided) return;
+    channel = m_slots[slot].channel;
+    m_slots[slot].decided = 1'b1;
+    if (m_flag_due[channel] && m_slots[slot].pkt_left < m_slots[slot].kept) begin
+      m_slots[slot].forced = 1'b1;
+      m_flag_due[channel]  = 1'b0;
+      due_taken++;
+    end
+  endtask
+
+  function automatic bit head_flag();
+    return !head_is_marker() && (m_slots[0].flag || m_slots[0].forced);
+  endfunction
+
   function automatic int header_bytes();
-    return head_is_marker() ? 3 : (m_slots[0].flag ? 4 : 3);
+    return head_flag() ? 4 : 3;
   endfunction
 
   // fake framer: checks the head and pulls bytes
@@ -678,6 +708,7 @@ module tb_readout;
     pull_done = 1'b0;
     core_now  = frame_en && m_core_request;
     expected  = head_ready();
+    if (expected) decide_flag(0);
 
     if (frame_en) begin
       budget = (budget + PAYLOAD_BYTES > PAYLOAD_BYTES) ? PAYLOAD_BYTES : budget + PAYLOAD_BYTES;
@@ -697,7 +728,7 @@ module tb_readout;
       kind = head_is_marker() ? KK_REC_MARKER : KK_REC_DATA;
       if (rec_head.kind !== kind || int'(rec_head.channel) != m_slots[0].channel ||
           int'(rec_head.length) != head_length() ||
-          rec_head.start_flag !== (!head_is_marker() && m_slots[0].flag) ||
+          rec_head.start_flag !== head_flag() ||
           (rec_head.start_flag && int'(rec_head.start_offset) != m_slots[0].pkt_left)) begin
         fail($sformatf(
              "record head kind %0d channel %0d length %0d flag %0b offset %0d, expected %0d %0d %0d %0b %0d",
@@ -709,7 +740,7 @@ module tb_readout;
              kind,
              m_slots[0].channel,
              head_length(),
-             !head_is_marker() && m_slots[0].flag,
+             head_flag(),
              m_slots[0].pkt_left
              ));
       end
@@ -759,6 +790,10 @@ module tb_readout;
       end
       in_record = 1'b1;
       taken = 0;
+      if (head_flag() && !m_slots[0].flag) begin
+        forced_flags++;
+        forced_starts.push_back(m_slots[0].start);
+      end
     end
 
     // payload bytes
@@ -792,7 +827,10 @@ module tb_readout;
     carries = m_slots[slot].kept > 0 && 8 * word < int'(m_slots[slot].start[2:0]) + m_slots[slot].kept;
     if (ring_double.exists(index) && !carries) double_reads_past++;
     if (!ring_flipped.exists(index) || !carries) return;
-    if (ring_double.exists(index)) m_slots[slot].damaged = 1'b1;
+    if (ring_double.exists(index)) begin
+      m_slots[slot].damaged = 1'b1;
+      m_flag_due[m_slots[slot].channel] = 1'b1;
+    end
     ring_flipped.delete(index);
     ring_double.delete(index);
     if (ring_pulses_due.size() == 0 || ring_pulses_due[$] != cycle + 1) begin
@@ -802,6 +840,9 @@ module tb_readout;
 
   task automatic note_ring_reads(int previous, int take, bit done);
     int position;
+    if (done && (head_is_marker() || !marker_follows(m_slots[0])) && m_slots.size() > 1) begin
+      decide_flag(1);
+    end
     if (!ring_watch) return;
 
     // a release loads the next burst's first two words
@@ -1180,6 +1221,9 @@ module tb_readout;
     idle_slot_enables = 0;
     markers_ded = 0;
     markers_ring = 0;
+    due_taken = 0;
+    forced_flags = 0;
+    forced_starts.delete();
     core_clears = 0;
     min_stage_slack = 1000;
     ring_watch = 1'b0;
@@ -2052,7 +2096,314 @@ module tb_readout;
     drain();
   endtask
 
-  localparam int DIRECTED_CASES = 21;
+  // flag-due state of a channel, in the model and in the staging unit
+  task automatic check_flag_due(int channel, bit expected, string when);
+    if (m_flag_due[channel] != expected || dut.u_stage.flag_due_q[channel] !== expected) begin
+      fail($sformatf(
+           "channel %0d flag-due %0b in the model and %0b in the design %s, expected %0b",
+           channel,
+           m_flag_due[channel],
+           dut.u_stage.flag_due_q[channel],
+           when,
+           expected
+           ));
+    end
+  endtask
+
+  // hold the given number of ready bursts behind a paused framer
+  task automatic hold_ready(int count, output bit ok);
+    int wait_cycles;
+    pause_until = cycle + 60 * FRAME;
+    wait_cycles = 0;
+    while (!(m_slots.size() >= count && m_slots[count-1].ready_cycle <= cycle) &&
+           wait_cycles < 40 * FRAME) begin
+      step();
+      wait_cycles++;
+    end
+    ok = m_slots.size() >= count && m_slots[count-1].ready_cycle <= cycle && cycle < pause_until;
+    if (!ok) fail($sformatf("%0d ready bursts not held behind the paused framer", count));
+  endtask
+
+  task automatic clear_marker_counts();
+    markers_ring = 0;
+    markers_ded  = 0;
+    ring_pulses_due.delete();
+    ring_pulses_seen.delete();
+  endtask
+
+  task automatic bad_word(int channel, int word);
+    poisoned[channel][word] = 1'b1;
+    region_bad[channel][word%REGION_WORDS] = 1'b1;
+  endtask
+
+  task automatic check_flags(int taken, int forced, bit [15:0] first_start = '0);
+    if (due_taken != taken || forced_flags != forced ||
+        forced != 0 && forced_starts[0] != first_start) begin
+      fail($sformatf(
+           "%0d flag-due loads and %0d forced flags (first at %p), expected %0d and %0d at %0d",
+           due_taken,
+           forced_flags,
+           forced_starts,
+           taken,
+           forced,
+           first_start
+           ));
+    end
+  endtask
+
+  // Channel 1 is damaged in its first record. Its second record holds no packet start and keeps
+  // the channel flag-due, its third carries the forced flag at since_flag 1 and its fourth none.
+  // Channel 2's records in between are not affected.
+  task automatic case_damage_flag();
+    bit ok;
+    start_case(35);
+    for (int c = 0; c < N; c++) enable[c] = 1'b0;
+    set_config(1, 32, 1);
+    set_config(2, 32, 1);
+    add_packet(1, 10);
+    add_packet(1, 60);
+    add_packet(1, 40);
+    add_packet(1, 30);
+    add_packet(1, 20);
+    repeat (6) add_packet(2, 9);
+    enable[1] = 1'b1;
+    enable[2] = 1'b1;
+    hold_ready(8, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (m_slots[0].channel != 1 || m_slots[0].start != 0 || m_slots[2].start != 32 ||
+        m_slots[2].pkt_left != 40 || m_slots[4].start != 64 || m_slots[4].since_flag != 1) begin
+      fail("damage flag setup gave other bursts than planned");
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 70);
+    release_bursts(1, 0, 1);
+    check_flags(1, 1, 16'd64);
+    check_flag_due(1, 1'b0, "after the forced flag");
+
+    // later records keep the normal rule
+    repeat (12) add_packet(1, 14);
+    drain();
+    check_flags(1, 1, 16'd64);
+  endtask
+
+  // Channel 4's second record takes the forced flag at its load and is damaged in word 0 read at
+  // that load, so the channel stays flag-due and its third record is forced as well.
+  task automatic case_damage_load();
+    bit ok;
+    start_case(39);
+    for (int c = 0; c < N; c++) enable[c] = c == 4;
+    set_config(4, 32, 1);
+    repeat (11) add_packet(4, 9);
+    hold_ready(4, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (m_slots[1].start != 32 || m_slots[1].since_flag != 0 || m_slots[2].since_flag != 1) begin
+      fail("damage load setup gave other bursts than planned");
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 70);
+    flip_ring(m_slots[1], 0, 65, 68);
+    release_bursts(2, 0, 2);
+    check_flags(2, 2, 16'd32);
+    if (forced_starts.size() != 2 || forced_starts[1] != 16'd64) begin
+      fail($sformatf("forced flags at %p, expected at 32 and 64", forced_starts));
+    end
+    check_flag_due(4, 1'b0, "after the third record");
+    drain();
+  endtask
+
+  // a damage of channel 3 at every since_flag: the record after it carries the flag, forced
+  // unless its since_flag is 7
+  task automatic case_damage_since_flag();
+    bit ok;
+    for (int since = 0; since < 8; since++) begin
+      int damaged;
+      damaged = (since == 7) ? 0 : since + 1;
+      start_case(36 + since);
+      for (int c = 0; c < N; c++) enable[c] = c == 3;
+      set_config(3, 32, 1);
+      repeat ((32 * (damaged + 3) + 9) / 10) add_packet(3, 9);
+      hold_ready(damaged + 1, ok);
+      if (!ok) break;
+      if (m_slots[damaged].since_flag != since) begin
+        fail($sformatf(
+             "damaged burst at since_flag %0d, expected %0d", m_slots[damaged].since_flag, since));
+      end
+
+      ring_watch = 1'b1;
+      flip_ring(m_slots[damaged], 2, 65, 71);
+      pause_until = 0;
+      for (int i = 0; i < 40 * FRAME && (m_slots.size() != 0 || commit[3] != m_read[3]); i++) begin
+        step();
+      end
+      step();
+      if (markers_ring != 1) fail($sformatf("%0d ring markers, expected 1", markers_ring));
+      check_ring_pulses();
+      check_flags(1, (damaged == 7) ? 0 : 1, 16'(32 * (damaged + 1)));
+      ring_watch = 1'b0;
+      ring_flipped.delete();
+      ring_double.delete();
+      drain();
+    end
+  endtask
+
+  // Channel 5's first record is cut by a bank error at word 4 and damaged at word 2, which gives
+  // one marker of reason 0x04, and its next record carries the flag from since_flag 7. Channel
+  // 6's record after its damaged one is cut at word 2, before its first packet start, so it
+  // carries no flag and the channel stays flag-due until its next record.
+  task automatic case_damage_cut_flag();
+    bit ok;
+    start_case(37);
+    for (int c = 0; c < N; c++) enable[c] = 1'b0;
+    set_config(5, 64, 1);
+    add_packet(5, 30);
+    add_packet(5, 40);
+    add_packet(5, 20);
+    bad_word(5, 4);
+    enable[5] = 1'b1;
+    hold_ready(1, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (!m_slots[0].cut || m_slots[0].kept != 32) fail("channel 5 cut other than planned");
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 66, 69);
+    release_bursts(1, 0, 1);
+    check_flag_due(5, 1'b1, "after a cut and damaged record");
+    repeat (10) add_packet(5, 9);
+    drain();
+    check_flags(1, 0);
+    check_flag_due(5, 1'b0, "after the next record");
+
+    enable[5] = 1'b0;
+    clear_marker_counts();
+    set_config(6, 64, 1);
+    add_packet(6, 10);
+    add_packet(6, 80);
+    add_packet(6, 20);
+    add_packet(6, 30);
+    bad_word(6, 10);
+    enable[6] = 1'b1;
+    hold_ready(2, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (m_slots[1].cut != 1'b1 || m_slots[1].kept != 16 || m_slots[1].pkt_left != 28) begin
+      fail("channel 6 cut other than planned");
+    end
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 67);
+    release_bursts(1, 1, 1);
+    check_flag_due(6, 1'b1, "after a cut record without a packet start");
+    repeat (10) add_packet(6, 9);
+    drain();
+    check_flags(2, 0);
+    check_flag_due(6, 1'b0, "after the next record");
+  endtask
+
+  // a damaged record, then a channel reset, an uplink core reset or rst_ni while the channel is
+  // flag-due
+  task automatic damage_one(int channel, output bit ok);
+    clear_marker_counts();
+    for (int c = 0; c < N; c++) enable[c] = c == channel;
+    set_config(channel, 32, 1);
+    repeat (4) add_packet(channel, 7);
+    hold_ready(1, ok);
+    if (!ok) return;
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 71);
+    release_bursts(1, 0, 1);
+    check_flag_due(channel, 1'b1, "after a damaged record");
+  endtask
+
+  task automatic case_damage_flag_reset();
+    bit ok;
+    start_case(38);
+    damage_one(9, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    pulse_reset[9] = 1'b1;
+    step();
+    run_to_enable();
+    step();
+    if (markers_reset[9] != 1) fail("channel 9 not cleared");
+    check_flag_due(9, 1'b0, "after a channel reset");
+    repeat (10) add_packet(9, 9);
+    drain();
+    check_flags(0, 0);
+
+    damage_one(10, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    pulse_core = 1'b1;
+    step();
+    run_to_enable();
+    step();
+    if (core_clears != 1) fail("no uplink core reset");
+    check_flag_due(10, 1'b0, "after an uplink core reset");
+    repeat (10) add_packet(10, 9);
+    drain();
+    check_flags(0, 0);
+
+    // Channel 12's record starts two cycles before the enable of a core reset, so its damaged
+    // word 2 is read by the second take in the cycle before that enable.
+    clear_marker_counts();
+    for (int c = 0; c < N; c++) enable[c] = c == 12;
+    set_config(12, 32, 1);
+    repeat (4) add_packet(12, 7);
+    hold_ready(1, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 71);
+    run_to_enable();
+    step();
+    pulse_core  = 1'b1;
+    pause_until = cycle + longint'(FRAME - 3);
+    step();
+    run_to_enable();
+    step();
+    if (core_clears != 2 || ring_pulses_due.size() != 1 || ring_pulses_due[0] != cycle - 1) begin
+      fail("damaged word of channel 12 not read in the cycle before the core reset");
+    end
+    check_ring_pulses();
+    check_flag_due(12, 1'b0, "after a core reset at the cycle after a damage");
+    ring_watch = 1'b0;
+    ring_flipped.delete();
+    ring_double.delete();
+    repeat (10) add_packet(12, 9);
+    drain();
+    check_flags(0, 0);
+
+    damage_one(11, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    apply_reset(3);
+    step();
+    check_flag_due(11, 1'b0, "after rst_ni");
+    repeat (10) add_packet(11, 9);
+    drain();
+    check_flags(0, 0);
+  endtask
+
+  localparam int DIRECTED_CASES = 26;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -2074,7 +2425,12 @@ module tb_readout;
       "ring_upset",
       "ring_damage",
       "ring_damage_cut",
-      "ring_damage_reset"
+      "ring_damage_reset",
+      "damage_flag",
+      "damage_since_flag",
+      "damage_cut_flag",
+      "damage_flag_reset",
+      "damage_load"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -2103,6 +2459,11 @@ module tb_readout;
       18: case_ring_damage();
       19: case_ring_damage_cut();
       20: case_ring_damage_reset();
+      21: case_damage_flag();
+      22: case_damage_since_flag();
+      23: case_damage_cut_flag();
+      24: case_damage_flag_reset();
+      25: case_damage_load();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
