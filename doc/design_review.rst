@@ -357,6 +357,8 @@ same way before the RTL was changed.
      - After a damaged record the back end waits for the channel's next start
        flag, up to seven more records (about 1 KiB at 128-byte bursts).
      - low
-     - None. This is lost data, never changed data, after two upsets in one
-       ring word.
-     - listed in the known issues
+     - The channel becomes flag-due, and its next data record that contains
+       a packet start carries the start flag, so only the packets with a byte
+       in the damaged record are lost.
+     - ``make test TEST=readout`` (``damage_flag``, ``damage_since_flag``,
+       ``damage_cut_flag``, ``damage_flag_reset``, ``damage_load``)

@@ -144,7 +144,15 @@ Unit testbenches
        records from double-bit ring words at a take and at the load, two in one
        record, reads past a record and past a cut, a cut and damaged record,
        and a core reset before the marker (``ring_damage``,
-       ``ring_damage_cut``, ``ring_damage_reset``)
+       ``ring_damage_cut``, ``ring_damage_reset``), and the start flag after
+       a damaged record: on the channel's next record with a packet start
+       after one without, at every ``since_flag``, judged on a cut length,
+       kept when the flagged record is itself damaged at its load, and the
+       flag-due state, read inside the staging unit because no port shows it,
+       cleared by a channel reset, a core reset (also one in the cycle after a
+       damaged word is read) and ``rst_ni``
+       (``damage_flag``, ``damage_since_flag``, ``damage_cut_flag``,
+       ``damage_load``, ``damage_flag_reset``)
    * - ``dl_aligner``
      - aligner
      - lock from all 72 offsets, relock after every slip, 200,000 frames at a
