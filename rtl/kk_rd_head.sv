@@ -10,8 +10,8 @@ module kk_rd_head
     input  kk_rd_burst_t         head_i,
     input  kk_rd_burst_t         next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                 head_due_i,
-    input  logic                 next_due_i,
+    input  logic                 head_force_i,
+    input  logic                 next_force_i,
     output kk_ring_index_t [2:0] ring_index_o,
     input  kk_word_t       [2:0] ring_data_i,
     input  logic           [2:0] ring_error_i,
@@ -107,13 +107,13 @@ module kk_rd_head
   assign damage_o = damage_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic window_t load_window(kk_rd_burst_t burst, logic due, kk_word_t first,
+  function automatic window_t load_window(kk_rd_burst_t burst, logic forced, kk_word_t first,
                                           kk_word_t second);
     window_t window;
     window.loaded = 1'b1;
     window.marker = burst.cut && burst.cut_length == '0;
     window.damaged = 1'b0;
-    window.forced = due && burst.starts;
+    window.forced = forced;
     window.current = first;
     window.upcoming = second;
     window.offset = window.marker ? '0 : burst.start[2:0];
@@ -146,7 +146,7 @@ module kk_rd_head
     moved = 4'(window_q.offset) + 4'(rec_pull_i.take);
     if (!window_q.loaded) begin
       if (head_i.held && head_i.staged) begin
-        window_d = load_window(head_i, head_due_i, ring_data_i[0], ring_data_i[1]);
+        window_d = load_window(head_i, head_force_i, ring_data_i[0], ring_data_i[1]);
         ring_take[0] = carries(head_i, kk_ring_index_t'(0));
         ring_take[1] = carries(head_i, kk_ring_index_t'(1));
         due_taken_o = window_d.forced;
@@ -155,7 +155,7 @@ module kk_rd_head
       if (release_o) begin
         window_d.loaded = 1'b0;
         if (next_i.held && next_i.staged) begin
-          window_d = load_window(next_i, next_due_i, ring_data_i[0], ring_data_i[1]);
+          window_d = load_window(next_i, next_force_i, ring_data_i[0], ring_data_i[1]);
           ring_take[0] = carries(next_i, kk_ring_index_t'(0));
           ring_take[1] = carries(next_i, kk_ring_index_t'(1));
           due_taken_o = window_d.forced;

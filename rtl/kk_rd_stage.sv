@@ -270,6 +270,16 @@ module kk_rd_stage
       .read_double_o(ring_double)
   );
 
+  // records that take the forced start flag if loaded now, found per entry to keep the channel
+  // lookup off the head selection
+  logic [BURSTS-1:0] forcing;
+
+  always_comb begin
+    for (int b = 0; b < BURSTS; b++) begin
+      forcing[b] = burst_q[b].starts && |(flag_due_q & channel_bit(burst_q[b].channel));
+    end
+  end
+
   kk_rd_head u_head (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -277,8 +287,8 @@ module kk_rd_stage
       .core_clear_i (core_clear_i),
       .head_i       (burst_q[head]),
       .next_i       (burst_q[next]),
-      .head_due_i   (|(flag_due_q & channel_bit(burst_q[head].channel))),
-      .next_due_i   (|(flag_due_q & channel_bit(burst_q[next].channel))),
+      .head_force_i (forcing[head]),
+      .next_force_i (forcing[next]),
       .ring_index_o (ring_index),
       .ring_data_i  (ring_data),
       .ring_error_i (ring_error),
