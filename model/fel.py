@@ -84,6 +84,13 @@ def write_vectors(run, out):
         for cycle, value in run.monitor.changes(run.cycles):
             handle.write(f"{cycle} {value}\n")
 
+    if getattr(run.scenario, "losses", False):
+        from fel_loss import expected_losses
+
+        with open(os.path.join(out, "losses.json"), "w") as handle:
+            json.dump(expected_losses(run.uplink, len(uplink) - 2), handle)
+            handle.write("\n")
+
     summary = run.summary()
     summary["uplink_frames"] = len(uplink)
     with open(os.path.join(out, "summary.json"), "w") as handle:
@@ -142,6 +149,18 @@ def command_decode(args):
     return 1 if failed and not args.allow_errors else 0
 
 
+def command_losses(args):
+    from fel_decode import decode_frames, read_hex
+    from fel_loss import compare_losses
+
+    with open(args.expected) as handle:
+        expected = json.load(handle)
+    ok, lines = compare_losses(expected, decode_frames(read_hex(args.file, 36)))
+    for line in lines:
+        print(line)
+    return 0 if ok else 1
+
+
 def command_sc(args):
     address = int(args.address, 0)
     if args.command == "write":
@@ -184,6 +203,12 @@ def main(argv=None):
     decode.add_argument("--allow-errors", action="store_true")
     decode.add_argument("--json")
     decode.set_defaults(handler=command_decode)
+
+    losses = commands.add_parser("losses", help="compare the packets lost in captured uplink frames "
+                                 "with those predicted")
+    losses.add_argument("expected", help="losses.json written with the vectors")
+    losses.add_argument("file")
+    losses.set_defaults(handler=command_losses)
 
     sc = commands.add_parser("sc", help="downlink frames of a slow-control request")
     sc.add_argument("command", choices=["write", "read"])

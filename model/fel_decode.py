@@ -5,9 +5,8 @@ import numpy as np
 import reedsolo
 
 from fel_codes import GF_EXP, GF_MUL, GF_POLY, crc8, up_descrambler
-from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CORE_RESET, MAX_BURST,
-                    PAYLOAD_BYTES, UP_HEADER)
-from fel_up import MARK_DED, MARK_RING
+from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CHANNEL_RESET,
+                    MARK_CORE_RESET, MARK_DED, MARK_RING, MAX_BURST, PAYLOAD_BYTES, UP_HEADER)
 
 RS_N = 17
 RS_K = 13
@@ -87,6 +86,7 @@ class PacketParser:
         self.current = None
         self.packets = []
         self.discarded = 0
+        self.skipped = 0
         self.offset_errors = 0
 
     def lose(self):
@@ -94,6 +94,12 @@ class PacketParser:
             self.discarded += 1
         self.synced = False
         self.current = None
+
+    # the channel's next data begins at a packet start
+    def restart(self):
+        self.lose()
+        self.synced = True
+        self.expect = 0
 
     def feed(self, payload, flag, offset):
         done = []
@@ -107,6 +113,7 @@ class PacketParser:
                 self.expect = offset
                 self.current = None
         if not self.synced:
+            self.skipped += len(payload)
             return done, errors
         position = 0
         while position < len(payload):
@@ -283,9 +290,13 @@ def parse_records(stream, bad):
                 pending = (channel,) + parsers[channel].feed(payload, flag, offset)
         elif kind == KIND_MARKER and reason == MARK_CORE_RESET:
             for parser in parsers:
-                parser.lose()
+                parser.restart()
+            markers.append((channel, reason, (payload[1] << 8) | payload[2]))
+        elif kind == KIND_MARKER and reason in (MARK_DED, MARK_CHANNEL_RESET):
+            parsers[channel].restart()
             markers.append((channel, reason, (payload[1] << 8) | payload[2]))
         elif kind == KIND_MARKER:
+            # a ring marker, or a spoiled marker that may have been one
             parsers[channel].lose()
             if not spoiled:
                 markers.append((channel, payload[0], (payload[1] << 8) | payload[2]))
@@ -306,5 +317,6 @@ def parse_records(stream, bad):
         "packets": {channel: parser.packets for channel, parser in enumerate(parsers) if parser.packets},
         "discarded": {channel: parser.discarded for channel, parser in enumerate(parsers)
                       if parser.discarded},
+        "skipped": {channel: parser.skipped for channel, parser in enumerate(parsers) if parser.skipped},
         "held": held,
     }

@@ -1019,6 +1019,10 @@ class RingTarget:
 class DedRing(Scenario):
     name = "ded_ring"
     frames = 1400
+    losses = True
+    burst = None
+    min_words = 10
+    flag_shows = False
     targets = (
         RingTarget(300, "double", 1),
         RingTarget(450, "check", 5),
@@ -1035,6 +1039,8 @@ class DedRing(Scenario):
         self.placed = 0
         self.cut = None
         self.bursts = []
+        if self.burst is not None:
+            configure_bursts(run, self.burst)
         run.read(run.frames - 50, ADDR_SEU_BASE + STAGE_UNIT, "read SEU_STAGE")
 
     def second_pass(self, run):
@@ -1056,7 +1062,7 @@ class DedRing(Scenario):
         used = {(n, channel) for n, channel, _ in self.bursts}
         for grant, allocation in bursts:
             n, channel, start, length, _, stores = grant
-            if n < target.after or (n, channel) in used or allocation[4] < 10:
+            if n < target.after or (n, channel) in used or allocation[4] < self.min_words:
                 continue
             if target.bank_word is not None:
                 # an old, whole bank word, flipped before the grant as in Ded
@@ -1069,12 +1075,20 @@ class DedRing(Scenario):
                     run.flips.append((cycle, flat, int(bit)))
                 self.cut = (n, channel)
                 return True
+            if self.flag_shows and target.kind in ("double", "check") and not self._flag_shows(run, n, channel):
+                continue
             flips = (self._past_flips(run, rng, grant, allocation) if target.kind == "past"
                      else self._ring_flips(run, target, rng, grant, allocation))
             if flips is not None:
                 self._done(run, target, grant, flips)
                 return True
         raise RuntimeError(f"no burst after frame {target.after} for the {target.kind} ring flip")
+
+    # the channel's next record with a packet start has no start flag of its own
+    def _flag_shows(self, run, n, channel):
+        later = [record for record in run.uplink.data_records if record[1] == channel and record[2] > n]
+        first = next((record for record in later if record[6]), None)
+        return first is not None and not first[5] and first[0] < run.frames - 100
 
     def _done(self, run, target, grant, flips):
         run.word_flips += flips
@@ -1134,9 +1148,28 @@ class DedRing(Scenario):
                              "ded_cuts": len(run.uplink.ded_cuts)}}
 
 
+class DedRingBurst32(DedRing):
+    name = "ded_ring_burst32"
+    burst = 32
+    min_words = 5
+    flag_shows = True
+    targets = (
+        RingTarget(300, "double", 1),
+        RingTarget(400, "double", 2),
+        RingTarget(500, "check", 3),
+        RingTarget(600, "double", 2, bank_word=4),
+        RingTarget(700, "double", 4),
+        RingTarget(800, "double", 2, bank_word=2),
+        RingTarget(900, "past", 0),
+        RingTarget(1000, "double", 3),
+        RingTarget(1150, "single", 2),
+    )
+
+
 class DedRingCoreReset(DedRing):
     name = "ded_ring_core_reset"
     frames = 1200
+    losses = False
     targets = (
         RingTarget(300, "double", 1),
         RingTarget(600, "reset", 5),
@@ -1199,6 +1232,7 @@ class DedRingCoreReset(DedRing):
 
 
 SCENARIOS[DedRing.name] = DedRing
+SCENARIOS[DedRingBurst32.name] = DedRingBurst32
 SCENARIOS[DedRingCoreReset.name] = DedRingCoreReset
 
 

@@ -123,7 +123,7 @@ def burst_words(start, length):
 
 class Burst:
     __slots__ = ("channel", "grant", "start", "length", "commit", "payload", "words", "entry",
-                 "first_word", "ready", "records", "free_at")
+                 "first_word", "ready", "records", "free_at", "packet_left")
 
     def __init__(self, channel, grant, start, length, commit, payload, entry=0, first_word=0):
         self.channel = channel
@@ -138,6 +138,7 @@ class Burst:
         self.ready = False
         self.records = []
         self.free_at = None
+        self.packet_left = 0
 
 
 class Channel:
@@ -193,6 +194,7 @@ class Channel:
         self.packet_left = 0
         self.since_flag = FLAG_PERIOD - 1
         self.bursts_left = 0
+        self.flag_due = False
 
 
 class BankEpisode:
@@ -301,6 +303,8 @@ class Uplink:
         self.bank_log = []
         self.boundaries = []
         self.sched_trace = []
+        self.data_records = []
+        self.forced_flags = []
 
     # register side
 
@@ -777,6 +781,7 @@ class Uplink:
         cut = self._cut(burst)
         payload = burst.payload if cut is None else burst.payload[:cut]
         records = []
+        burst.packet_left = channel.packet_left
         if payload:
             flag = channel.packet_left < len(payload) and channel.since_flag == FLAG_PERIOD - 1
             header = record_header(KIND_DATA, burst.channel, len(payload),
@@ -895,6 +900,8 @@ class Uplink:
             if len(bits) > 2:
                 raise ModelError(f"ring word {index} read with {len(bits)} flipped bits")
             ring.errors.append((first, last, index, len(bits)))
+            if len(bits) == 2:
+                self.channel_states[burst.channel].flag_due = True
             if self.monitor is not None:
                 self.monitor.add_window(STAGE_UNIT, first + 1, last + 1)
             if len(bits) == 1:
@@ -1002,8 +1009,26 @@ class Uplink:
             last = not burst.records
             if last:
                 self.ready.popleft()
+            if kind == KIND_DATA:
+                data, header = self._forced_flag(burst, data, header, n)
+                self.data_records.append((n, burst.channel, burst.grant, burst.start, len(data) - header,
+                                          header == 4, burst.packet_left < len(data) - header))
             return Record(data, kind, header, burst.channel, burst, last)
         return None
+
+    def _forced_flag(self, burst, data, header, n):
+        # the record is loaded no later than here, and no damage of its own channel can be
+        # found between its load and its selection
+        channel = self.channel_states[burst.channel]
+        payload = data[header:]
+        if not channel.flag_due or burst.packet_left >= len(payload):
+            return data, header
+        channel.flag_due = False
+        if header == 4:
+            return data, header
+        self.forced_flags.append((n, burst.channel, burst.grant, burst.packet_left))
+        data = record_header(KIND_DATA, burst.channel, len(payload), burst.packet_left) + payload
+        return data, 4
 
     def _build(self, n):
         out = bytearray()

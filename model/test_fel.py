@@ -24,6 +24,7 @@ from fel_up import (FRAME_CYCLES, HUNT, IDLE_RECORD, KIND_DATA, KIND_IDLE, KIND_
                     RING_WORDS, Burst, Record, Uplink, burst_words, encode_uplink, record_header,
                     skip_step)
 from fel_up import ACT_RING, ModelError, RingFlips
+from fel_loss import compare_losses, expected_losses, measured_losses
 
 
 def crc8_bitwise(data):
@@ -763,7 +764,7 @@ def test_ring_marker_discards_the_damaged_packets_up_to_a_start_flag():
                    marker(2, 0x04), data_record(2, [6, 6, 1, 8]), data_record(4, [1, 1], offset=0),
                    data_record(2, [9, 2, 4, 4], offset=1), data_record(4, [1, 2]))
     assert report["packets"] == {2: [bytes([7, 7]), bytes([4, 4])], 4: [bytes([1])]}
-    assert report["discarded"] == {2: 2}
+    assert report["discarded"] == {2: 2} and report["skipped"] == {2: 4}
     assert report["markers"] == [(2, 0x04, 0)]
 
 
@@ -772,6 +773,13 @@ def test_bank_marker_keeps_the_packets_of_its_cut_record():
                    data_record(1, [1, 5], offset=0), data_record(3, [1, 6], offset=0))
     assert report["packets"] == {1: [bytes([7, 7]), bytes([5])]}
     assert report["discarded"] == {1: 1}
+
+
+def test_data_after_a_bank_or_reset_marker_begins_at_a_packet_start():
+    for reason in (0x01, 0x02):
+        report = parse(data_record(1, [2, 7, 7, 3, 1], offset=0), marker(1, reason, 40),
+                       data_record(1, [1, 5]), data_record(3, [1, 6], offset=0))
+        assert report["packets"] == {1: [bytes([7, 7]), bytes([5])]} and report["skipped"] == {}
 
 
 def test_priority_and_reset_records_leave_the_packets_held():
@@ -997,6 +1005,132 @@ def test_start_flag_every_eighth_record_with_a_packet_start():
         flags.append(slot.records[0][0][0] >> 5 & 1)
     assert flags == [1, 0, 0, 0, 0, 0, 0, 0, 1, 0]
     assert channel.packet_left == 0
+
+
+def complete_and_take(uplink, payloads, due_before=()):
+    channel = uplink.channel_states[0]
+    headers = []
+    for index, payload in enumerate(payloads):
+        slot = Burst(0, index, 4 * index, len(payload), 1000, bytes(payload))
+        uplink._complete(slot, index + 5)
+        if index in due_before:
+            channel.flag_due = True
+        record = uplink._select(index + 5, False)
+        headers.append(record.data[:record.header])
+    return headers
+
+
+def test_flag_due_forces_the_start_flag_of_the_next_record_with_a_packet_start():
+    # a start at 0, one at 0 with since_flag 0, none, one at offset 2
+    payloads = [[3, 1, 2, 3], [9, 1, 2, 3], [1, 2, 3, 4], [5, 6, 2, 9], [1, 1, 1, 1]]
+    clean = quiet_uplink()
+    plain = complete_and_take(clean, payloads)
+    assert [header[0] >> 5 & 1 for header in plain] == [1, 0, 0, 0, 0]
+
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[0]
+    forced = complete_and_take(uplink, payloads, due_before=(1,))
+    assert forced[1] == record_header(KIND_DATA, 0, 4, 0)
+    assert forced[:1] + forced[2:] == plain[:1] + plain[2:]
+    assert not channel.flag_due and uplink.forced_flags == [(6, 0, 1, 0)]
+    assert (channel.since_flag, channel.packet_left) == (clean.channel_states[0].since_flag,
+                                                         clean.channel_states[0].packet_left)
+
+    # a record without a packet start leaves the channel flag-due
+    uplink = quiet_uplink()
+    forced = complete_and_take(uplink, payloads, due_before=(2,))
+    assert forced[2] == plain[2] and forced[4] == plain[4]
+    assert forced[3] == record_header(KIND_DATA, 0, 4, 2)
+    assert uplink.forced_flags == [(8, 0, 3, 2)]
+
+
+def test_record_already_flagged_clears_the_flag_due_state():
+    uplink = quiet_uplink()
+    forced = complete_and_take(uplink, [[3, 1, 2, 3], [1, 1, 1, 1]], due_before=(0,))
+    assert forced == [record_header(KIND_DATA, 0, 4, 0), record_header(KIND_DATA, 0, 4)]
+    assert uplink.forced_flags == [] and not uplink.channel_states[0].flag_due
+
+
+@pytest.mark.parametrize("packet_left, flagged", [(11, True), (12, False)])
+def test_forced_flag_of_a_cut_record_is_judged_on_its_cut_length(packet_left, flagged):
+    uplink = quiet_uplink()
+    channel = uplink.channel_states[0]
+    channel.visible = 60
+    channel.packet_left = packet_left
+    channel.since_flag = 3
+    channel.flag_due = True
+    uplink.corrupted = {2: [100, {3, 9}]}
+    slot = Burst(0, 20, 4, 40, 60, bytes(range(1, 41)))
+    uplink._complete(slot, 25)
+    record = uplink._select(25, False)
+    offset = packet_left if flagged else None
+    assert record.data == record_header(KIND_DATA, 0, 12, offset) + bytes(range(1, 13))
+    assert channel.flag_due != flagged
+    assert (channel.since_flag, channel.packet_left) == (7, 0)
+
+
+def test_resets_clear_the_flag_due_state():
+    uplink = quiet_uplink()
+    assert not any(channel.flag_due for channel in uplink.channel_states)
+    for channel in uplink.channel_states:
+        channel.flag_due = True
+    uplink._clear_channel(uplink.channel_states[1], 10)
+    assert [channel.flag_due for channel in uplink.channel_states] == [True, False, True, True]
+    uplink._core_reset(11)
+    assert not any(channel.flag_due for channel in uplink.channel_states)
+
+
+def damaged_ring_run(bits):
+    clean = ring_run()
+    (n, channel, _, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    window = clean.ring.windows[(n, channel, 5)]
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    return n, channel, ring_run([(cycle, ACT_RING, (first_word + 5) % RING_WORDS, bit) for bit in bits])
+
+
+def test_damage_forces_the_flag_of_the_channel_next_record_with_a_packet_start():
+    n, channel, uplink = damaged_ring_run((34, 8))
+    assert [entry[:2] for entry in uplink.ring.damaged] == [(n, channel)]
+    (enable, index, grant, offset), = uplink.forced_flags
+    assert index == channel and grant > n
+    later = [record for record in uplink.data_records if record[1] == channel and record[2] > n]
+    starts = [record for record in later if record[2] <= grant]
+    assert starts[-1][2] == grant and starts[-1][5]
+    burst = {entry[:2]: entry for entry in uplink.grants}[(grant, channel)]
+    assert offset < burst[3]
+
+    # the back end loses the packets with a byte in the damaged record and no other
+    frames = len(uplink.payloads)
+    expected = expected_losses(uplink, frames - 1)
+    stream = b"".join(uplink.payloads)
+    report = parse_records(stream, [False] * len(stream))
+    lost = measured_losses(expected, report)
+    assert lost == {key: entry["lost"] for key, entry in expected["channels"].items()}
+    assert len(expected["channels"][str(channel)]["lost"]) >= 1
+    assert all(not entry["lost"] for key, entry in expected["channels"].items() if key != str(channel))
+
+
+def test_single_flip_forces_no_flag():
+    _, _, uplink = damaged_ring_run((34,))
+    assert uplink.ring.damaged == [] and uplink.forced_flags == []
+
+
+@pytest.mark.parametrize("name", ["ded_ring", "ded_ring_burst32"])
+def test_ring_scenarios_lose_exactly_the_damaged_packets(name, monkeypatch):
+    scenario = SCENARIOS[name]()
+    run = Run(Build(8, 512), scenario, scenario.frames, 1, 0.0, 0).execute()
+    frames = run.uplink_frames()
+    expected = expected_losses(run.uplink, len(frames) - 2)
+    ok, lines = compare_losses(expected, decode_frames(frames))
+    assert ok, lines
+    assert sum(1 for event in expected["events"] if event["kind"] == "damaged") >= 2
+
+    # the same stimulus without the forced flag loses more than the damaged packets
+    monkeypatch.setattr(Uplink, "_forced_flag", lambda self, burst, data, header, n: (data, header))
+    run = Run(Build(8, 512), SCENARIOS[name](), scenario.frames, 1, 0.0, 0).execute()
+    frames = run.uplink_frames()
+    ok, lines = compare_losses(expected_losses(run.uplink, len(frames) - 2), decode_frames(frames))
+    assert not ok and any(line.startswith("FAIL channel") for line in lines)
 
 
 def test_record_selection_order():

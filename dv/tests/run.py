@@ -523,6 +523,21 @@ def run_one(test, args, binaries, slots, position):
             share_ok = False
             lines.append("FIGURE channel_data_share none >=%s%% (%s)" % (target, error))
 
+    # packets lost in the captured frames against those the model predicts
+    loss_ok = True
+    if test.plusarg("LOSS_CHECK") is not None:
+        command = [sys.executable, MODEL, "losses", os.path.join(vec, "losses.json"), os.path.join(out, "up.hex")]
+        try:
+            check = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=PLAN_TIMEOUT)
+            loss_ok = check.returncode == 0
+            found = [line for line in check.stdout.splitlines() if line.startswith(("FIGURE ", "FAIL "))]
+            lines += found
+            if not loss_ok and not found:
+                lines.append("FAIL lost-packet check did not run: " + (check.stderr.strip().splitlines() or ["no output"])[-1])
+        except subprocess.TimeoutExpired:
+            loss_ok = False
+            lines.append("FAIL lost-packet check gave no result after %d s" % PLAN_TIMEOUT)
+
     alarm_ok = True
     if plan is not None and result.returncode == 0:
         try:
@@ -543,6 +558,8 @@ def run_one(test, args, binaries, slots, position):
         return finish(False, "%d checks failed" % summary[1] if summary[1] else "no checks ran")
     if not share_ok:
         return finish(False, "channel-data share below target")
+    if not loss_ok:
+        return finish(False, "lost packets differ from the model")
     if not alarm_ok:
         return finish(False, "seu_alarm_o differs from the model")
     return finish(True)
