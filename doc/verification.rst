@@ -24,7 +24,14 @@ Reed-Solomon parity computed by both reedsolo and galois, zero syndromes, the
 scrambler round trip, the downlink header's distance property, record headers,
 grant-rule cases, ring admission and wrap, a cut inside the ring, a channel
 reset with queued bursts, the PRBS recurrences, the alarm rule of the upset
-monitor and decoding of a model-built uplink stream.
+monitor and decoding of a model-built uplink stream. The start flag after a
+damaged record is checked on directed records (a record without a packet start
+leaves the channel flag-due, a cut record is judged on its cut length, an
+already flagged record ends the flag-due state, ``since_flag`` and
+``pkt_left`` are unchanged, and a channel reset, an uplink core reset and a new
+model clear the state) and on ring runs, where the decoded stream loses exactly
+the packets with a byte in the damaged record. The same ring runs without the
+forced flag must fail that check.
 
 The model predicts the PRBS and loopback payloads, the downlink PRBS check,
 ``SCHED_STATUS``, the bank error counters, ``seu_alarm_o``, ``SEU_STATUS`` and
@@ -35,7 +42,23 @@ open, or a flip whose outcome depends on a cycle the model does not follow
 mistake. ``fel.py decode`` follows the back-end rules of the specification: it
 holds the packets of a data record until the record after it shows them whole,
 discards them on a damaged-record or core-reset marker, and reports the
-packets it still holds at the end.
+packets it still holds at the end. After a bank, channel-reset or core-reset
+marker it takes the channel's next data as a packet start, and after a
+damaged-record marker it skips the channel's data up to its next start flag.
+It reports per channel the packets delivered, the packets discarded and the
+bytes skipped.
+
+``fel.py losses`` compares the packets lost in captured frames with a
+prediction that the model writes with the vectors (``losses.json``). The
+prediction is made from the committed packet streams alone. A packet is lost
+if it has a byte in a damaged record (of its cut length for a cut record) or
+in the bytes dropped by a cut. The packets lost in the frames are the
+committed packets that the decoder does not deliver, matched in stream order.
+Each channel is compared up to the start of its last data record in the
+frames, because every record before it is then followed by another one. The
+check fails if the two sets differ, if the decoded stream has an error, if no
+damaged record was measured, or if a cut or damaged record lies past the
+compared packets.
 
 Top-level testbench
 -------------------
@@ -85,7 +108,14 @@ record is both damaged and cut by a bank error and gets one ``0x04`` marker with
 the cut's count, a flip of a cut word after the record's last byte gives only
 the ``0x01`` marker, a flip of the word after a burst's last word gives no
 marker, and a single flip is corrected (``SEU_STAGE`` is read at the end).
-``ded_ring_small`` repeats it on 8 channels, and ``ded_ring_core_reset`` has an
+``ded_ring_burst32`` does the same at 32-byte bursts with five damaged records,
+each chosen so that its channel's next record with a packet start would not
+carry the start flag without the damage, so that the forced flag shows in the
+frames. ``ded_ring_small`` and ``ded_ring_burst32_small`` repeat them on 8
+channels. These four tests also decode the captured frames and check with
+``fel.py losses`` that the back end loses exactly the packets with a byte in a
+damaged record or in the bytes dropped by a cut, and they print the packets
+and bytes lost for each cut or damaged record. ``ded_ring_core_reset`` has an
 uplink core reset before the marker of a damaged record, which is then dropped.
 ``ded_ingest`` flips two bits of open words on four channels (one between
 words, which the next byte cleans, and one with syndrome ``0x03``, which is not

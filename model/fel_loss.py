@@ -86,7 +86,8 @@ def event_losses(expected, lost):
             first, end = spans[index]
             owner = None
             for candidate in events:
-                if expected["events"][candidate]["ranges"] and expected["events"][candidate]["ranges"][0][0] < end:
+                ranges = expected["events"][candidate]["ranges"]
+                if ranges and ranges[0][0] < end:
                     owner = candidate
             packets, size = tally.get(owner, (0, 0))
             tally[owner] = (packets + 1, size + end - first)
@@ -123,7 +124,7 @@ def compare_losses(expected, report):
     for index, event in enumerate(events):
         packets, size = seen.get(index, (0, 0))
         want = wanted.get(index, (0, 0))
-        lines.append(f"FIGURE lost_by_{event['kind']}_record channel {event['channel']} enable {event['grant']} "
+        lines.append(f"FIGURE lost_by_{event['kind']}_record channel {event['channel']} grant {event['grant']} "
                      f"record {event['record']} B dropped {event['dropped']} B: {packets} packets "
                      f"{size} B, expected {want[0]} packets {want[1]} B")
     if None in seen:

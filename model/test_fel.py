@@ -1110,6 +1110,26 @@ def test_damage_forces_the_flag_of_the_channel_next_record_with_a_packet_start()
     assert all(not entry["lost"] for key, entry in expected["channels"].items() if key != str(channel))
 
 
+def test_damage_found_at_the_load_of_a_forced_record_keeps_the_channel_flag_due():
+    clean = ring_run()
+    (n, channel, _, _, _, _), (_, _, _, first_word, _) = ring_burst(clean)
+    window = clean.ring.windows[(n, channel, 5)]
+    cycle = (FRAME_CYCLES * (n + 5) + window[0]) // 2
+    flips = [(cycle, ACT_RING, (first_word + 5) % RING_WORDS, bit) for bit in (34, 8)]
+    once = ring_run(flips)
+    (_, _, grant, _), = once.forced_flags
+
+    # words 0 and 1 of the forced record are read at its load, after the burst ahead is released
+    allocation = next(entry for entry in once.allocations if entry[:2] == (grant, channel))
+    load = once.ring.windows[(grant, channel, 1)]
+    assert load[0] > FRAME_CYCLES * (grant + 5) + 1
+    flips += [(load[0] - 1, ACT_RING, (allocation[3] + 1) % RING_WORDS, bit) for bit in (20, 41)]
+    twice = ring_run(flips)
+    assert [entry[:2] for entry in twice.ring.damaged] == [(n, channel), (grant, channel)]
+    forced = [entry[2] for entry in twice.forced_flags if entry[1] == channel]
+    assert len(forced) == 2 and forced[0] == grant < forced[1]
+
+
 def test_single_flip_forces_no_flag():
     _, _, uplink = damaged_ring_run((34,))
     assert uplink.ring.damaged == [] and uplink.forced_flags == []

@@ -533,7 +533,8 @@ def run_one(test, args, binaries, slots, position):
             found = [line for line in check.stdout.splitlines() if line.startswith(("FIGURE ", "FAIL "))]
             lines += found
             if not loss_ok and not found:
-                lines.append("FAIL lost-packet check did not run: " + (check.stderr.strip().splitlines() or ["no output"])[-1])
+                reason = (check.stderr.strip().splitlines() or ["no output"])[-1]
+                lines.append("FAIL lost-packet check did not run: " + reason)
         except subprocess.TimeoutExpired:
             loss_ok = False
             lines.append("FAIL lost-packet check gave no result after %d s" % PLAN_TIMEOUT)
