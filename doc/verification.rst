@@ -413,6 +413,14 @@ commands.
      - no idle fill; at least 94.52% (header bound 95.52% less one point)
      - 95.34%, no idle fill
      - ``make test TEST=burst64``
+   * - Packets lost to a damaged staging-ring record
+     - exactly the packets with a byte in the record
+     - as predicted in every run at seeds 1 to 3 on the default and 8-channel
+       builds; at seed 1, 1 packet (189 B and 150 B) for each of 2 records at
+       128-byte bursts, where the design before the forced start flag lost 5
+       packets (596 B) for the first of them, and 1.4 packets (94.4 B) on
+       average and at most 2 over 5 records at 32-byte bursts
+     - ``make test TEST=ded_ring``, ``make test TEST=ded_ring_burst32``
    * - Upsets without a changed frame or fast command
      - 5,000
      - 5,500 upsets in 5,000 events drawn over 1,701 sites at seeds 1 to 3
@@ -473,7 +481,12 @@ made. From the processor time of the steps, two cores would take about 90 to
 What was run
 ------------
 
-In this state of the design the following were run: ``.ci/run`` on a clean
+After the start flag after a damaged record was added, the model's tests,
+``ded_ring``, ``ded_ring_small``, ``ded_ring_burst32`` and
+``ded_ring_burst32_small`` at seeds 1 to 3, and ``ded``, ``ded_small``,
+``ded_ring_core_reset``, ``efficiency``, ``all_channels`` and ``burst32`` at
+seed 1 were run in the team simulator, and all passed. The following were run
+on the design before that change: ``.ci/run`` on a clean
 clone (``make lint`` on the five builds with the upset-site check, the model's
 tests, every unit test and the CI list of top-level tests in the team
 simulator, ``make elab``, ``make coverage``, ``make formal`` and ``make
