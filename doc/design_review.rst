@@ -361,4 +361,6 @@ same way before the RTL was changed.
        a packet start carries the start flag, so only the packets with a byte
        in the damaged record are lost.
      - ``make test TEST=readout`` (``damage_flag``, ``damage_since_flag``,
-       ``damage_cut_flag``, ``damage_flag_reset``, ``damage_load``)
+       ``damage_cut_flag``, ``damage_flag_reset``, ``damage_load``); top-level
+       ``ded_ring``, ``ded_ring_small``, ``ded_ring_burst32`` and
+       ``ded_ring_burst32_small`` (lost packets checked)

@@ -552,8 +552,13 @@ in the cycle in which the channel becomes flag-due is not affected, which
 cannot happen at the channel's own next record, because that record is loaded
 only after the damaged burst is released. The forced flag adds the start
 offset byte to the record header and changes neither ``since_flag`` nor
-``pkt_left``. A reset of the channel, an uplink core reset and ``rst_ni``
-clear the flag-due state.
+``pkt_left``. A record that carries the flag anyway, because ``since_flag``
+was 7, also ends the flag-due state. If a word read at that load is itself
+found damaged, the channel stays flag-due. A reset of the channel at T' and an
+uplink core reset at T clear the flag-due state from T' + 1 (T + 1), a damage
+found in cycle T - 1 included, and ``rst_ni`` clears it at once. These clears
+cannot be seen at the ports, because after each reset the channel's next data
+record carries the start flag from ``since_flag`` 7.
 
 Damage is a protection against two upsets in one ring word while its burst is
 held, which is outside the single-upset model of the block. What the back end

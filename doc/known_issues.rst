@@ -81,9 +81,12 @@ Weaknesses
        the default build only.
    * - Data lost after a damaged record
      - After a double-bit error in a staging ring word, the back end discards
-       the channel's data up to its next record with the start flag, up to
-       seven more records (about 1 KiB at 128-byte bursts). The data is lost,
-       never passed on changed, and it takes two upsets in one ring word.
+       the packets with a byte in the damaged record and nothing more,
+       because the channel's next data record that contains a packet start
+       carries the start flag. The data is lost, never passed on changed, and
+       it takes two upsets in one ring word while its burst is held.
+       ``ded_ring`` and ``ded_ring_burst32`` measured 1.0 to 3.0 packets per
+       damaged record (at most 253 bytes) at seeds 1 to 3.
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for
