@@ -861,7 +861,7 @@ active ``UP_MODE`` are examined at every frame enable n, in this order:
    header and parity.
 2. If no change is pending, ``UP_MODE`` loads its shadow value. While a change
    is pending the active mode is held, and a mode written meanwhile loads at
-   the first enable after the switch.
+   the switch enable F, after step 1.
 3. If no change is pending, the active mode is record mode and ``UP_CODE``
    bit 0 (the requested code) differs from the code in force, a change to the
    requested code becomes pending with F = (n + 16) mod 65536, and its
@@ -934,8 +934,10 @@ carry exactly the header of the other code, the schedule takes that code from
 the frame after the last frame that carried exactly the header of the
 scheduled code, and every frame from there on is decoded again in the new
 code, with the descrambler history, the records parsed from those frames and
-their header errors withdrawn and taken again. An announced change not yet
-reached stays in place. One damaged header therefore costs a count and never
+their header errors withdrawn and taken again. The fallback supersedes every
+announced change whose switch payload is at or before the frame from which it
+decodes again, and an announced change with a later switch payload stays in
+place. One damaged header therefore costs a count and never
 changes the code, and a header burst on the first frames after a missed switch
 cannot hide the switch frame.
 
