@@ -96,6 +96,80 @@ replies and a status message wait in a PRBS pause, so that all three are sent
 as damaged messages, and single flips are read back in ``SEU_SC`` with
 ``SC_LOST`` unchanged.
 
+Run-time code in the model
+--------------------------
+
+The model follows the code schedule of the specification at every frame
+enable: the frame number, the switch of a pending change, the comparison of
+the requested code with the target code, and the announcement, which record
+selection takes first and stamps with the frame number of its payload. An
+announcement still unsent at the enable with frame number F - 1 is discarded
+and counted in ``SC_LOST``. Payloads hold 26 or 18 bytes by the code of their
+enable, in record, PRBS and loopback modes alike, and the PRBS generator and
+the scrambler run on across a change. The status message carries the code
+flags and the switch frame (seven bytes), the priority queue holds six
+messages, and ``VERSION`` reads ``0x0101``. An uplink core reset, a channel
+reset and a priority reset leave the schedule as it is. A read of ``UP_CODE``
+or ``UP_SWITCH`` within six cycles of an enable that changed the schedule
+raises an error, like other reads the specification leaves open.
+
+A scenario writes ``UP_CODE`` with ``run.write_code(frame, code)``, which
+places an ordinary slow-control write in the downlink frames from the frame
+given. The change is acted on at the first enable after the write's register
+access, and the switch follows 16 enables later. ``fel.py vectors --fec 8``
+runs a scenario in FEC8 from reset: the run puts a write of ``UP_CODE`` = 1
+into downlink frame 20, ahead of the scenario's own requests, so FEC8 is in
+force from its switch frame and the frames before it use the standard code
+(with ``all_channels`` at seed 5, uplink frames 43 on are FEC8). Because the
+write travels in ``dl.hex`` like any request, the top-level testbench
+reproduces it with the RTL from reset. The default, ``--fec 4``, adds no
+request. The ``fec8_switch`` scenario switches to FEC8 and back, cancels a
+pending change with a write of the code in force, and keeps a change pending
+across an uplink core reset and a channel reset. The summary lists the
+switches, the announcements sent and the discards.
+
+``fel.py decode`` applies the receiver rules: it starts in the standard code,
+follows every announcement found in the records it has parsed, and falls back
+on four consecutive frames with the other code's exact header, decoding those
+frames again. Each codeword is decoded by galois and by reedsolo with the
+code's own bound (two symbols in the standard code, four in FEC8), and a
+correction that the two do not agree on counts as uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report field
+     - Contents
+   * - ``header_errors``, ``corrected``, ``uncorrectable``
+     - totals over both codes, headers judged against the scheduled code
+   * - ``codes``
+     - frames, header errors, corrected and uncorrectable codewords per code
+   * - ``code_changes``
+     - uplink frame, code and source (``announcement`` or ``fallback``) of
+       every change of the schedule
+   * - ``announcements``
+     - uplink frame in which each announcement begins, its code, F and S
+   * - ``decoder_disagreements``
+     - codewords that galois and reedsolo decoded differently
+   * - ``records``, ``packets``, ``markers``, ``messages``
+     - the record stream recovered, as in the standard code
+
+The model's tests check the FEC8 generator against the specification's
+coefficients and a codeword against both libraries, the header distance
+table, frames of mixed codes against a bit-serial scrambler, the schedule
+steps (a second write, a cancel, the discard across the frame-number wrap),
+the announcement ahead of core-reset markers and queued replies, PRBS and
+loopback in FEC8, and the code registers. Decoding of ``fec8_switch`` is
+checked with header bursts of 5, 9 and 16 bits around every switch, payload
+bursts of 26 to 57 bits in FEC8 frames (no record lost), bursts of 65 and 33
+bits that exceed each code (reported uncorrectable), and a missed
+announcement recovered from the headers. Six standard-code runs of up to
+1,000 frames, before the first status message, give the same ``up.hex`` and
+``dl.hex`` as the model of release 1.0. Only the status message, whose length
+the specification changed, differs. ``sc_roundtrip`` compares equal once its
+status messages are cut to five bytes. With these tests, ``python3 -m pytest
+-q model`` ran 124 tests in 28 s. No top-level test was run in FEC8.
+
 Unit testbenches
 ----------------
 

@@ -100,7 +100,7 @@ def command_vectors(args):
     slip = args.slip if args.slip is not None else scenario.slip
     upsets = read_plan(args.upsets) if args.upsets else ()
     began = time.time()
-    run = Run(build, scenario, frames, args.seed, ber, slip, upsets).execute()
+    run = Run(build, scenario, frames, args.seed, ber, slip, upsets, args.fec).execute()
     summary = write_vectors(run, args.out)
     print(f"{scenario.name}: {run.cycles} cycles, {summary['uplink_frames']} uplink frames, "
           f"{summary['fc_events']} fc lines, {len(run.timeline.lock_changes)} lock changes, "
@@ -117,6 +117,11 @@ def command_decode(args):
     print(f"header errors {report['header_errors']}")
     print(f"corrected codewords {report['corrected']}")
     print(f"uncorrectable codewords {report['uncorrectable']}")
+    for name, counts in report["codes"].items():
+        print(f"{name}: frames {counts['frames']}, header errors {counts['header_errors']}, "
+              f"corrected {counts['corrected']}, uncorrectable {counts['uncorrectable']}")
+    for change in report["code_changes"]:
+        print(f"code {change['code']} from frame {change['frame']} by {change['source']}")
     if report["decoder_disagreements"]:
         print(f"decoder disagreements {report['decoder_disagreements']}")
     print("records " + " ".join(f"{name} {count}" for name, count in report["records"].items()))
@@ -131,6 +136,7 @@ def command_decode(args):
         print(f"channel {channel}: {count} packets held, the record after them not yet seen")
     if args.json:
         dump = dict(report)
+        dump.pop("frame_codes")
         dump["messages"] = [message.hex() for message in report["messages"]]
         dump["packets"] = {str(channel): [packet.hex() for packet in packets]
                            for channel, packets in report["packets"].items()}
@@ -177,6 +183,10 @@ def main(argv=None):
     vectors.add_argument("--window", type=int, default=64)
     vectors.add_argument("--orbit", type=int, default=3564)
     vectors.add_argument("--upsets", help="upset plan drawn by the testbench")
+    vectors.add_argument("--fec", type=int, choices=(4, 8), default=4,
+                         help="parity bytes per codeword: 8 adds a write of UP_CODE = 1 as the first "
+                         "request, in downlink frame 20, so FEC8 is in force from its switch frame, 16 enables "
+                         "after the write is acted on")
     vectors.set_defaults(handler=command_vectors)
 
     decode = commands.add_parser("decode", help="decode captured uplink frames")

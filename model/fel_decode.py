@@ -16,19 +16,6 @@ SPOILED_BYTES = 8
 MAX_CHANNELS = 32
 MAX_MESSAGE = 16
 
-_codecs = {}
-
-
-def codecs():
-    # the galois objects take seconds to build, so they are made on first use
-    if not _codecs:
-        field = galois.GF(2 ** 8, irreducible_poly=GF_POLY, primitive_element=2, verify=False)
-        _codecs["field"] = field
-        _codecs["galois"] = galois.ReedSolomon(255, 255 - (RS_N - RS_K), field=field, alpha=field(2), c=0)
-        _codecs["reedsolo"] = reedsolo.RSCodec(nsym=RS_N - RS_K, nsize=255, fcr=0, prim=GF_POLY,
-                                               generator=2, c_exp=8)
-    return _codecs
-
 
 def read_hex(path, width_bytes):
     rows = []
@@ -38,46 +25,6 @@ def read_hex(path, width_bytes):
             if line:
                 rows.append(bytes.fromhex(line.rjust(2 * width_bytes, "0")))
     return np.frombuffer(b"".join(rows), dtype=np.uint8).reshape(-1, width_bytes)
-
-
-def correct_codewords(codes):
-    codes = np.asarray(codes, dtype=np.uint8)
-    syndromes = np.zeros(len(codes), dtype=np.uint8)
-    for power in range(RS_N - RS_K):
-        value = np.zeros(len(codes), dtype=np.uint8)
-        for index in range(RS_N):
-            value ^= GF_MUL[codes[:, index], GF_EXP[(power * (RS_N - 1 - index)) % 255]]
-        syndromes |= value
-    corrected = codes.copy()
-    status = np.zeros(len(codes), dtype=np.int8)
-    disagreements = 0
-    suspects = np.nonzero(syndromes)[0]
-    if len(suspects):
-        field = codecs()["field"]
-        decoder = codecs()["galois"]
-        fallback = codecs()["reedsolo"]
-        messages, errors = decoder.decode(field(codes[suspects]), output="codeword", errors=True)
-        for row, index in enumerate(suspects):
-            try:
-                fixed_rs = np.frombuffer(bytes(fallback.decode(bytes(codes[index]))[1]), dtype=np.uint8)
-            except reedsolo.ReedSolomonError:
-                fixed_rs = None
-            fixed_galois = None if errors[row] < 0 else np.asarray(messages[row], dtype=np.uint8)
-            if fixed_galois is not None and np.count_nonzero(fixed_galois != codes[index]) > 2:
-                fixed_galois = None
-            if fixed_rs is not None and (len(fixed_rs) != RS_N
-                                         or np.count_nonzero(fixed_rs != codes[index]) > 2):
-                fixed_rs = None
-            agree = (fixed_galois is None and fixed_rs is None) or (
-                fixed_galois is not None and fixed_rs is not None and np.array_equal(fixed_galois, fixed_rs))
-            if not agree:
-                disagreements += 1
-            if fixed_galois is None or not agree:
-                status[index] = -1
-            else:
-                corrected[index] = fixed_galois
-                status[index] = 1
-    return corrected, status, disagreements
 
 
 class PacketParser:
@@ -161,42 +108,9 @@ def _header(stream, bad, position):
 
 
 def decode_frames(frames):
-    frames = np.asarray(frames, dtype=np.uint8).reshape(-1, 36)
-    count = len(frames)
-    header_errors = int(np.count_nonzero((frames[:, 0] != UP_HEADER[0]) | (frames[:, 1] != UP_HEADER[1])))
-    code_a = frames[:, 2::2]
-    code_b = frames[:, 3::2]
-    fixed_a, status_a, disagree_a = correct_codewords(code_a)
-    fixed_b, status_b, disagree_b = correct_codewords(code_b)
-    scrambled = np.zeros((count, PAYLOAD_BYTES), dtype=np.uint8)
-    scrambled[:, 0::2] = fixed_a[:, :RS_K]
-    scrambled[:, 1::2] = fixed_b[:, :RS_K]
-    frame_bad = (status_a < 0) | (status_b < 0)
+    from fel_fec import decode_uplink
 
-    descrambler = up_descrambler()
-    plain = bytearray()
-    bad = []
-    for index in range(count):
-        value = descrambler.run(int.from_bytes(bytes(scrambled[index]), "big"), DATA_BITS)
-        if index == 0:
-            continue
-        plain += value.to_bytes(PAYLOAD_BYTES, "big")
-        if frame_bad[index]:
-            bad += [True] * PAYLOAD_BYTES
-        elif frame_bad[index - 1]:
-            bad += [True] * SPOILED_BYTES + [False] * (PAYLOAD_BYTES - SPOILED_BYTES)
-        else:
-            bad += [False] * PAYLOAD_BYTES
-
-    report = {
-        "frames": count,
-        "header_errors": header_errors,
-        "corrected": int(np.count_nonzero(status_a > 0) + np.count_nonzero(status_b > 0)),
-        "uncorrectable": int(np.count_nonzero(status_a < 0) + np.count_nonzero(status_b < 0)),
-        "decoder_disagreements": disagree_a + disagree_b,
-    }
-    report.update(parse_records(bytes(plain), bad))
-    return report
+    return decode_uplink(frames)
 
 
 def _settle(parsers, pending, whole):

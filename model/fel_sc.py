@@ -16,13 +16,13 @@ MSG_REPLY = 0x01
 MSG_STATUS = 0x02
 REPLY_OK = 0x00
 REPLY_BAD_ADDRESS = 0x01
-QUEUE_DEPTH = 4
+QUEUE_DEPTH = 6
 
 STATUS_INTERVAL_RESET = 1024
 STATUS_INTERVAL_MIN = 64
 
 ID_VALUE = 0x4B46
-VERSION_VALUE = 0x0100
+VERSION_VALUE = 0x0101
 
 ADDR_ID = 0x0000
 ADDR_VERSION = 0x0001
@@ -34,6 +34,8 @@ ADDR_DL_CONTROL = 0x0007
 ADDR_SCHED_STATUS = 0x0008
 ADDR_DL_STATUS = 0x0009
 ADDR_SEU_STATUS = 0x000A
+ADDR_UP_CODE = 0x000B
+ADDR_UP_SWITCH = 0x000C
 ADDR_COUNTER_BASE = 0x0010
 ADDR_SEU_BASE = 0x0020
 ADDR_CHANNEL_BASE = 0x0100
@@ -98,9 +100,14 @@ def reply_message(sequence, command, address, data, status):
                   data >> 8, data & 0xFF, status])
 
 
-def status_message(sequence, frame, locked, alarm=False):
-    return bytes([MSG_STATUS, sequence & 0xFF, (frame >> 8) & 0xFF, frame & 0xFF,
-                  int(locked) | (int(alarm) << 1)])
+def status_message(sequence, frame, locked, alarm=False, code=0, pending=None):
+    flags = int(locked) | (int(alarm) << 1) | (code << 2)
+    switch = 0
+    if pending is not None:
+        flags |= (1 << 3) | (pending[0] << 4)
+        switch = pending[1]
+    return bytes([MSG_STATUS, sequence & 0xFF, (frame >> 8) & 0xFF, frame & 0xFF, flags,
+                  switch >> 8, switch & 0xFF])
 
 
 @dataclass
@@ -196,6 +203,7 @@ class RegisterFile:
         self.agent = agent
         self.periods = receiver_periods
         self.up_mode = 0
+        self.up_code = 0
         self.status_interval = STATUS_INTERVAL_RESET
         self.dl_control = 0
         self.dl_writes = []
@@ -213,7 +221,7 @@ class RegisterFile:
         if name in self.agent.events:
             return self.agent.events[name]
         if name == "SC_LOST":
-            return self.uplink.queue.lost_cycles
+            return sorted(self.uplink.queue.lost_cycles + self.uplink.codes.discards)
         if name.startswith("ALIGN_RESYNC") and self._upsets():
             raise UnmodelledRegister(f"{name} under upsets")
         return []
@@ -266,6 +274,10 @@ class RegisterFile:
             return self._dl_status(cycle)
         if address == ADDR_SEU_STATUS:
             return self._seu_status(cycle)
+        if address == ADDR_UP_CODE:
+            return self.up_code | self.uplink.codes.register(cycle)
+        if address == ADDR_UP_SWITCH:
+            return self.uplink.codes.switch_register(cycle)
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
             return self._counter(COUNTERS[address - ADDR_COUNTER_BASE], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
@@ -291,6 +303,10 @@ class RegisterFile:
             self.up_mode = data & 3
             self.uplink.write_up_mode(data, cycle)
             return True
+        if address == ADDR_UP_CODE:
+            self.up_code = data & 1
+            self.uplink.codes.write(data, cycle)
+            return True
         if address == ADDR_STATUS_INTERVAL:
             self.status_interval = max(STATUS_INTERVAL_MIN, data)
             self.uplink.write_status_interval(self.status_interval, cycle)
@@ -300,7 +316,7 @@ class RegisterFile:
             self.dl_writes.append((cycle, data & 1))
             return True
         if address in (ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_SCHED_STATUS, ADDR_DL_STATUS,
-                       ADDR_SEU_STATUS):
+                       ADDR_SEU_STATUS, ADDR_UP_SWITCH):
             return True
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
             self.clears[COUNTERS[address - ADDR_COUNTER_BASE]] = cycle

@@ -22,6 +22,11 @@ from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
+from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, encode_frames
+from fel_sc import ADDR_UP_CODE
+
+# the request of a run in FEC8 from reset, the first after lock
+FEC8_WRITE_FRAME = 20
 
 REPLAN = "replan"
 
@@ -53,8 +58,11 @@ def counter_address(name):
 
 
 class Run:
-    def __init__(self, build, scenario, frames, seed, ber, slip, upsets=()):
+    def __init__(self, build, scenario, frames, seed, ber, slip, upsets=(), fec=4):
+        if fec not in (4, 8):
+            raise ValueError(f"no code with {fec} parity bytes")
         self.build = build
+        self.fec = fec
         self.scenario = scenario
         self.frames = frames
         self.cycles = FRAME_CYCLES * frames
@@ -100,6 +108,9 @@ class Run:
         sequence = self._next_sequence()
         words = request_words(CMD_READ, sequence, address, 0)
         return self._add(frame, words, label or f"read {address:#06x}", sequence)
+
+    def write_code(self, frame, code, label=None):
+        return self.write(frame, ADDR_UP_CODE, code, label or f"code {CODE_NAMES[code]}")
 
     def raw(self, frame, words, label):
         return self._add(frame, words, label)
@@ -210,19 +221,22 @@ class Run:
 
     def uplink_frames(self):
         count = max(0, (self.cycles - 10) // FRAME_CYCLES + 1)
-        return encode_uplink(self.uplink.payloads, count)
+        return encode_frames(self.uplink.payloads, self.uplink.codes.payload_codes, count)
+
+    def _payload_total(self, first_frame):
+        return sum(PAYLOAD_SIZES[code] for code in self.uplink.codes.payload_codes[first_frame:])
 
     def data_share(self, first_frame=0):
         rows = np.array(self.uplink.frame_bytes[first_frame:], dtype=np.int64)
         if len(rows) == 0:
             return 0.0
-        return float(rows[:, CHANNEL_BYTES].sum()) / (PAYLOAD_BYTES * len(rows))
+        return float(rows[:, CHANNEL_BYTES].sum()) / self._payload_total(first_frame)
 
     def idle_share(self, first_frame=0):
         rows = np.array(self.uplink.frame_bytes[first_frame:], dtype=np.int64)
         if len(rows) == 0:
             return 0.0
-        return float(rows[:, KIND_IDLE].sum()) / (PAYLOAD_BYTES * len(rows))
+        return float(rows[:, KIND_IDLE].sum()) / self._payload_total(first_frame)
 
     def relocks(self):
         periods = self.receiver.periods
@@ -281,7 +295,10 @@ class Run:
             "sc_crc_errors": len(self.agent.events["SC_CRC"]),
             "sc_aborts": len(self.agent.events["SC_ABORT"]),
             "sc_duplicates": len(self.agent.events["SC_DUPLICATE"]),
-            "sc_lost": len(uplink.queue.lost_cycles),
+            "sc_lost": len(uplink.queue.lost_cycles) + len(uplink.codes.discards),
+            "codes": {"switches": [[n, CODE_NAMES[code]] for n, code in uplink.codes.switches],
+                      "announcements": [[n, message.hex()] for n, message in uplink.codes.sent],
+                      "discards": len(uplink.codes.discards)},
             "records": records,
             "data_share": round(self.data_share(), 5),
             "grants": len(uplink.grants),
@@ -331,6 +348,8 @@ class Scenario:
         run.word_flips = []
         run.restarts = {}
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
+        if run.fec == 8:
+            run.write_code(FEC8_WRITE_FRAME, FEC8, "FEC8 from reset")
         self.setup(run)
         if run.slip:
             self.place_slip(run)
@@ -1646,3 +1665,29 @@ class StatusWrap(Scenario):
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
     UpMode, SchedStatus, DlPrbs, DlPrbsGap, Sbe, StatusWrap)})
+
+
+class Fec8Switch(Scenario):
+    name = "fec8_switch"
+    frames = 700
+    codes = ((40, 1, "to FEC8"), (150, 0, "back to the standard code"), (250, 1, "to FEC8 again"),
+             (256, 0, "cancel by the code in force"), (395, 1, "to FEC8 before a core reset"),
+             (495, 0, "back before a channel reset"))
+
+    def profile(self, run, channel):
+        return ("backlogged", "random", "light")[channel % 3]
+
+    def setup(self, run):
+        for frame, code, label in self.codes:
+            run.write_code(frame, code, label)
+        run.write(401, ADDR_CONTROL, 0x0001, "uplink core reset")
+        run.write(501, channel_address(2, CH_CONTROL), 0x0003, "channel reset")
+        run.read(600, ADDR_UP_CODE)
+        run.read(610, counter_address("SC_LOST"))
+
+    def summary(self, run):
+        codes = run.uplink.codes
+        return {"measured": {"switches": codes.switches, "announcements": len(codes.sent)}}
+
+
+SCENARIOS[Fec8Switch.name] = Fec8Switch

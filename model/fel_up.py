@@ -3,6 +3,7 @@ from collections import deque
 import numpy as np
 
 from fel_codes import CRC16_INIT, CRC16_TABLE, UP_RS, crc8, up_scrambler
+from fel_fec import PAYLOAD_SIZES, STANDARD, CodeSchedule
 from fel_prbs import Prbs31
 from fel_sc import (CH_BAD_PACKETS, CH_BURST_ACTIVE, CH_BURST_SHADOW, CH_COMMIT_POINTER,
                     CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW, CH_DROPPED, CH_OVERFLOWS,
@@ -294,6 +295,8 @@ class Uplink:
         self.mode_writes = []
         self.payload_modes = []
         self.prbs = None
+        self.codes = CodeSchedule()
+        self.payload_bytes = PAYLOAD_BYTES
         self.saved = None
         self.sched_last = None
         self.sched_notes = []
@@ -390,6 +393,9 @@ class Uplink:
 
     def write_status_interval(self, value, cycle):
         self.status_write = (cycle, value)
+
+    def write_up_code(self, value, cycle):
+        self.codes.write(value, cycle)
 
     def write_up_mode(self, value, cycle):
         mode = value & 3
@@ -932,6 +938,7 @@ class Uplink:
         state = self._sched_state()
         if state != self.sched_last:
             self.sched_notes.append((cycle, READ_GUARD))
+        self.payload_bytes = PAYLOAD_SIZES[self.codes.enable(n)]
 
         # unlike the status interval, the mode loaded at an enable applies to its own payload
         loads = [value for written, value in self.mode_writes if written < cycle]
@@ -945,7 +952,7 @@ class Uplink:
         if mode == MODE_PRBS:
             if previous != MODE_PRBS:
                 self.prbs = Prbs31()
-            payload = self.prbs.take(PAYLOAD_BYTES)
+            payload = self.prbs.take(self.payload_bytes)
         elif mode == MODE_LOOPBACK:
             payload = self._loopback(n)
         else:
@@ -974,11 +981,18 @@ class Uplink:
         if chosen is None or not chosen.user_valid:
             raise ModelError(f"loopback at enable {n} has no good frame after a good frame")
         data = (chosen.user << 24) | (chosen.sc << 8) | chosen.fc
-        return data.to_bytes(LOOPBACK_BYTES, "big") + bytes(PAYLOAD_BYTES - LOOPBACK_BYTES)
+        return data.to_bytes(LOOPBACK_BYTES, "big") + bytes(self.payload_bytes - LOOPBACK_BYTES)
 
     # record stream
 
     def _select(self, n, spans_from_data):
+        if self.codes.choosable(n):
+            if self.ready:
+                self.preemptions += 1
+                if spans_from_data:
+                    self.spanning_preemptions += 1
+                self.saved = (SAVED_SHOWN, self.ready[0].channel)
+            return Record(priority_record(self.codes.choose(n)), KIND_PRIORITY, 3)
         if self.core_markers:
             index = self.core_markers.popleft()
             return Record(marker_record(index, MARK_CORE_RESET, 0), KIND_MARKER, 3, index)
@@ -1010,7 +1024,7 @@ class Uplink:
         counts = [0, 0, 0, 0, 0]
         spans_from_data = False
         current = self.current
-        while len(out) < PAYLOAD_BYTES:
+        while len(out) < self.payload_bytes:
             if current is None:
                 waiting = bool(self.ready)
                 queued = self.queue.entries[0][0] if self.queue.entries else None
@@ -1019,7 +1033,7 @@ class Uplink:
                 self.boundaries.append((n, len(out), waiting, queued) + chosen)
                 spans_from_data = False
                 if current is None:
-                    fill = PAYLOAD_BYTES - len(out)
+                    fill = self.payload_bytes - len(out)
                     whole, part = divmod(fill, 3)
                     out += IDLE_RECORD * whole
                     counts[KIND_IDLE] += 3 * whole
@@ -1030,7 +1044,7 @@ class Uplink:
                 self.records.append((n, current.kind, current.channel, len(current.data)))
             start = current.position
             opening = not out
-            take = min(PAYLOAD_BYTES - len(out), len(current.data) - start)
+            take = min(self.payload_bytes - len(out), len(current.data) - start)
             if current.burst is not None:
                 self._ring_take(current, n, start, take, len(out))
             out += current.data[start:start + take]
@@ -1053,7 +1067,9 @@ class Uplink:
         cycle = FRAME_CYCLES * n
         if self.status_timer >= self.status_interval - 1:
             alarm = self.monitor.alarm(cycle) if self.monitor is not None else False
-            message = status_message(self.status_sequence, n, self.timeline.locked(cycle), alarm)
+            codes = self.codes
+            message = status_message(self.status_sequence, n % 65536, self.timeline.locked(cycle), alarm,
+                                     codes.payload_codes[-1], codes.pending)
             self.statuses.append((n, message))
             self.queue.push(cycle, message)
             self.status_sequence += 1

@@ -6,6 +6,13 @@ import pytest
 import reedsolo
 
 import fel
+import fel_up
+import hashlib
+import json
+from fel_codes import rs_generator
+from fel_fec import ENCODERS as FEC_ENCODERS
+from fel_fec import FEC8, PAYLOAD_SIZES, READ_GUARD, STANDARD, CodeSchedule, decode_uplink, encode_frames
+from fel_sc import QUEUE_DEPTH, AmbiguousRead, PriorityQueue
 from fel_codes import (DL_RS, UP_RS, crc8, crc16, dl_decode, dl_descrambler, dl_scrambler,
                        rs_syndromes, up_descrambler, up_scrambler)
 from fel_decode import decode_frames
@@ -903,12 +910,14 @@ def test_request_through_the_downlink():
 
 
 def test_status_message_bytes_and_interval():
-    assert status_message(3, 0x1234, True) == bytes([0x02, 0x03, 0x12, 0x34, 0x01])
+    assert status_message(3, 0x1234, True) == bytes([0x02, 0x03, 0x12, 0x34, 0x01, 0x00, 0x00])
+    assert status_message(3, 0x1234, False, True, 1, (0, 0xFFF0)) == bytes(
+        [0x02, 0x03, 0x12, 0x34, 0x0E, 0xFF, 0xF0])
     uplink = quiet_uplink()
     payloads = uplink.run(1030)
-    record = record_header(KIND_PRIORITY, 0, 5) + status_message(0, 1023, True)
-    assert record[:3] == bytes([0xC0, 0x05, crc8_bitwise([0xC0, 0x05])])
-    assert payloads[1024][1:9] == record
+    record = record_header(KIND_PRIORITY, 0, 7) + status_message(0, 1023, True)
+    assert record[:3] == bytes([0xC0, 0x07, crc8_bitwise([0xC0, 0x07])])
+    assert payloads[1024][1:11] == record
     assert all(record not in payload for payload in payloads[:1024])
 
 
@@ -916,7 +925,7 @@ def test_status_interval_counts_from_the_enable_after_its_load():
     uplink = quiet_uplink()
     uplink.write_status_interval(64, 9 * 100 - 3)
     payloads = uplink.run(110)
-    record = record_header(KIND_PRIORITY, 0, 5) + status_message(0, 101, True)
+    record = record_header(KIND_PRIORITY, 0, 7) + status_message(0, 101, True)
     assert record in payloads[102] and all(record not in payload for payload in payloads[:102])
 
 
@@ -1118,6 +1127,319 @@ def test_decode_exit_status(tmp_path):
     fel.write_rows(path, frames)
     assert fel.main(["decode", str(path)]) == 1
     assert fel.main(["decode", str(path), "--allow-errors"]) == 0
+
+
+# fec8 code
+
+FEC8_GENERATOR = [0x01, 0xFF, 0x0B, 0x51, 0x36, 0xEF, 0xAD, 0xC8, 0x18]
+
+
+def test_fec8_generator_and_codewords_match_galois_and_reedsolo():
+    assert rs_generator(4) == [0x01, 0x0F, 0x36, 0x78, 0x40]
+    assert rs_generator(8) == FEC8_GENERATOR
+    rng = np.random.default_rng(8)
+    data = rng.integers(0, 256, (20, 9), dtype=np.uint8)
+    data[0] = np.arange(1, 10)
+    parity = FEC_ENCODERS[FEC8].parity(data)
+    codec = reedsolo.RSCodec(nsym=8, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
+    field = galois.GF(2 ** 8, irreducible_poly=0x11D, primitive_element=2, verify=False)
+    code = galois.ReedSolomon(255, 247, field=field, alpha=field(2), c=0)
+    for row in range(len(data)):
+        assert list(codec.encode(bytes(data[row])))[9:] == list(parity[row])
+    assert np.array_equal(np.asarray(code.encode(field(data)))[:, 9:], parity)
+    known = list(range(1, 10)) + list(parity[0])
+    assert rs_syndromes(known, 8) == [0] * 8
+    assert list(codec.decode(bytes(known))[1]) == known
+    assert np.array_equal(np.asarray(code.decode(field(known), output="codeword")), known)
+
+    # every fec8 codeword is a codeword of the standard code
+    for row in range(len(data)):
+        assert rs_syndromes(list(data[row]) + list(parity[row]), 4) == [0] * 4
+
+
+def test_uplink_header_table():
+    def distances(window, header):
+        out = []
+        for shift in range(1, 16):
+            late = sum(a != b for a, b in zip(window[shift:], header[:16 - shift]))
+            early = sum(a != b for a, b in zip(window[:16 - shift], header[shift:]))
+            out.append(min(late, early))
+        return out
+
+    standard, fec8 = to_bits(0xF628, 16), to_bits(0xF990, 16)
+    assert sum(a != b for a, b in zip(standard, fec8)) == 8
+    assert distances(standard, standard) == [7, 6, 7, 5, 5, 5, 4, 6, 4, 3, 3, 3, 3, 2, 1]
+    assert distances(fec8, fec8) == [5, 8, 5, 4, 6, 6, 4, 4, 4, 4, 4, 4, 3, 2, 1]
+    assert distances(standard, fec8) == distances(fec8, standard) == [3, 4, 5, 6, 4, 3, 5, 4, 3, 3, 3, 3, 3, 2, 1]
+
+
+def test_frames_follow_their_code_and_the_scrambler_runs_on():
+    rng = np.random.default_rng(9)
+    codes = [STANDARD, STANDARD, FEC8, FEC8, STANDARD, FEC8]
+    payloads = [bytes(rng.integers(0, 256, PAYLOAD_SIZES[code], dtype=np.uint8)) for code in codes]
+    frames = encode_frames(payloads, codes, 7)
+    bits = [0] * 208
+    for payload in payloads:
+        bits += [bit for byte in payload for bit in to_bits(byte, 8)]
+    scrambled = scramble_bitwise(bits, 39, 58, [1] * 58)
+    position = 0
+    for frame, code in enumerate([STANDARD] + codes):
+        header = 0xF628 if code == STANDARD else 0xF990
+        size = PAYLOAD_SIZES[code]
+        assert (int(frames[frame, 0]) << 8 | int(frames[frame, 1])) == header
+        data = bytes(from_bits(scrambled[position + 8 * index:position + 8 * index + 8]) for index in range(size))
+        position += 8 * size
+        for word, column in ((0, 2), (1, 3)):
+            codeword = list(frames[frame, column::2])
+            assert codeword[:size // 2] == list(data[word::2])
+            assert rs_syndromes(codeword, 17 - size // 2) == [0] * (17 - size // 2)
+
+
+# code schedule
+
+def test_code_write_is_acted_on_at_the_next_enable_and_switches_sixteen_later():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    for n in range(40):
+        schedule.enable(n)
+    assert schedule.loads == [(11, FEC8, 27)] and schedule.switches == [(27, FEC8)]
+    assert schedule.payload_codes == [STANDARD] * 27 + [FEC8] * 13
+    assert schedule.register(9 * 20) == 0x0600 and schedule.switch_register(9 * 20) == 27
+    assert schedule.register(9 * 35) == 0x0100 and schedule.switch_register(9 * 35) == 0
+    with pytest.raises(AmbiguousRead):
+        schedule.register(9 * 27 + 2)
+
+
+def test_second_code_write_replaces_the_pending_change():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    schedule.write(0, 9 * 14)
+    schedule.write(0, 9 * 20)
+    for n in range(50):
+        schedule.enable(n)
+        if n == 12:
+            assert schedule.choosable(12)
+            schedule.choose(12)
+    assert schedule.loads == [(11, FEC8, 27), (15, STANDARD, 31)]
+    assert schedule.sent == [(12, bytes([3, 1, 0, 27, 0, 12]))]
+    assert schedule.switches == [] and set(schedule.payload_codes) == {STANDARD}
+    assert schedule.discards == [9 * 30 + 1]
+
+
+def test_announcement_window_and_discard_across_the_frame_number_wrap():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 65530)
+    for n in range(65531, 65546):
+        schedule.enable(n)
+    assert schedule.loads == [(65531, FEC8, 11)]
+    assert schedule.choosable(65545) and not schedule.choosable(65546)
+    schedule.enable(65546)
+    assert schedule.discards == [9 * (65531 + 15) + 1] and schedule.announcement is None
+    schedule.enable(65547)
+    assert schedule.switches == [(65547, FEC8)]
+
+
+def test_announcement_record_leads_the_stream_and_the_status_flags():
+    uplink = quiet_uplink()
+    uplink.write_status_interval(64, 0)
+    uplink.write_up_code(1, 9 * 55 - 3)
+    uplink.queue.push(9 * 55 - 3, b"\x01\x00\x01\x00\x0b\x00\x01\x00")
+    uplink.request_core_reset(9 * 55 - 3)
+    payloads = uplink.run(140)
+    announcement = record_header(KIND_PRIORITY, 0, 6) + bytes([3, 1, 0, 71, 0, 55])
+    assert announcement in payloads[55] and announcement not in b"".join(payloads[:55])
+    stream = b"".join(payloads[55:58])
+    first = stream.index(announcement)
+    assert first < stream.index(bytes([0x80, 3])) < stream.index(b"\x01\x00\x01\x00\x0b")
+    assert [len(payload) for payload in payloads[69:73]] == [26, 26, 18, 18]
+    statuses = dict(uplink.statuses)
+    assert statuses[63][4:] == bytes([0x19, 0, 71]) and statuses[127][4:] == bytes([0x05, 0, 0])
+    assert uplink.core_resets == [55] and uplink.codes.switches == [(71, FEC8)]
+
+
+def test_prbs_runs_on_across_a_code_change_and_a_discard_is_counted():
+    uplink = quiet_uplink()
+    uplink.write_up_mode(1, 9 * 10 - 2)
+    uplink.write_up_code(1, 9 * 12 - 2)
+    payloads = uplink.run(40)
+    assert uplink.codes.switches == [(28, FEC8)] and len(uplink.codes.discards) == 1
+    generator = Prbs31()
+    assert payloads[10:40] == [generator.take(26 if n < 28 else 18) for n in range(10, 40)]
+
+
+def test_loopback_and_queue_depth_in_fec8():
+    scenario = SCENARIOS["up_mode"]()
+    run = Run(Build(), scenario, 700, 3, 0.0, 0, fec=8).execute()
+    payloads = run.uplink.payloads
+    switch = run.uplink.codes.switches[0][0]
+    assert all(len(payload) == 18 for payload in payloads[switch:])
+    loops = [n for n, mode in enumerate(run.uplink.payload_modes) if mode == 2 and n >= switch]
+    assert loops and all(payloads[n][6:] == bytes(12) and payloads[n][:6] != bytes(6) for n in loops)
+    queue = PriorityQueue()
+    assert [queue.push(n, bytes([n])) for n in range(7)] == [True] * 6 + [False]
+    assert queue.lost_cycles == [6]
+
+
+def test_code_registers_read_back():
+    uplink = quiet_uplink()
+    registers = RegisterFile(4, 1024, uplink, LockedTimeline(), Agent(), [])
+    uplink.registers = registers
+    assert registers.write(0x000B, 0x0701, 9 * 5)
+    assert registers.read(0x000B, 9 * 5 + 1) == 0x0001
+    assert registers.read(0x0001, 0) == 0x0101
+    for n in range(12):
+        uplink.codes.enable(n)
+    assert registers.read(0x000B, 9 * 11 + 4 + READ_GUARD) == 0x0601
+    assert registers.read(0x000C, 9 * 11 + 4 + READ_GUARD) == 22
+
+
+# fec8 runs and the decoder
+
+def fec8_run():
+    return Run(Build(), SCENARIOS["fec8_switch"](), 700, 3, 0.0, 0).execute()
+
+
+@pytest.fixture(scope="module")
+def switching():
+    run = fec8_run()
+    return run, run.uplink_frames(), decode_uplink(run.uplink_frames())
+
+
+def test_decode_follows_the_announced_schedule(switching):
+    run, frames, report = switching
+    switches = [n + 1 for n, _ in run.uplink.codes.switches]
+    assert len(switches) >= 2
+    assert [change["frame"] for change in report["code_changes"]] == switches
+    assert all(change["source"] == "announcement" for change in report["code_changes"])
+    assert report["frame_codes"] == [STANDARD] + run.uplink.codes.payload_codes[:len(frames) - 1]
+    assert report["header_errors"] == report["uncorrectable"] == report["stream_errors"] == 0
+    # resets drop packets, so the recovered ones are an ordered subset
+    for channel, packets in report["packets"].items():
+        committed = [packet[1:] for packet in run.uplink.channel_states[channel].packets]
+        position = 0
+        for packet in packets:
+            position = committed.index(packet, position) + 1
+    assert sum(map(len, report["packets"].values())) > 100
+
+
+@pytest.mark.parametrize("length", [5, 9, 16])
+def test_header_bursts_corrupt_no_record(switching, length):
+    run, frames, clean = switching
+    frames = frames.copy()
+    rng = np.random.default_rng(length)
+    hit = []
+    for switch in [n + 1 for n, _ in run.uplink.codes.switches]:
+        for frame in range(switch - 2, switch + 3):
+            start = int(rng.integers(0, 17 - length))
+            value = int.from_bytes(frames[frame, :2].tobytes(), "big") ^ (((1 << length) - 1) << start)
+            frames[frame, :2] = [value >> 8, value & 0xFF]
+            hit.append(frame)
+    report = decode_uplink(frames)
+    assert report["header_errors"] == len(hit)
+    assert report["code_changes"] == clean["code_changes"] and report["frame_codes"] == clean["frame_codes"]
+    assert report["packets"] == clean["packets"] and report["messages"] == clean["messages"]
+    assert report["uncorrectable"] == report["stream_errors"] == 0
+
+
+def burst(frames, frame, first_bit, length):
+    bits = np.unpackbits(frames[frame, 2:])
+    bits[first_bit:first_bit + length] ^= 1
+    frames[frame, 2:] = np.packbits(bits)
+
+
+def test_bursts_up_to_57_bits_decode_clean(switching):
+    run, frames, clean = switching
+    fec8 = [frame for frame, code in enumerate(clean["frame_codes"]) if code == FEC8]
+    frames = frames.copy()
+    rng = np.random.default_rng(57)
+    chosen = fec8[10:200:10]
+    for frame in chosen:
+        burst(frames, frame, int(rng.integers(0, 272 - 57)), int(rng.integers(26, 58)))
+    report = decode_uplink(frames)
+    assert report["codes"]["fec8"]["corrected"] >= len(chosen)
+    assert report["uncorrectable"] == report["decoder_disagreements"] == 0
+    assert report["packets"] == clean["packets"] and report["messages"] == clean["messages"]
+
+
+def test_bursts_past_each_code_are_uncorrectable(switching):
+    run, frames, clean = switching
+    frames = frames.copy()
+    fec8 = next(frame for frame, code in enumerate(clean["frame_codes"]) if code == FEC8 and frame > 100)
+    standard = next(frame for frame, code in enumerate(clean["frame_codes"]) if code == STANDARD and frame > 10)
+
+    # 65 bits from a byte boundary reach five symbols of codeword A, 33 bits three
+    burst(frames, fec8, 8 * 4, 65)
+    burst(frames, standard, 8 * 6, 33)
+    report = decode_uplink(frames)
+    assert report["codes"]["fec8"]["uncorrectable"] == 1 and report["codes"]["fec8"]["corrected"] == 1
+    assert report["codes"]["standard"]["uncorrectable"] == 1 and report["codes"]["standard"]["corrected"] == 1
+    assert report["decoder_disagreements"] == 0
+
+
+def test_missed_announcement_is_recovered_from_the_headers(switching):
+    run, frames, clean = switching
+    frames = frames.copy()
+    first_switch = run.uplink.codes.switches[0][0]
+    sent = [n for n, message in run.uplink.codes.sent if n < first_switch][-1]
+    frames[sent + 1, 2:36:2] ^= 0xA5
+    frames[sent + 2, 2:36:2] ^= 0xA5
+    report = decode_uplink(frames)
+    assert report["code_changes"][0] == {"frame": first_switch + 1, "code": "fec8", "source": "fallback"}
+    assert report["frame_codes"] == clean["frame_codes"]
+    assert report["header_errors"] == 0 and report["uncorrectable"] == 2
+
+    # one damaged header changes nothing
+    frames = switching[1].copy()
+    frames[50, :2] = [0xF9, 0x90]
+    frames[52:55, :2] = [0xF9, 0x90]
+    report = decode_uplink(frames)
+    assert report["frame_codes"] == clean["frame_codes"] and report["header_errors"] == 4
+
+
+def test_fec8_vectors_and_decode_from_the_command_line(tmp_path, capsys):
+    out = tmp_path / "vec"
+    assert fel.main(["vectors", "--scenario", "all_channels", "--frames", "300", "--seed", "2",
+                     "--fec", "8", "--out", str(out)]) == 0
+    summary = json.loads((out / "summary.json").read_text())
+    switch = summary["codes"]["switches"][0][0]
+    lines = (out / "up.hex").read_text().split()
+    assert all(line.startswith("f628") for line in lines[:switch + 1])
+    assert all(line.startswith("f990") for line in lines[switch + 1:])
+    capsys.readouterr()
+    assert fel.main(["decode", str(out / "up.hex")]) == 0
+    text = capsys.readouterr().out
+    assert f"code fec8 from frame {switch + 1} by announcement" in text
+
+
+# digests of the vectors of release 1.0, whose status message is five bytes long
+STANDARD_DIGESTS = {
+    ("e2e_one_channel", 1000): ("eab9b87e4572a4415923b8ffa05401b9c9a5d685ff3a58b79feb56a10ffa0fd2",
+                                "20666bb604392c0e12da39e63809cc22352ce5d1c2ef369ff4786227eda3f812"),
+    ("core_reset", 1000): ("2aab976a018c1cdaad3490658b9d6e2044ae3199c828fc452357309093b73350",
+                           "73b4881804c19c2d6edcc09a2275e357e128aa01002e3f275a82a2e1eff41f90"),
+    ("sc_roundtrip", 1000): ("5ee1cd1bd0a414c31c3bea5428ee083bf340d649b14c61acd830e88f9ff4cc85",
+                             "3c5fe77e5d0407ae1db9a8d1ba610c25484a8708697236c0e86b16064ff13325"),
+    ("prio_reset", 1000): ("0f0cefee0a932ba58b0b29ce032dd03ea3ca18165ea0c6dbe91a51a4831a47ad",
+                           "5229a8019fdca94162bc55082d079327fd22ac0d734e0ca56272fe93a78a0582"),
+    ("up_mode", 560): ("de3569d06ffe7a8f67f9fb024b2ee1eb82c52a79e6731516872d7be5bfcb36ea",
+                       "b49c4b720d8f8165da505f851004d4e7eabe7a275e4b30a90f31778b56b7cde5"),
+    ("channel_reset", 1000): ("982a0a5e497171509f301005566439910d98f5a3854d3514f6a6ca0b568d4c1d",
+                              "23d3ddd3e6b8043d417df9a8b335e59100c17593b9556b2332b23845eb838fdc"),
+}
+
+
+@pytest.mark.parametrize("name,frames", sorted(STANDARD_DIGESTS))
+def test_standard_code_vectors_are_unchanged(tmp_path, monkeypatch, name, frames):
+    # sc_roundtrip sets the shortest status interval, so its messages are cut to
+    # the old length to compare the rest of the stream
+    if name == "sc_roundtrip":
+        longer = fel_up.status_message
+        monkeypatch.setattr(fel_up, "status_message", lambda *args: longer(*args)[:5])
+    run = Run(Build(), SCENARIOS[name](), frames, 5, 0.0, 0).execute()
+    fel.write_vectors(run, tmp_path)
+    digests = tuple(hashlib.sha256((tmp_path / f"{kind}.hex").read_bytes()).hexdigest()
+                    for kind in ("up", "dl"))
+    assert digests == STANDARD_DIGESTS[(name, frames)]
 
 
 def upset(cycle, stage=0, unit=4):
