@@ -158,7 +158,8 @@ The model's tests check the FEC8 generator against the specification's
 coefficients and a codeword against both libraries, the header distance
 table, frames of mixed codes against a bit-serial scrambler, the schedule
 steps (a second write, a cancel, the discard across the frame-number wrap),
-the announcement ahead of core-reset markers and queued replies, PRBS and
+the announcement ahead of core-reset markers and queued replies, a change
+pending across priority and channel resets, PRBS and
 loopback in FEC8, and the code registers. Decoding of ``fec8_switch`` is
 checked with header bursts of 5, 9 and 16 bits around every switch, payload
 bursts of 26 to 57 bits in FEC8 frames (no record lost), bursts of 65 and 33
@@ -168,7 +169,7 @@ announcement recovered from the headers. Six standard-code runs of up to
 ``dl.hex`` as the model of release 1.0. Only the status message, whose length
 the specification changed, differs. ``sc_roundtrip`` compares equal once its
 status messages are cut to five bytes. With these tests, ``python3 -m pytest
--q model`` ran 124 tests in 28 s. No top-level test was run in FEC8.
+-q model`` ran 125 tests in 30 s. No top-level test was run in FEC8.
 
 Unit testbenches
 ----------------

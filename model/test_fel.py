@@ -1257,6 +1257,17 @@ def test_announcement_record_leads_the_stream_and_the_status_flags():
     assert uplink.core_resets == [55] and uplink.codes.switches == [(71, FEC8)]
 
 
+def test_priority_and_channel_resets_leave_a_pending_change():
+    uplink = quiet_uplink()
+    uplink.write_up_code(1, 9 * 20 - 3)
+    uplink.request_priority_reset(9 * 25 - 3)
+    uplink.request_channel_reset(1, 9 * 25 - 3)
+    payloads = uplink.run(50)
+    assert uplink.priority_resets == [25] and [reset[1] for reset in uplink.channel_resets] == [1]
+    assert uplink.codes.switches == [(36, FEC8)] and uplink.codes.discards == []
+    assert [len(payload) for payload in payloads[35:37]] == [26, 18]
+
+
 def test_prbs_runs_on_across_a_code_change_and_a_discard_is_counted():
     uplink = quiet_uplink()
     uplink.write_up_mode(1, 9 * 10 - 2)
