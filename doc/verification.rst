@@ -100,40 +100,42 @@ Run-time code in the model
 --------------------------
 
 The model follows the code schedule of the specification at every frame
-enable: the frame number, the switch of a pending change, the comparison of
-the requested code with the target code, and the announcement, which record
-selection takes first and stamps with the frame number of its payload. An
-announcement still unsent at the enable with frame number F - 1 is discarded
-and counted in ``SC_LOST``. Payloads hold 26 or 18 bytes by the code of their
-enable, in record, PRBS and loopback modes alike, and the PRBS generator and
-the scrambler run on across a change. The status message carries the code
+enable: the frame number, the switch of a pending change, the load of
+``UP_MODE`` (held while a change is pending), and the comparison of the
+requested code with the code in force, which sets a change pending only in
+record mode and never while another is pending. The announcement is available
+from the enable after the one that loaded it, record selection takes it first,
+and it is stamped with the frame number of its payload. A change whose
+announcement has not been sent by its switch is a model error, because the
+specification leaves no way for it to happen. ``SC_LOST`` counts only priority
+messages dropped on a full queue. Payloads hold 26 or 18 bytes by the code of
+their enable, in record, PRBS and loopback modes alike, and the PRBS generator
+and the scrambler run on across a change. The status message carries the code
 flags and the switch frame (seven bytes), the priority queue holds six
 messages, and ``VERSION`` reads ``0x0101``. An uplink core reset, a channel
 reset and a priority reset leave the schedule as it is. A read of ``UP_CODE``
-or ``UP_SWITCH`` within six cycles of an enable that changed the schedule
-raises an error, like other reads the specification leaves open.
+or ``UP_SWITCH`` whose register access is in the cycle of enable n returns the
+state after enable n - 1.
 
 A scenario writes ``UP_CODE`` with ``run.write_code(frame, code)``, which
 places an ordinary slow-control write in the downlink frames from the frame
-given. The change is acted on at the first enable after the write's register
-access, and the switch follows 16 enables later. ``fel.py vectors --fec 8``
-runs a scenario in FEC8 from reset: the run puts a write of ``UP_CODE`` = 1
-into downlink frame 20, ahead of the scenario's own requests, so FEC8 is in
-force from its switch frame and the frames before it use the standard code
-(with ``all_channels`` at seed 5, uplink frames 43 on are FEC8). Because the
-write travels in ``dl.hex`` like any request, the top-level testbench
-reproduces it with the RTL from reset. The default, ``--fec 4``, adds no
-request. The ``fec8_switch`` scenario switches to FEC8 and back, cancels a
-pending change with a write of the code in force, and keeps a change pending
-across an uplink core reset and a channel reset. The summary lists the
-switches, the announcements sent and the discards.
+given. ``fel.py vectors --fec 8`` runs a scenario in FEC8 from reset: the run
+puts a write of ``UP_CODE`` = 1 into downlink frame 20, ahead of the
+scenario's own requests, so FEC8 is in force from its switch frame and the
+frames before it use the standard code (uplink frames 43 on are FEC8 in most
+runs). Because the write travels in ``dl.hex`` like any request, the top-level
+testbench reproduces it with the RTL from reset. The default, ``--fec 4``, adds
+no request. The summary lists the switches, the announcements sent and the
+enables at which the mode was held.
 
 ``fel.py decode`` applies the receiver rules: it starts in the standard code,
 follows every announcement found in the records it has parsed, and falls back
-on four consecutive frames with the other code's exact header, decoding those
-frames again. Each codeword is decoded by galois and by reedsolo with the
-code's own bound (two symbols in the standard code, four in FEC8), and a
-correction that the two do not agree on counts as uncorrectable.
+on four consecutive frames with the other code's exact header. The fallback
+decodes again every frame after the last one with the exact header of its
+scheduled code, withdrawing the records and header errors of those frames.
+Each codeword is decoded by galois and by reedsolo with the code's own bound
+(two symbols in the standard code, four in FEC8), and a correction that the
+two do not agree on counts as uncorrectable.
 
 .. list-table::
    :header-rows: 1
@@ -157,19 +159,22 @@ correction that the two do not agree on counts as uncorrectable.
 The model's tests check the FEC8 generator against the specification's
 coefficients and a codeword against both libraries, the header distance
 table, frames of mixed codes against a bit-serial scrambler, the schedule
-steps (a second write, a cancel, the discard across the frame-number wrap),
-the announcement ahead of core-reset markers and queued replies, a change
-pending across priority and channel resets, PRBS and
-loopback in FEC8, and the code registers. Decoding of ``fec8_switch`` is
-checked with header bursts of 5, 9 and 16 bits around every switch, payload
-bursts of 26 to 57 bits in FEC8 frames (no record lost), bursts of 65 and 33
-bits that exceed each code (reported uncorrectable), and a missed
-announcement recovered from the headers. Six standard-code runs of up to
-1,000 frames, before the first status message, give the same ``up.hex`` and
-``dl.hex`` as the model of release 1.0. Only the status message, whose length
-the specification changed, differs. ``sc_roundtrip`` compares equal once its
-status messages are cut to five bytes. With these tests, ``python3 -m pytest
--q model`` ran 125 tests in 30 s. No top-level test was run in FEC8.
+steps (a write back to the old code acted on 1 to 16 frames after the first,
+a write of the pending code, the mode held while a change is pending, no
+change outside record mode, the frame-number wrap, and an unsent announcement
+as a model error), the announcement ahead of core-reset markers and queued
+replies, a change pending across priority and channel resets, PRBS and
+loopback in FEC8, and the code registers in the cycle of an enable. Decoding
+of ``fec8_switch`` is checked with header bursts of 5, 9 and 16 bits around
+every switch, payload bursts of 26 to 57 bits in FEC8 frames (no record
+lost), bursts of 65 and 33 bits that exceed each code (reported
+uncorrectable), and a missed announcement recovered from the headers, also
+with a burst on the header of the switch frame. Six standard-code runs of up
+to 1,000 frames, before the first status message, give the same ``up.hex``
+and ``dl.hex`` as the model of release 1.0. Only the status message, whose
+length the specification changed, differs. ``sc_roundtrip`` compares equal
+once its status messages are cut to five bytes. With these tests, ``python3
+-m pytest -q model`` ran 146 tests in 36 s.
 
 Unit testbenches
 ----------------

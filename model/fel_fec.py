@@ -1,11 +1,10 @@
-from bisect import bisect_right
+from bisect import bisect_left, bisect_right
 
 import galois
 import numpy as np
 import reedsolo
 
 from fel_codes import GF_EXP, GF_MUL, GF_POLY, RsEncoder, UP_RS, up_descrambler, up_scrambler
-from fel_sc import AmbiguousRead
 
 STANDARD = 0
 FEC8 = 1
@@ -26,12 +25,13 @@ MSG_ANNOUNCE = 0x03
 ANNOUNCE_BYTES = 6
 KIND_PRIORITY = 3
 
-# register reads this close to an enable that changed the schedule are refused
-READ_GUARD = 6
-
 # the descrambler's 58-bit history spoils the head of the payload after a bad frame
 SPOILED_BYTES = 8
 FALLBACK_FRAMES = 4
+
+
+class ScheduleError(Exception):
+    pass
 
 
 def announcement_message(code, switch, send):
@@ -56,58 +56,55 @@ class CodeSchedule:
         self.pending = None
         self.announcement = None
         self.payload_codes = []
+        self.state_cycles = []
         self.states = []
-        self.changes = []
-        self.discards = []
         self.sent = []
         self.loads = []
         self.switches = []
+        self.held_modes = []
 
     def write(self, value, cycle):
         self.writes.append((cycle, value & 1))
 
-    def target(self):
-        return self.pending[0] if self.pending is not None else self.in_force
-
-    def enable(self, n):
+    def enable(self, n, load_mode=None):
+        """Runs the steps of enable n. load_mode(allowed) loads UP_MODE when allowed and
+        tells whether the active mode is record mode."""
         cycle = FRAME_CYCLES * n
         number = n % FRAME_NUMBERS
         loads = [value for written, value in self.writes if written < cycle]
         if loads:
             self.requested = loads[-1]
             self.writes = [write for write in self.writes if write[0] >= cycle]
-        before = (self.in_force, self.pending)
 
         # switch frame reached
         if self.pending is not None and self.pending[1] == number:
-            if self.pending[0] != self.in_force:
-                self.switches.append((n, self.pending[0]))
+            if self.announcement is None or self.announcement.chosen is None:
+                raise ScheduleError(f"the change switching at enable {n} went unannounced")
+            self.switches.append((n, self.pending[0]))
             self.in_force = self.pending[0]
             self.pending = None
 
-        # an announcement still unsent one frame ahead of its switch is discarded
-        announcement = self.announcement
-        if (announcement is not None and announcement.chosen is None
-                and (announcement.switch - number) % FRAME_NUMBERS == 1):
-            self.discards.append(cycle + 1)
-            self.announcement = None
+        # mode held while a change is pending
+        allowed = self.pending is None
+        records = load_mode(allowed) if load_mode is not None else True
+        if not allowed:
+            self.held_modes.append(n)
 
         # new request
-        if self.requested != self.target():
+        if self.pending is None and records and self.requested != self.in_force:
             self.pending = (self.requested, (n + LEAD_FRAMES) % FRAME_NUMBERS)
             self.announcement = Announcement(self.requested, self.pending[1], n)
             self.loads.append((n, self.requested, self.pending[1]))
 
-        if (self.in_force, self.pending) != before:
-            self.changes.append(cycle)
         self.payload_codes.append(self.in_force)
-        self.states.append((cycle, self.in_force, self.pending))
+        self.state_cycles.append(cycle)
+        self.states.append((self.in_force, self.pending))
         return self.in_force
 
     def choosable(self, n):
+        # loaded in cycle 9n + 1, so available from the next enable
         announcement = self.announcement
-        return (announcement is not None and announcement.chosen is None and announcement.loaded <= n
-                and (announcement.switch - n) % FRAME_NUMBERS >= 2)
+        return announcement is not None and announcement.chosen is None and announcement.loaded < n
 
     def choose(self, n):
         announcement = self.announcement
@@ -117,13 +114,11 @@ class CodeSchedule:
         return message
 
     def _state(self, cycle):
-        for changed in self.changes:
-            if abs(changed - cycle) < READ_GUARD:
-                raise AmbiguousRead("code schedule changed near the read", cycle)
-        index = bisect_right([state[0] for state in self.states], cycle) - 1
+        # a read in the cycle of enable n sees the state after enable n - 1
+        index = bisect_left(self.state_cycles, cycle) - 1
         if index < 0:
             return STANDARD, None
-        return self.states[index][1:]
+        return self.states[index]
 
     def register(self, cycle):
         in_force, pending = self._state(cycle)
@@ -320,7 +315,6 @@ def decode_uplink(frames):
     while frame < count:
         snapshots.append((frame, descrambler.state, walker.snapshot(), len(stream), len(bad),
                           len(starts), in_force, announced, len(changes), len(announcements)))
-        del snapshots[:-FALLBACK_FRAMES]
 
         # announced switch reached
         if announced is not None and frame >= announced[0] + 1:
@@ -351,8 +345,10 @@ def decode_uplink(frames):
                 announced = (begins + (switch - send) % FRAME_NUMBERS, message[1] & 1)
                 announcements.append((begins + 1, message[1], switch, send))
 
-        # header fallback
+        # header fallback, from the frame after the last exact header of the scheduled code
         other = 1 - code
+        if header == HEADERS[code]:
+            snapshots.clear()
         if header == HEADERS[other]:
             run_length = run_length + 1 if run_code == other else 1
             run_code = other

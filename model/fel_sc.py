@@ -221,7 +221,7 @@ class RegisterFile:
         if name in self.agent.events:
             return self.agent.events[name]
         if name == "SC_LOST":
-            return sorted(self.uplink.queue.lost_cycles + self.uplink.codes.discards)
+            return self.uplink.queue.lost_cycles
         if name.startswith("ALIGN_RESYNC") and self._upsets():
             raise UnmodelledRegister(f"{name} under upsets")
         return []

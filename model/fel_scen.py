@@ -22,8 +22,8 @@ from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
-from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, encode_frames
-from fel_sc import ADDR_UP_CODE
+from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
+from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
 
 # the request of a run in FEC8 from reset, the first after lock
 FEC8_WRITE_FRAME = 20
@@ -295,10 +295,10 @@ class Run:
             "sc_crc_errors": len(self.agent.events["SC_CRC"]),
             "sc_aborts": len(self.agent.events["SC_ABORT"]),
             "sc_duplicates": len(self.agent.events["SC_DUPLICATE"]),
-            "sc_lost": len(uplink.queue.lost_cycles) + len(uplink.codes.discards),
+            "sc_lost": len(uplink.queue.lost_cycles),
             "codes": {"switches": [[n, CODE_NAMES[code]] for n, code in uplink.codes.switches],
                       "announcements": [[n, message.hex()] for n, message in uplink.codes.sent],
-                      "discards": len(uplink.codes.discards)},
+                      "held_modes": len(uplink.codes.held_modes)},
             "records": records,
             "data_share": round(self.data_share(), 5),
             "grants": len(uplink.grants),
@@ -1667,27 +1667,270 @@ SCENARIOS.update({scenario.name: scenario for scenario in (
     UpMode, SchedStatus, DlPrbs, DlPrbsGap, Sbe, StatusWrap)})
 
 
-class Fec8Switch(Scenario):
-    name = "fec8_switch"
-    frames = 700
-    codes = ((40, 1, "to FEC8"), (150, 0, "back to the standard code"), (250, 1, "to FEC8 again"),
-             (256, 0, "cancel by the code in force"), (395, 1, "to FEC8 before a core reset"),
-             (495, 0, "back before a channel reset"))
+class CodeScenario(Scenario):
+    """Code changes under traffic, with the checks every such run must meet."""
+    lead_reads = ()
 
     def profile(self, run, channel):
-        return ("backlogged", "random", "light")[channel % 3]
+        return "backlogged"
 
-    def setup(self, run):
-        for frame, code, label in self.codes:
-            run.write_code(frame, code, label)
-        run.write(401, ADDR_CONTROL, 0x0001, "uplink core reset")
-        run.write(501, channel_address(2, CH_CONTROL), 0x0003, "channel reset")
-        run.read(600, ADDR_UP_CODE)
-        run.read(610, counter_address("SC_LOST"))
+    def check(self, run):
+        codes = run.uplink.codes
+        if len(codes.sent) != len(codes.loads) or len(codes.switches) != len(codes.loads):
+            raise RuntimeError(f"{len(codes.loads)} changes, {len(codes.sent)} announcements and "
+                               f"{len(codes.switches)} switches")
+        if run.uplink.queue.lost_cycles:
+            raise RuntimeError(f"{len(run.uplink.queue.lost_cycles)} priority messages lost")
+
+    def preempted_switches(self, run):
+        switches = [n for n, _ in run.uplink.codes.switches]
+        return [n for n in switches if any(boundary[0] == n and boundary[2] and boundary[4] == KIND_PRIORITY
+                                           for boundary in run.uplink.boundaries)]
+
+    def spanned_switches(self, run):
+        out = []
+        for n, _ in run.uplink.codes.switches:
+            before = [boundary for boundary in run.uplink.boundaries if boundary[0] < n]
+            if (before and before[-1][4] == KIND_DATA
+                    and not any(boundary[0] == n and boundary[1] == 0 for boundary in run.uplink.boundaries)):
+                out.append(n)
+        return out
+
+    def retry(self, run):
+        # Each switch of lead_reads needs a record boundary in its own payload, so the
+        # write that sets it moves a frame later until one comes, and then the read timed
+        # for it moves a frame at a time until its reply takes that boundary.
+        switches = [n for n, _ in run.uplink.codes.switches]
+        preempted = self.preempted_switches(run)
+        for number in self.lead_reads:
+            if number >= len(switches):
+                raise RuntimeError(f"switch {number} did not take place")
+            switch = switches[number]
+            if switch in preempted:
+                continue
+            labels = [request.label for request in run.requests]
+            boundary = any(entry[0] == switch and entry[2] for entry in run.uplink.boundaries)
+            if not boundary:
+                return labels.index(f"sets switch {number}")
+            index = labels.index(f"read at switch {number}")
+            request = run.requests[index]
+            access = next(access for access in run.accesses if access.sequence == request.sequence)
+            if access.cycle >= FRAME_CYCLES * switch:
+                raise RuntimeError(f"no priority record could preempt at switch {number}")
+            return index
+        self.check(run)
+        return None
 
     def summary(self, run):
         codes = run.uplink.codes
-        return {"measured": {"switches": codes.switches, "announcements": len(codes.sent)}}
+        return {"measured": {"switches": codes.switches, "announcements": len(codes.sent),
+                             "held_modes": len(codes.held_modes),
+                             "preempted_switches": self.preempted_switches(run),
+                             "spanned_switches": self.spanned_switches(run)}}
 
 
-SCENARIOS[Fec8Switch.name] = Fec8Switch
+class Fec8Switch(CodeScenario):
+    name = "fec8_switch"
+    frames = 560
+    lead_reads = (2, 3)
+
+    def setup(self, run):
+        run.read(30, ADDR_ID)
+
+        # to FEC8, with prbs written and taken back while pending
+        run.write_code(40, FEC8, "to FEC8")
+        run.write(46, ADDR_UP_MODE, 1, "prbs while pending")
+        run.write(52, ADDR_UP_MODE, 0, "record mode while pending")
+        run.read(70, ADDR_UP_CODE)
+
+        # back, with a write back to FEC8 before the switch
+        run.write_code(150, STANDARD, "sets switch 2")
+        run.read(156, ADDR_UP_SWITCH)
+        run.write_code(162, FEC8, "back to FEC8 before the switch")
+        run.read(176, ADDR_ID, "read at switch 2")
+
+        # to the standard code, the pending code written again
+        run.write_code(300, STANDARD, "sets switch 3")
+        run.write_code(306, STANDARD, "the pending code again")
+        run.read(312, ADDR_ID, "read at switch 3")
+        run.read(420, ADDR_UP_CODE)
+        run.read(430, counter_address("SC_LOST"))
+
+    def check(self, run):
+        super().check(run)
+        codes = run.uplink.codes
+        if [code for _, code in codes.switches] != [FEC8, STANDARD, FEC8, STANDARD]:
+            raise RuntimeError(f"switches {codes.switches}")
+        if any(run.uplink.payload_modes) or not codes.held_modes:
+            raise RuntimeError("the mode written while pending was not held")
+        switches = [n for n, _ in codes.switches]
+        if not {switches[2], switches[3]} <= set(self.preempted_switches(run)):
+            raise RuntimeError("no preemption at the switch frames")
+        if not self.spanned_switches(run):
+            raise RuntimeError("no record spans a switch")
+
+
+class Fec8SecondWrite(CodeScenario):
+    name = "fec8_second_write"
+    offsets = (5, 8, 11, 15, 16)
+    spacing = 56
+
+    def __init__(self):
+        self.frames = 80 + self.spacing * (len(self.offsets) + 1) + 40
+
+    def setup(self, run):
+        frame = 40
+        for offset in self.offsets:
+            run.write_code(frame, FEC8, "to FEC8")
+            run.write_code(frame + offset, STANDARD, f"back after {offset} frames")
+            frame += self.spacing
+
+        # from FEC8 and back to it
+        run.write_code(frame, FEC8, "to FEC8")
+        frame += 24
+        run.write_code(frame, STANDARD, "to the standard code")
+        run.write_code(frame + 9, FEC8, "back after 9 frames")
+        run.read(frame + 60, counter_address("SC_LOST"))
+
+    def check(self, run):
+        super().check(run)
+        if len(run.uplink.codes.switches) != 2 * len(self.offsets) + 3:
+            raise RuntimeError(f"switches {run.uplink.codes.switches}")
+
+
+class Fec8SwitchResets(CodeScenario):
+    name = "fec8_switch_resets"
+    frames = 700
+
+    def profile(self, run, channel):
+        return ("random", "backlogged", "light", "dirty")[channel % 4]
+
+    def setup(self, run):
+        run.write_code(40, FEC8, "to FEC8")
+        self.resets = [run.write(46, ADDR_CONTROL, 0x0001, "uplink core reset while pending")]
+        run.read(52, ADDR_UP_CODE)
+        run.write(58, ADDR_CONTROL, 0x0002, "priority reset while pending")
+        run.read(64, ADDR_UP_SWITCH)
+
+        run.write_code(200, STANDARD, "to the standard code")
+        run.write(206, ADDR_CONTROL, 0x0002, "priority reset while pending")
+        run.read(212, ADDR_UP_CODE)
+        self.resets.append(run.write(218, ADDR_CONTROL, 0x0001, "uplink core reset while pending"))
+        run.read(224, ADDR_UP_CODE)
+        run.write(230, channel_address(2, CH_CONTROL), 0x0003, "channel reset while pending")
+
+        run.write_code(400, FEC8, "to FEC8 with a core reset right behind")
+        self.resets.append(run.write(405, ADDR_CONTROL, 0x0001, "uplink core reset"))
+        run.read(500, counter_address("SC_LOST"))
+
+    def segments(self, run, channel):
+        # the front ends pause over each core reset, as in the core_reset scenario
+        profile = self.profile(run, channel)
+        cycles = sorted(access.cycle for access in run.accesses
+                        if access.address == ADDR_CONTROL and access.data == 0x0001)
+        if not cycles:
+            return [Segment(0, profile)]
+        out = []
+        start = 0
+        for written in cycles:
+            enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+            out.append(Segment(start, profile, thin_from=written - FRAME_CYCLES))
+            start = enable + 1
+        out.append(Segment(start, profile))
+        return out
+
+    def check(self, run):
+        super().check(run)
+        if len(run.uplink.core_resets) != 3 or len(run.uplink.priority_resets) != 2:
+            raise RuntimeError("the resets did not land while changes were pending")
+
+
+class Fec8ModeHold(CodeScenario):
+    name = "fec8_mode_hold"
+    frames = 500
+
+    def profile(self, run, channel):
+        return ("backlogged", "light", "random", "quiet")[channel % 4]
+
+    def setup(self, run):
+        run.drop = 40 + run.drop % 8
+        run.write_code(40, FEC8, "to FEC8")
+        run.write(46, ADDR_UP_MODE, 1, "prbs while pending")
+        run.read(52, ADDR_UP_MODE)
+        run.write_code(90, STANDARD, "to the standard code in prbs mode")
+        run.read(96, ADDR_UP_CODE)
+        run.write(150, ADDR_UP_MODE, 0, "record mode")
+        run.write(156, ADDR_UP_MODE, 1, "prbs while pending")
+        run.write(162, ADDR_UP_MODE, 2, "loopback while pending")
+        run.write(230, ADDR_UP_MODE, 0, "record mode")
+        run.read(240, counter_address("SC_LOST"))
+
+    def check(self, run):
+        super().check(run)
+        modes = run.uplink.payload_modes
+        changes = [(n, mode) for n, mode in enumerate(modes) if n and mode != modes[n - 1]]
+        switches = [n for n, _ in run.uplink.codes.switches]
+        if len(switches) != 2 or len(changes) != 4:
+            raise RuntimeError(f"mode changes {changes}, switches {switches}")
+        if changes[0][0] != switches[0] or changes[2][0] != switches[1] or changes[2][1] != 2:
+            raise RuntimeError(f"mode changes {changes}, switches {switches}")
+
+
+class Fec8Prbs(UpMode):
+    name = "fec8_prbs"
+    frames = 700
+    switches = ((200, 1), (300, 0), (400, 1), (500, 0))
+
+
+class Fec8Loopback(UpMode):
+    name = "fec8_loopback"
+    frames = 700
+    switches = ((200, 2), (300, 0), (400, 2), (500, 0))
+
+
+class Fec8CoreResetSc(CoreReset):
+    name = "fec8_core_reset_sc"
+    frames = 900
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def setup(self, run):
+        run.write(60, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        frame = 300
+        for index in range(6):
+            run.read(frame, ADDR_ID)
+            frame += 5
+        self.reset = run.write(frame, ADDR_CONTROL, 0x0001, "uplink core reset")
+        frame += 5
+        for index in range(8):
+            run.read(frame, (ADDR_ID, ADDR_VERSION, ADDR_UP_CODE)[index % 3])
+            frame += 5
+        run.read(frame + 100, counter_address("SC_LOST"))
+
+    def retry(self, run):
+        if run.fec == 8 and run.uplink.codes.payload_codes[300] != FEC8:
+            raise RuntimeError("the requests are not sent in FEC8")
+        if run.uplink.queue.lost_cycles:
+            raise RuntimeError(f"{len(run.uplink.queue.lost_cycles)} replies lost")
+        return None
+
+
+class Fec8Seu(SeuCampaign):
+    name = "fec8_seu"
+    frames = 3000
+
+    def setup(self, run):
+        super().setup(run)
+        for index, frame in enumerate(range(175, run.frames - 200, 600)):
+            run.write_code(frame, (STANDARD, FEC8)[index % 2] if run.fec == 8 else (FEC8, STANDARD)[index % 2])
+
+    def retry(self, run):
+        if len(run.uplink.codes.switches) < 3:
+            raise RuntimeError("fewer than three code switches in the run")
+        return None
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (
+    Fec8Switch, Fec8SecondWrite, Fec8SwitchResets, Fec8ModeHold, Fec8Prbs, Fec8Loopback, Fec8CoreResetSc,
+    Fec8Seu)})

@@ -938,13 +938,7 @@ class Uplink:
         state = self._sched_state()
         if state != self.sched_last:
             self.sched_notes.append((cycle, READ_GUARD))
-        self.payload_bytes = PAYLOAD_SIZES[self.codes.enable(n)]
-
-        # unlike the status interval, the mode loaded at an enable applies to its own payload
-        loads = [value for written, value in self.mode_writes if written < cycle]
-        if loads:
-            self.up_mode = loads[-1]
-            self.mode_writes = [write for write in self.mode_writes if write[0] >= cycle]
+        self.payload_bytes = PAYLOAD_SIZES[self.codes.enable(n, lambda allowed: self._load_mode(cycle, allowed))]
         mode = self.up_mode
         previous = self.payload_modes[-1] if self.payload_modes else MODE_RECORDS
         self.payload_modes.append(mode)
@@ -966,6 +960,14 @@ class Uplink:
         self.sched_last = after
         self.sched_trace.append((n, mode, after))
         return payload
+
+    def _load_mode(self, cycle, allowed):
+        # unlike the status interval, the mode loaded at an enable applies to its own payload
+        loads = [value for written, value in self.mode_writes if written < cycle]
+        if loads and allowed:
+            self.up_mode = loads[-1]
+            self.mode_writes = [write for write in self.mode_writes if write[0] >= cycle]
+        return self.up_mode == MODE_RECORDS
 
     def _loopback(self, n):
         cycle = FRAME_CYCLES * n

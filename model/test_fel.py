@@ -11,7 +11,7 @@ import hashlib
 import json
 from fel_codes import rs_generator
 from fel_fec import ENCODERS as FEC_ENCODERS
-from fel_fec import FEC8, PAYLOAD_SIZES, READ_GUARD, STANDARD, CodeSchedule, decode_uplink, encode_frames
+from fel_fec import FEC8, PAYLOAD_SIZES, STANDARD, CodeSchedule, ScheduleError, decode_uplink, encode_frames
 from fel_sc import QUEUE_DEPTH, AmbiguousRead, PriorityQueue
 from fel_codes import (DL_RS, UP_RS, crc8, crc16, dl_decode, dl_descrambler, dl_scrambler,
                        rs_syndromes, up_descrambler, up_scrambler)
@@ -1197,64 +1197,130 @@ def test_frames_follow_their_code_and_the_scrambler_runs_on():
 
 # code schedule
 
+def run_schedule(schedule, enables, modes=None, send=True):
+    """Enables the schedule, sending each announcement at the first enable it is available."""
+    for n in enables:
+        schedule.enable(n, (lambda allowed, n=n: modes(n, allowed)) if modes else None)
+        if send and schedule.choosable(n):
+            schedule.choose(n)
+
+
 def test_code_write_is_acted_on_at_the_next_enable_and_switches_sixteen_later():
     schedule = CodeSchedule()
     schedule.write(1, 9 * 10)
-    for n in range(40):
-        schedule.enable(n)
+    run_schedule(schedule, range(40))
     assert schedule.loads == [(11, FEC8, 27)] and schedule.switches == [(27, FEC8)]
+    assert schedule.sent == [(12, bytes([3, 1, 0, 27, 0, 12]))]
     assert schedule.payload_codes == [STANDARD] * 27 + [FEC8] * 13
     assert schedule.register(9 * 20) == 0x0600 and schedule.switch_register(9 * 20) == 27
-    assert schedule.register(9 * 35) == 0x0100 and schedule.switch_register(9 * 35) == 0
-    with pytest.raises(AmbiguousRead):
-        schedule.register(9 * 27 + 2)
+
+    # a read in the cycle of an enable sees the state after the enable before
+    assert schedule.register(9 * 11) == 0 and schedule.register(9 * 11 + 1) == 0x0600
+    assert schedule.register(9 * 27) == 0x0600 and schedule.switch_register(9 * 27) == 27
+    assert schedule.register(9 * 27 + 1) == 0x0100 and schedule.switch_register(9 * 27 + 1) == 0
 
 
-def test_second_code_write_replaces_the_pending_change():
+def test_announcement_is_available_from_the_enable_after_its_load():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    run_schedule(schedule, range(12), send=False)
+    assert schedule.loads == [(11, FEC8, 27)] and not schedule.choosable(11) and schedule.choosable(12)
+
+
+def test_pending_change_is_never_replaced():
     schedule = CodeSchedule()
     schedule.write(1, 9 * 10)
     schedule.write(0, 9 * 14)
-    schedule.write(0, 9 * 20)
-    for n in range(50):
-        schedule.enable(n)
-        if n == 12:
-            assert schedule.choosable(12)
-            schedule.choose(12)
-    assert schedule.loads == [(11, FEC8, 27), (15, STANDARD, 31)]
-    assert schedule.sent == [(12, bytes([3, 1, 0, 27, 0, 12]))]
-    assert schedule.switches == [] and set(schedule.payload_codes) == {STANDARD}
-    assert schedule.discards == [9 * 30 + 1]
+    run_schedule(schedule, range(60))
+    assert schedule.loads == [(11, FEC8, 27), (27, STANDARD, 43)]
+    assert schedule.switches == [(27, FEC8), (43, STANDARD)]
+    assert [n for n, _ in schedule.sent] == [12, 28]
+    assert schedule.payload_codes == [STANDARD] * 27 + [FEC8] * 16 + [STANDARD] * 17
 
 
-def test_announcement_window_and_discard_across_the_frame_number_wrap():
+@pytest.mark.parametrize("offset", range(1, 17))
+def test_write_back_at_any_offset_is_a_second_announced_change(offset):
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    schedule.write(0, 9 * (10 + offset))
+    run_schedule(schedule, range(60))
+    assert schedule.loads == [(11, FEC8, 27), (27, STANDARD, 43)]
+    assert schedule.switches == [(27, FEC8), (43, STANDARD)] and len(schedule.sent) == 2
+
+
+def test_write_of_the_pending_code_or_back_and_forth_changes_nothing_more():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    schedule.write(1, 9 * 14)
+    schedule.write(0, 9 * 15)
+    schedule.write(1, 9 * 20)
+    run_schedule(schedule, range(60))
+    assert schedule.loads == [(11, FEC8, 27)] and schedule.switches == [(27, FEC8)]
+
+
+def test_mode_is_held_while_a_change_is_pending():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    shadow = {"mode": 0, "active": 0}
+    seen = []
+
+    def modes(n, allowed):
+        if n == 15:
+            shadow["mode"] = 1
+        if allowed:
+            shadow["active"] = shadow["mode"]
+        seen.append(shadow["active"])
+        return shadow["active"] == 0
+
+    schedule.write(0, 9 * 16)
+    run_schedule(schedule, range(60), modes)
+    assert seen[:27] == [0] * 27 and seen[27:] == [1] * 33
+    assert schedule.held_modes == list(range(12, 27))
+
+    # the write back waits for record mode
+    assert schedule.loads == [(11, FEC8, 27)] and schedule.switches == [(27, FEC8)]
+    run_schedule(schedule, range(60, 90), lambda n, allowed: True)
+    assert schedule.loads[1:] == [(60, STANDARD, 76)] and schedule.switches[1:] == [(76, STANDARD)]
+
+
+def test_no_change_outside_record_mode():
+    schedule = CodeSchedule()
+    schedule.write(1, 9 * 10)
+    run_schedule(schedule, range(40), lambda n, allowed: n >= 30)
+    assert schedule.loads == [(30, FEC8, 46)] and schedule.held_modes == list(range(31, 40))
+
+
+def test_change_across_the_frame_number_wrap():
     schedule = CodeSchedule()
     schedule.write(1, 9 * 65530)
-    for n in range(65531, 65546):
-        schedule.enable(n)
-    assert schedule.loads == [(65531, FEC8, 11)]
-    assert schedule.choosable(65545) and not schedule.choosable(65546)
-    schedule.enable(65546)
-    assert schedule.discards == [9 * (65531 + 15) + 1] and schedule.announcement is None
-    schedule.enable(65547)
+    run_schedule(schedule, range(65531, 65560))
+    assert schedule.loads == [(65531, FEC8, 11)] and schedule.sent == [(65532, bytes([3, 1, 0, 11, 0xFF, 0xFC]))]
     assert schedule.switches == [(65547, FEC8)]
+
+
+def test_unsent_announcement_at_its_switch_is_a_model_error():
+    schedule = CodeSchedule()
+    schedule.write(1, 0)
+    with pytest.raises(ScheduleError):
+        run_schedule(schedule, range(20), send=False)
 
 
 def test_announcement_record_leads_the_stream_and_the_status_flags():
     uplink = quiet_uplink()
     uplink.write_status_interval(64, 0)
     uplink.write_up_code(1, 9 * 55 - 3)
-    uplink.queue.push(9 * 55 - 3, b"\x01\x00\x01\x00\x0b\x00\x01\x00")
-    uplink.request_core_reset(9 * 55 - 3)
+    uplink.queue.push(9 * 56 - 3, b"\x01\x00\x01\x00\x0b\x00\x01\x00")
+    uplink.request_core_reset(9 * 56 - 3)
     payloads = uplink.run(140)
-    announcement = record_header(KIND_PRIORITY, 0, 6) + bytes([3, 1, 0, 71, 0, 55])
-    assert announcement in payloads[55] and announcement not in b"".join(payloads[:55])
-    stream = b"".join(payloads[55:58])
+    announcement = record_header(KIND_PRIORITY, 0, 6) + bytes([3, 1, 0, 71, 0, 56])
+    assert announcement in payloads[56] and announcement not in b"".join(payloads[:56])
+    stream = b"".join(payloads[56:59])
     first = stream.index(announcement)
     assert first < stream.index(bytes([0x80, 3])) < stream.index(b"\x01\x00\x01\x00\x0b")
     assert [len(payload) for payload in payloads[69:73]] == [26, 26, 18, 18]
     statuses = dict(uplink.statuses)
     assert statuses[63][4:] == bytes([0x19, 0, 71]) and statuses[127][4:] == bytes([0x05, 0, 0])
-    assert uplink.core_resets == [55] and uplink.codes.switches == [(71, FEC8)]
+    assert uplink.core_resets == [56] and uplink.codes.switches == [(71, FEC8)]
 
 
 def test_priority_and_channel_resets_leave_a_pending_change():
@@ -1264,18 +1330,28 @@ def test_priority_and_channel_resets_leave_a_pending_change():
     uplink.request_channel_reset(1, 9 * 25 - 3)
     payloads = uplink.run(50)
     assert uplink.priority_resets == [25] and [reset[1] for reset in uplink.channel_resets] == [1]
-    assert uplink.codes.switches == [(36, FEC8)] and uplink.codes.discards == []
+    assert uplink.codes.switches == [(36, FEC8)] and len(uplink.codes.sent) == 1
     assert [len(payload) for payload in payloads[35:37]] == [26, 18]
 
 
-def test_prbs_runs_on_across_a_code_change_and_a_discard_is_counted():
+def test_prbs_runs_on_across_a_code_change_and_the_mode_waits_for_the_switch():
     uplink = quiet_uplink()
-    uplink.write_up_mode(1, 9 * 10 - 2)
-    uplink.write_up_code(1, 9 * 12 - 2)
-    payloads = uplink.run(40)
-    assert uplink.codes.switches == [(28, FEC8)] and len(uplink.codes.discards) == 1
+    uplink.write_up_code(1, 9 * 10 - 2)
+    uplink.write_up_mode(1, 9 * 12 - 2)
+    uplink.write_up_mode(3, 9 * 40 - 2)
+    uplink.write_up_code(0, 9 * 41 - 2)
+    uplink.write_up_mode(1, 9 * 50 - 2)
+    payloads = uplink.run(80)
+
+    # prbs from the switch at 26, the write back waits for record mode at 40
+    assert uplink.codes.switches == [(26, FEC8), (57, STANDARD)]
+    assert uplink.payload_modes[:26] == [0] * 26 and uplink.payload_modes[26:40] == [1] * 14
+    assert uplink.payload_modes[40:57] == [0] * 17 and uplink.payload_modes[57:] == [1] * 23
     generator = Prbs31()
-    assert payloads[10:40] == [generator.take(26 if n < 28 else 18) for n in range(10, 40)]
+    assert payloads[26:40] == [generator.take(18) for n in range(26, 40)]
+    generator = Prbs31()
+    assert payloads[57:80] == [generator.take(26) for n in range(57, 80)]
+    assert uplink.queue.lost_cycles == []
 
 
 def test_loopback_and_queue_depth_in_fec8():
@@ -1300,14 +1376,15 @@ def test_code_registers_read_back():
     assert registers.read(0x0001, 0) == 0x0101
     for n in range(12):
         uplink.codes.enable(n)
-    assert registers.read(0x000B, 9 * 11 + 4 + READ_GUARD) == 0x0601
-    assert registers.read(0x000C, 9 * 11 + 4 + READ_GUARD) == 22
+    assert registers.read(0x000B, 9 * 6) == 0x0001 and registers.read(0x000C, 9 * 6) == 0
+    assert registers.read(0x000B, 9 * 6 + 1) == 0x0601 and registers.read(0x000C, 9 * 6 + 1) == 22
+    assert registers.read(0x000B, 9 * 11 + 8) == 0x0601
 
 
 # fec8 runs and the decoder
 
 def fec8_run():
-    return Run(Build(), SCENARIOS["fec8_switch"](), 700, 3, 0.0, 0).execute()
+    return Run(Build(), SCENARIOS["fec8_switch"](), 560, 3, 0.0, 0).execute()
 
 
 @pytest.fixture(scope="module")
@@ -1398,6 +1475,15 @@ def test_missed_announcement_is_recovered_from_the_headers(switching):
     assert report["code_changes"][0] == {"frame": first_switch + 1, "code": "fec8", "source": "fallback"}
     assert report["frame_codes"] == clean["frame_codes"]
     assert report["header_errors"] == 0 and report["uncorrectable"] == 2
+
+    # a burst on the switch frame's header cannot hide the switch from the fallback
+    value = int(frames[first_switch + 1, 0]) << 8 | int(frames[first_switch + 1, 1])
+    value ^= 0x1F << 3
+    frames[first_switch + 1, :2] = [value >> 8, value & 0xFF]
+    report = decode_uplink(frames)
+    assert report["code_changes"][0] == {"frame": first_switch + 1, "code": "fec8", "source": "fallback"}
+    assert report["frame_codes"] == clean["frame_codes"]
+    assert report["header_errors"] == 1 and report["codes"]["fec8"]["header_errors"] == 1
 
     # one damaged header changes nothing
     frames = switching[1].copy()
