@@ -41,6 +41,22 @@ Missing features and unfinished checks
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
+   * - Top-level tests of the FEC8 code
+     - The RTL of the run-time FEC8 code is not yet integrated. The design
+       as merged holds the package types and constants of the code schedule
+       only, so it sends no announcement and never switches, and every
+       ``fec8_*`` test differs from the model from the first announcement on
+       (``fec8_switch`` at seed 1 first differs in uplink frame 47, the
+       payload of the announcement). These tests are marked as known until
+       the frame builder, encoder and control of the code land.
+   * - Status message of release 1.0
+     - The RTL keeps the five-byte status message, the four-entry priority
+       queue and ``VERSION`` ``0x0100`` of release 1.0
+       until the agent and register file follow the code schedule, while the
+       model follows the specification (seven bytes, six entries,
+       ``0x0101``). Every top-level test that reaches a status message
+       differs from the model there (``all_channels`` at seed 1 first differs
+       in uplink frame 1027).
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase

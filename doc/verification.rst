@@ -176,6 +176,83 @@ length the specification changed, differs. ``sc_roundtrip`` compares equal
 once its status messages are cut to five bytes. With these tests, ``python3
 -m pytest -q model`` ran 146 tests in 36 s.
 
+Top-level tests of the FEC8 code
+--------------------------------
+
+The FEC8 tests of ``dv/tests/tests.tsv`` compare every uplink frame with the
+model like the other top-level tests. Where a test names a decode check
+(``+DECODE_CHECK``), ``dv/tests/run.py`` then decodes the captured ``up.hex``
+with the model's receiver and fails the test if the check fails. The ``clean``
+check requires no header error, no corrected or uncorrectable codeword and no
+stream error, a code change by announcement at exactly the uplink frame after
+each switch of the model and at no other frame, and the same packets, markers
+and messages as the decode of the model's own frames. ``+SHARE_CODE=fec8``
+restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``fec8_efficiency``
+     - ``efficiency`` in FEC8 from reset for 3,000 frames, all channels
+       backlogged at burst 128. The share over the FEC8 frames from frame 500
+       must be at least 97%. Clean decode.
+   * - ``fec8_switch``
+     - All channels backlogged. Four switches in both directions, a record
+       spanning a switch, a reply preempting a ready burst in the first
+       payload of the third and fourth switches, a write back to the old code
+       before the second switch (a second announced change 16 frames after
+       it), a write of the pending code, and ``UP_MODE`` written to PRBS and
+       back while a change is pending (no PRBS frame). ``UP_CODE`` and
+       ``UP_SWITCH`` are read while changes are pending. Clean decode.
+   * - ``fec8_second_write``
+     - Writes back to the old code acted on 5, 8, 11, 15 and 16 frames after
+       the first change, and 9 frames after a change from FEC8, under
+       backlogged traffic: 13 switches, each announced. Clean decode.
+   * - ``fec8_switch_resets``
+     - Uplink core resets and priority resets while changes to either code
+       are pending, a core reset right behind a code write (the announcement
+       goes ahead of its markers), a channel reset while pending. Clean
+       decode.
+   * - ``fec8_mode_hold``
+     - PRBS written while a change is pending loads at its switch. A code
+       write in PRBS mode waits for record mode, and PRBS then loopback
+       written while that change is pending leave record mode until the
+       switch, where loopback loads.
+   * - ``fec8_prbs``, ``fec8_loopback``
+     - PRBS or loopback payloads of 18 bytes switched by slow control in FEC8,
+       with replies waiting in the pause.
+   * - ``fec8_sc_roundtrip``
+     - ``sc_roundtrip`` in FEC8 from reset, every reply in FEC8 frames. Clean
+       decode.
+   * - ``fec8_header_burst``
+     - The frames of ``fec8_switch``, with bursts of 5 to 16 bits added to the
+       headers of every seventh FEC8 frame and of the five frames around each
+       switch. The decode must count one header error a burst and give the
+       codes, code changes and records of the clean decode.
+   * - ``fec8_capture_burst``
+     - ``all_channels`` in FEC8 for 800 frames. Bursts of 1 to 57 bits (every
+       fourth of exactly 57) in the codewords of every sixth FEC8 frame must
+       all be corrected with the records unchanged. A 65-bit burst from byte 4
+       of the codewords must be reported by the decode of the captured frames
+       exactly as by the decode of the model's frames with the same burst,
+       with at least one uncorrectable codeword.
+   * - ``fec8_core_reset_sc``, ``fec8_core_reset_sc_large``
+     - Six back-to-back reads, an uplink core reset and eight more reads five
+       frames apart in FEC8 with the status interval at 64 and every channel
+       backlogged, on the default and the 32-channel build. The model fails
+       the run if a reply is lost, and ``SC_LOST`` is read. Clean decode.
+   * - ``fec8_seu``
+     - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
+       reset, with five more switches, every frame unchanged. Clean decode.
+
+A write back to the old code cannot be acted on fewer than five frames after
+the first write, because two slow-control requests are at least 45 cycles
+apart. The offsets of 1 to 16 frames are covered by the model's tests of the
+schedule.
+
 Unit testbenches
 ----------------
 

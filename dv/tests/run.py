@@ -25,7 +25,11 @@ COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "cover.f")
 COLUMNS = ["name", "model", "build", "plusargs", "ci", "known"]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 UP_HEADER = bytes([0xF6, 0x28])
+FEC8_HEADER = bytes([0xF9, 0x90])
 PAYLOAD_BYTES = 26
+PAYLOAD_SIZES = {UP_HEADER: 26, FEC8_HEADER: 18}
+SHARE_CODES = {"standard": UP_HEADER, "fec8": FEC8_HEADER}
+MODEL_DIR = os.path.join(ROOT, "model")
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
 PLAN_TIMEOUT = 600
@@ -326,15 +330,20 @@ def crc8(data):
 
 
 def payload_stream(frames):
+    """Descrambled payload bytes and the header of every frame, each frame read in the code
+    of its header (the captured frames are compared exactly with the model first)."""
     history = (1 << SCRAMBLER_LENGTH) - 1
     mask = history
     stream = []
+    headers = []
     for frame in frames:
         data = frame.to_bytes(36, "big")
-        if data[:2] != UP_HEADER:
-            raise ValueError("frame without header")
+        header = data[:2]
+        if header not in PAYLOAD_SIZES:
+            raise ValueError("frame %d without a header" % len(headers))
+        headers.append(header)
         # A0 B0 A1 B1 ... puts scrambled payload byte j at frame byte j + 2
-        for value in data[2:2 + PAYLOAD_BYTES]:
+        for value in data[2:2 + PAYLOAD_SIZES[header]]:
             plain = 0
             for position in range(7, -1, -1):
                 bit = (value >> position) & 1
@@ -342,16 +351,22 @@ def payload_stream(frames):
                                         ^ ((history >> (SCRAMBLER_LENGTH - 1)) & 1))
                 history = ((history << 1) | bit) & mask
             stream.append(plain)
-    return stream
+    return stream, headers
 
 
-def channel_share(up_hex, from_frame=None):
-    """Share of payload bytes that carry channel data, from a frame on or over the second half."""
+def read_frames(up_hex):
     with open(up_hex) as handle:
-        frames = [int(line, 16) for line in handle if line.strip()]
+        return [int(line, 16) for line in handle if line.strip()]
+
+
+def channel_share(up_hex, from_frame=None, code=None):
+    """Share of payload bytes that carry channel data, from a frame on or over the second half,
+    over the frames of one code if code is given."""
+    frames = read_frames(up_hex)
     if len(frames) < 4:
         raise ValueError("too few frames")
-    stream = payload_stream(frames)[PAYLOAD_BYTES:]
+    stream, headers = payload_stream(frames)
+    stream = stream[PAYLOAD_SIZES[headers[0]]:]
     data = bytearray(len(stream))
     position = 0
     while position + 3 <= len(stream):
@@ -369,8 +384,125 @@ def channel_share(up_hex, from_frame=None):
     first = len(frames) // 2 if from_frame is None else from_frame
     if first >= len(frames) - 1:
         raise ValueError("no frames after frame %d" % first)
-    window = data[max(first - 1, 0) * PAYLOAD_BYTES:]
-    return 100.0 * sum(window) / len(window)
+    offset = 0
+    counted = total = 0
+    for frame in range(1, len(frames)):
+        size = PAYLOAD_SIZES[headers[frame]]
+        if frame >= first and (code is None or headers[frame] == SHARE_CODES[code]):
+            counted += sum(data[offset:offset + size])
+            total += size
+        offset += size
+    if not total:
+        raise ValueError("no %s frames after frame %d" % (code, first))
+    return 100.0 * counted / total, total // PAYLOAD_SIZES[SHARE_CODES[code]] if code else None
+
+
+# decode of the captured frames by the model's receiver
+
+def frame_array(up_hex):
+    import numpy
+    rows = [value.to_bytes(36, "big") for value in read_frames(up_hex)]
+    return numpy.frombuffer(b"".join(rows), dtype=numpy.uint8).reshape(-1, 36).copy()
+
+
+def flip_bits(frames, frame, first_bit, length):
+    import numpy
+    bits = numpy.unpackbits(frames[frame])
+    bits[first_bit:first_bit + length] ^= 1
+    frames[frame] = numpy.packbits(bits)
+
+
+def same_records(report, reference):
+    return (report["packets"] == reference["packets"] and report["messages"] == reference["messages"]
+            and report["markers"] == reference["markers"])
+
+
+def decode_check(kind, seed, vec, out, lines):
+    """Decodes the captured frames with the model's receiver; returns a failure or None."""
+    if MODEL_DIR not in sys.path:
+        sys.path.insert(0, MODEL_DIR)
+    import json
+    import numpy
+    from fel_fec import FEC8, STANDARD, decode_uplink
+
+    captured = frame_array(os.path.join(out, "up.hex"))
+    expected = frame_array(os.path.join(vec, "up.hex"))
+    with open(os.path.join(vec, "summary.json")) as handle:
+        switches = json.load(handle)["codes"]["switches"]
+    clean = decode_uplink(captured)
+    model = decode_uplink(expected)
+    fec8_frames = [frame for frame, code in enumerate(clean["frame_codes"]) if code == FEC8]
+    lines.append("FIGURE decode %d frames, %d in FEC8, code changes %s" % (
+        len(captured), len(fec8_frames),
+        " ".join("%d:%s:%s" % (change["frame"], change["code"], change["source"])
+                 for change in clean["code_changes"]) or "none"))
+    problems = []
+    if clean["header_errors"] or clean["corrected"] or clean["uncorrectable"] or clean["stream_errors"]:
+        problems.append("captured frames decode with %d header errors, %d corrected and %d uncorrectable "
+                        "codewords and %d stream errors" % (clean["header_errors"], clean["corrected"],
+                                                            clean["uncorrectable"], clean["stream_errors"]))
+    wanted = [[n + 1, code] for n, code in switches]
+    seen = [[change["frame"], change["code"]] for change in clean["code_changes"]]
+    if seen != wanted or any(change["source"] != "announcement" for change in clean["code_changes"]):
+        problems.append("code changes seen %s, announced switches of the model %s" % (
+            clean["code_changes"], wanted))
+    if not same_records(clean, model):
+        problems.append("records of the captured frames differ from those of the model's frames")
+    if problems or kind == "clean":
+        return "; ".join(problems) or None
+
+    rng = numpy.random.default_rng([seed, 57])
+    if kind == "header":
+        # bursts of 5 to 16 bits in the headers of FEC8 frames and of the frames around each switch
+        hit = set(fec8_frames[::7])
+        for frame, _ in wanted:
+            hit.update(range(max(1, frame - 2), min(len(captured), frame + 3)))
+        damaged = captured.copy()
+        for index, frame in enumerate(sorted(hit)):
+            length = 5 + index % 12
+            flip_bits(damaged, frame, int(rng.integers(0, 17 - length)), length)
+        report = decode_uplink(damaged)
+        lines.append("FIGURE header bursts %d, header errors %d" % (len(hit), report["header_errors"]))
+        if (report["header_errors"] != len(hit) or report["frame_codes"] != clean["frame_codes"]
+                or report["code_changes"] != clean["code_changes"] or report["uncorrectable"]
+                or report["stream_errors"] or not same_records(report, clean)):
+            return "header bursts changed the decode: %d header errors for %d bursts, %d uncorrectable" % (
+                report["header_errors"], len(hit), report["uncorrectable"])
+        return None
+
+    # payload bursts of up to 57 bits in FEC8 frames, one burst past the code
+    if len(fec8_frames) < 40:
+        return "only %d FEC8 frames to damage" % len(fec8_frames)
+    chosen = fec8_frames[4::6]
+    damaged = captured.copy()
+    for index, frame in enumerate(chosen):
+        length = 57 if index % 4 == 0 else int(rng.integers(1, 58))
+        flip_bits(damaged, frame, 16 + int(rng.integers(0, 272 - length + 1)), length)
+    report = decode_uplink(damaged)
+    lines.append("FIGURE payload bursts %d of up to 57 bits, corrected %d, uncorrectable %d" % (
+        len(chosen), report["corrected"], report["uncorrectable"]))
+    if report["uncorrectable"] or report["decoder_disagreements"] or not same_records(report, clean):
+        return "a burst of up to 57 bits was not corrected"
+    if report["corrected"] < len(chosen):
+        return "%d corrected codewords for %d bursts" % (report["corrected"], len(chosen))
+
+    # 65 bits from a byte boundary reach five symbols of codeword A
+    target = fec8_frames[len(fec8_frames) // 2]
+    seen_frames, model_frames = captured.copy(), expected.copy()
+    flip_bits(seen_frames, target, 16 + 8 * 4, 65)
+    flip_bits(model_frames, target, 16 + 8 * 4, 65)
+    report = decode_uplink(seen_frames)
+    prediction = decode_uplink(model_frames)
+    lines.append("FIGURE 65-bit burst in frame %d: uncorrectable %d, model %d" % (
+        target, report["uncorrectable"], prediction["uncorrectable"]))
+    if prediction["uncorrectable"] < 1:
+        return "the 65-bit burst does not defeat the code in the model's frames"
+    for field in ("corrected", "uncorrectable", "header_errors", "stream_errors", "code_changes"):
+        if report[field] != prediction[field]:
+            return "65-bit burst: %s %s, the model predicts %s" % (field, report[field], prediction[field])
+    if not same_records(report, prediction):
+        return "65-bit burst: records differ from the model's prediction"
+    return None
 
 
 # simulator command line of one run; None and a reason when it cannot be built
@@ -514,14 +646,30 @@ def run_one(test, args, binaries, slots, position):
     share_ok = True
     target = test.plusarg("SHARE_TARGET")
     if target is not None:
+        code = test.plusarg("SHARE_CODE")
         try:
             first = test.plusarg("SHARE_FROM")
-            share = channel_share(os.path.join(out, "up.hex"), int(first) if first else None)
+            if code is not None and code not in SHARE_CODES:
+                raise ValueError("no code %s" % code)
+            share, frames = channel_share(os.path.join(out, "up.hex"), int(first) if first else None, code)
             share_ok = share >= float(target)
-            lines.append("FIGURE channel_data_share %.2f%% >=%s%%" % (share, target))
+            over = " over %d %s frames" % (frames, code) if code else ""
+            lines.append("FIGURE channel_data_share %.2f%% >=%s%%%s" % (share, target, over))
         except (OSError, ValueError) as error:
             share_ok = False
             lines.append("FIGURE channel_data_share none >=%s%% (%s)" % (target, error))
+
+    decode_problem = None
+    kind = test.plusarg("DECODE_CHECK")
+    if kind is not None and result.returncode == 0:
+        try:
+            if kind not in ("clean", "header", "payload"):
+                raise ValueError("no decode check %s" % kind)
+            decode_problem = decode_check(kind, seed, vec, out, lines)
+        except Exception as error:
+            decode_problem = "decode check did not run: %s: %s" % (type(error).__name__, error)
+        if decode_problem:
+            lines.append("FAIL " + decode_problem)
 
     alarm_ok = True
     if plan is not None and result.returncode == 0:
@@ -543,6 +691,8 @@ def run_one(test, args, binaries, slots, position):
         return finish(False, "%d checks failed" % summary[1] if summary[1] else "no checks ran")
     if not share_ok:
         return finish(False, "channel-data share below target")
+    if decode_problem:
+        return finish(False, "decode check failed")
     if not alarm_ok:
         return finish(False, "seu_alarm_o differs from the model")
     return finish(True)
