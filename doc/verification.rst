@@ -253,6 +253,16 @@ the first write, because two slow-control requests are at least 45 cycles
 apart. The offsets of 1 to 16 frames are covered by the model's tests of the
 schedule.
 
+Each decode check was run with the model's own ``up.hex`` standing for the
+captured one, at seed 1, and passed: the share of ``fec8_efficiency`` is
+97.57% over 2,499 FEC8 frames, ``fec8_header_burst`` counts 54 header errors
+for 54 bursts, and in ``fec8_capture_burst`` 126 bursts of up to 57 bits give
+240 corrected codewords and none uncorrectable, while the 65-bit burst gives
+one uncorrectable codeword in both decodes. ``make test TEST=name SEED=1`` was
+run for every FEC8 test against the design as merged, which does not yet
+contain the code schedule (see the known issues), and every one differs from
+the model from the first announcement on.
+
 Unit testbenches
 ----------------
 
