@@ -240,10 +240,12 @@ restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
        exactly as by the decode of the model's frames with the same burst,
        with at least one uncorrectable codeword.
    * - ``fec8_core_reset_sc``, ``fec8_core_reset_sc_large``
-     - Six back-to-back reads, an uplink core reset and eight more reads five
-       frames apart in FEC8 with the status interval at 64 and every channel
-       backlogged, on the default and the 32-channel build. The model fails
-       the run if a reply is lost, and ``SC_LOST`` is read. Clean decode.
+     - A read, an uplink core reset and eight more reads, each five frames
+       after the one before, in FEC8 with the status interval at 64 and every
+       channel backlogged, on the default and the 32-channel build. The model
+       moves the requests a frame at a time until five messages wait in the
+       queue at once, and fails the run if a reply is lost. ``SC_LOST`` is
+       read. Clean decode.
    * - ``fec8_seu``
      - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
        reset, with five more switches, every frame unchanged. Clean decode.

@@ -174,12 +174,14 @@ class PriorityQueue:
     def __init__(self):
         self.entries = deque()
         self.lost_cycles = []
+        self.peak = 0
 
     def push(self, cycle, message):
         if len(self.entries) >= QUEUE_DEPTH:
             self.lost_cycles.append(cycle)
             return False
         self.entries.append((cycle, message))
+        self.peak = max(self.peak, len(self.entries))
         return True
 
     def pop_available(self, cycle):

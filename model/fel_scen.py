@@ -1890,30 +1890,40 @@ class Fec8Loopback(UpMode):
 
 class Fec8CoreResetSc(CoreReset):
     name = "fec8_core_reset_sc"
-    frames = 900
+    frames = 600
+    peak = 5
+
+    def __init__(self):
+        self.start = 300
 
     def profile(self, run, channel):
         return "backlogged"
 
     def setup(self, run):
         run.write(60, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
-        frame = 300
-        for index in range(6):
-            run.read(frame, ADDR_ID)
-            frame += 5
-        self.reset = run.write(frame, ADDR_CONTROL, 0x0001, "uplink core reset")
-        frame += 5
+        frame = self.start
+        run.read(frame, ADDR_ID)
+        self.reset = run.write(frame + 5, ADDR_CONTROL, 0x0001, "uplink core reset")
+        frame += 10
         for index in range(8):
             run.read(frame, (ADDR_ID, ADDR_VERSION, ADDR_UP_CODE)[index % 3])
             frame += 5
         run.read(frame + 100, counter_address("SC_LOST"))
 
     def retry(self, run):
-        if run.fec == 8 and run.uplink.codes.payload_codes[300] != FEC8:
+        # the requests move a frame at a time until the queue holds five messages
+        if run.fec == 8 and run.uplink.codes.payload_codes[self.start] != FEC8:
             raise RuntimeError("the requests are not sent in FEC8")
         if run.uplink.queue.lost_cycles:
             raise RuntimeError(f"{len(run.uplink.queue.lost_cycles)} replies lost")
+        if run.uplink.queue.peak < self.peak:
+            self.start += 1
+            return REPLAN
         return None
+
+    def summary(self, run):
+        return {"measured": {"queue_peak": run.uplink.queue.peak, "first_request": self.start,
+                             "core_resets": run.uplink.core_resets}}
 
 
 class Fec8Seu(SeuCampaign):
