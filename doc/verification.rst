@@ -106,7 +106,7 @@ requested code with the code in force, which sets a change pending only in
 record mode and never while another is pending. The announcement is available
 from the enable after the one that loaded it, record selection takes it first,
 and it is stamped with the frame number of its payload. A change whose
-announcement has not been sent by its switch is a model error, because the
+announcement was not chosen by payload F - 8 is a model error, because the
 specification leaves no way for it to happen. ``SC_LOST`` counts only priority
 messages dropped on a full queue. Payloads hold 26 or 18 bytes by the code of
 their enable, in record, PRBS and loopback modes alike, and the PRBS generator

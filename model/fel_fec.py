@@ -21,6 +21,8 @@ FRAME_BYTES = 36
 FRAME_CYCLES = 9
 FRAME_NUMBERS = 1 << 16
 LEAD_FRAMES = 16
+# the nine-byte record begins by payload F - 8, so it ends seven frames ahead of the switch
+ANNOUNCE_MARGIN = 8
 MSG_ANNOUNCE = 0x03
 ANNOUNCE_BYTES = 6
 KIND_PRIORITY = 3
@@ -80,6 +82,9 @@ class CodeSchedule:
         if self.pending is not None and self.pending[1] == number:
             if self.announcement is None or self.announcement.chosen is None:
                 raise ScheduleError(f"the change switching at enable {n} went unannounced")
+            if (self.pending[1] - self.announcement.chosen) % FRAME_NUMBERS < ANNOUNCE_MARGIN:
+                raise ScheduleError(f"the announcement of the switch at enable {n} began in payload "
+                                    f"{self.announcement.chosen}")
             self.switches.append((n, self.pending[0]))
             self.in_force = self.pending[0]
             self.pending = None

@@ -1298,11 +1298,17 @@ def test_change_across_the_frame_number_wrap():
     assert schedule.switches == [(65547, FEC8)]
 
 
-def test_unsent_announcement_at_its_switch_is_a_model_error():
+def test_unsent_or_late_announcement_is_a_model_error():
     schedule = CodeSchedule()
     schedule.write(1, 0)
     with pytest.raises(ScheduleError):
         run_schedule(schedule, range(20), send=False)
+    schedule = CodeSchedule()
+    schedule.write(1, 0)
+    run_schedule(schedule, range(10), send=False)
+    schedule.choose(10)
+    with pytest.raises(ScheduleError):
+        run_schedule(schedule, range(10, 20))
 
 
 def test_announcement_record_leads_the_stream_and_the_status_flags():
