@@ -42,9 +42,10 @@ Missing features and unfinished checks
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
    * - Top-level tests of the FEC8 code
-     - The RTL of the run-time FEC8 code is not yet integrated. The design
-       as merged holds the package types and constants of the code schedule
-       only, so it sends no announcement and never switches, and every
+     - The RTL of the run-time FEC8 code is not yet complete. The design as
+       merged encodes both codes, but the code schedule of the frame builder
+       and the code registers are not yet in, so it sends no announcement and
+       never switches, and every
        ``fec8_*`` test differs from the model from the first announcement on
        (``fec8_switch`` at seed 1 first differs in uplink frame 47, the
        payload of the announcement). These tests are marked as known until

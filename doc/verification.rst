@@ -261,9 +261,10 @@ captured one, at seed 1, and passed: the share of ``fec8_efficiency`` is
 for 54 bursts, and in ``fec8_capture_burst`` 126 bursts of up to 57 bits give
 240 corrected codewords and none uncorrectable, while the 65-bit burst gives
 one uncorrectable codeword in both decodes. ``make test TEST=name SEED=1`` was
-run for every FEC8 test against the design as merged, which does not yet
-contain the code schedule (see the known issues), and every one differs from
-the model from the first announcement on.
+run for every FEC8 test against the design as merged, whose encoder takes
+both codes but which does not yet contain the code schedule (see the known
+issues). Every one differs from the model from the first announcement on, and
+every uplink frame captured carries the standard header.
 
 Unit testbenches
 ----------------
