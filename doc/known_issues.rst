@@ -42,22 +42,8 @@ Missing features and unfinished checks
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
    * - Top-level tests of the FEC8 code
-     - The RTL of the run-time FEC8 code is not yet complete. The design as
-       merged encodes both codes, but the code schedule of the frame builder
-       and the code registers are not yet in, so it sends no announcement and
-       never switches, and every
-       ``fec8_*`` test differs from the model from the first announcement on
-       (``fec8_switch`` at seed 1 first differs in uplink frame 47, the
-       payload of the announcement). These tests are marked as known until
-       the frame builder, encoder and control of the code land.
-   * - Status message of release 1.0
-     - The RTL keeps the five-byte status message, the four-entry priority
-       queue and ``VERSION`` ``0x0100`` of release 1.0
-       until the agent and register file follow the code schedule, while the
-       model follows the specification (seven bytes, six entries,
-       ``0x0101``). Every top-level test that reaches a status message
-       differs from the model there (``all_channels`` at seed 1 first differs
-       in uplink frame 1027).
+     - Every ``fec8_*`` test fails against the design as merged and is marked
+       as known (see the test results in Verification).
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase
@@ -98,9 +84,12 @@ Weaknesses
        the default build only.
    * - Data lost after a damaged record
      - After a double-bit error in a staging ring word, the back end discards
-       the channel's data up to its next record with the start flag, up to
-       seven more records (about 1 KiB at 128-byte bursts). The data is lost,
-       never passed on changed, and it takes two upsets in one ring word.
+       the packets with a byte in the damaged record and nothing more,
+       because the channel's next data record that contains a packet start
+       carries the start flag. The data is lost, never passed on changed, and
+       it takes two upsets in one ring word while its burst is held.
+       ``ded_ring`` and ``ded_ring_burst32`` measured 1.0 to 3.0 packets per
+       damaged record (at most 253 bytes) at seeds 1 to 3.
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for
