@@ -316,12 +316,18 @@ def decode_uplink(frames):
     snapshots = []
     run_code, run_length = None, 0
 
+    # A fallback overrides every announced switch up to the frame that set it off,
+    # or decoding again would take that switch once more and never end.
+    settled = -1
+
     frame = 0
     while frame < count:
         snapshots.append((frame, descrambler.state, walker.snapshot(), len(stream), len(bad),
                           len(starts), in_force, announced, len(changes), len(announcements)))
 
         # announced switch reached
+        if announced is not None and announced[0] + 1 <= settled:
+            announced = None
         if announced is not None and frame >= announced[0] + 1:
             if announced[1] != in_force:
                 changes.append((frame, announced[1], "announcement"))
@@ -360,6 +366,7 @@ def decode_uplink(frames):
         else:
             run_code, run_length = None, 0
         if run_length == FALLBACK_FRAMES:
+            settled = frame
             (frame, descrambler.state, walker_state, stream_length, bad_length, starts_length,
              _, announced, changes_length, announcements_length) = snapshots[0]
             walker.restore(walker_state)

@@ -1645,6 +1645,14 @@ def test_missed_announcement_is_recovered_from_the_headers(switching):
     assert report["frame_codes"] == clean["frame_codes"]
     assert report["header_errors"] == 1 and report["codes"]["fec8"]["header_errors"] == 1
 
+    # an announced switch that the frames do not follow is overridden once
+    frames = switching[1].copy()
+    fec8 = np.array(clean["frame_codes"]) == FEC8
+    frames[fec8, 0], frames[fec8, 1] = 0xF6, 0x28
+    report = decode_uplink(frames)
+    assert report["code_changes"][0] == {"frame": first_switch + 1, "code": "standard", "source": "fallback"}
+    assert report["frame_codes"][first_switch + 1:first_switch + 5] == [STANDARD] * 4
+
     # one damaged header changes nothing
     frames = switching[1].copy()
     frames[50, :2] = [0xF9, 0x90]
