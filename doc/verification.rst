@@ -126,6 +126,180 @@ replies and a status message wait in a PRBS pause, so that all three are sent
 as damaged messages, and single flips are read back in ``SEU_SC`` with
 ``SC_LOST`` unchanged.
 
+Run-time code in the model
+--------------------------
+
+The model follows the code schedule of the specification at every frame
+enable: the frame number, the switch of a pending change, the load of
+``UP_MODE`` (held while a change is pending), and the comparison of the
+requested code with the code in force, which sets a change pending only in
+record mode and never while another is pending. The announcement is available
+from the enable after the one that loaded it, record selection takes it first,
+and it is stamped with the frame number of its payload. A change whose
+announcement was not chosen by payload F - 8 is a model error, because the
+specification leaves no way for it to happen. ``SC_LOST`` counts only priority
+messages dropped on a full queue. Payloads hold 26 or 18 bytes by the code of
+their enable, in record, PRBS and loopback modes alike, and the PRBS generator
+and the scrambler run on across a change. The status message carries the code
+flags and the switch frame (seven bytes), the priority queue holds six
+messages, and ``VERSION`` reads ``0x0101``. An uplink core reset, a channel
+reset and a priority reset leave the schedule as it is. A read of ``UP_CODE``
+or ``UP_SWITCH`` whose register access is in the cycle of enable n returns the
+state after enable n - 1.
+
+A scenario writes ``UP_CODE`` with ``run.write_code(frame, code)``, which
+places an ordinary slow-control write in the downlink frames from the frame
+given. ``fel.py vectors --fec 8`` runs a scenario in FEC8 from reset: the run
+puts a write of ``UP_CODE`` = 1 into downlink frame 20, ahead of the
+scenario's own requests, so FEC8 is in force from its switch frame and the
+frames before it use the standard code (uplink frames 43 on are FEC8 in most
+runs). Because the write travels in ``dl.hex`` like any request, the top-level
+testbench reproduces it with the RTL from reset. The default, ``--fec 4``, adds
+no request. The summary lists the switches, the announcements sent and the
+enables at which the mode was held.
+
+``fel.py decode`` applies the receiver rules: it starts in the standard code,
+follows every announcement found in the records it has parsed, and falls back
+on four consecutive frames with the other code's exact header. The fallback
+decodes again every frame after the last one with the exact header of its
+scheduled code, withdrawing the records and header errors of those frames.
+Each codeword is decoded by galois and by reedsolo with the code's own bound
+(two symbols in the standard code, four in FEC8), and a correction that the
+two do not agree on counts as uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report field
+     - Contents
+   * - ``header_errors``, ``corrected``, ``uncorrectable``
+     - totals over both codes, headers judged against the scheduled code
+   * - ``codes``
+     - frames, header errors, corrected and uncorrectable codewords per code
+   * - ``code_changes``
+     - uplink frame, code and source (``announcement`` or ``fallback``) of
+       every change of the schedule
+   * - ``announcements``
+     - uplink frame in which each announcement begins, its code, F and S
+   * - ``decoder_disagreements``
+     - codewords that galois and reedsolo decoded differently
+   * - ``records``, ``packets``, ``markers``, ``messages``
+     - the record stream recovered, as in the standard code
+
+The model's tests check the FEC8 generator against the specification's
+coefficients and a codeword against both libraries, the header distance
+table, frames of mixed codes against a bit-serial scrambler, the schedule
+steps (a write back to the old code acted on 1 to 16 frames after the first,
+a write of the pending code, the mode held while a change is pending, no
+change outside record mode, the frame-number wrap, and an unsent announcement
+as a model error), the announcement ahead of core-reset markers and queued
+replies, a change pending across priority and channel resets, PRBS and
+loopback in FEC8, and the code registers in the cycle of an enable. Decoding
+of ``fec8_switch`` is checked with header bursts of 5, 9 and 16 bits around
+every switch, payload bursts of 26 to 57 bits in FEC8 frames (no record
+lost), bursts of 65 and 33 bits that exceed each code (reported
+uncorrectable), and a missed announcement recovered from the headers, also
+with a burst on the header of the switch frame. Six standard-code runs of up
+to 1,000 frames, before the first status message, give the same ``up.hex``
+and ``dl.hex`` as the model of release 1.0. Only the status message, whose
+length the specification changed, differs. ``sc_roundtrip`` compares equal
+once its status messages are cut to five bytes. With these tests, ``python3
+-m pytest -q model`` ran 146 tests in 36 s.
+
+Top-level tests of the FEC8 code
+--------------------------------
+
+The FEC8 tests of ``dv/tests/tests.tsv`` compare every uplink frame with the
+model like the other top-level tests. Where a test names a decode check
+(``+DECODE_CHECK``), ``dv/tests/run.py`` then decodes the captured ``up.hex``
+with the model's receiver and fails the test if the check fails. The ``clean``
+check requires no header error, no corrected or uncorrectable codeword and no
+stream error, a code change by announcement at exactly the uplink frame after
+each switch of the model and at no other frame, and the same packets, markers
+and messages as the decode of the model's own frames. ``+SHARE_CODE=fec8``
+restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``fec8_efficiency``
+     - ``efficiency`` in FEC8 from reset for 3,000 frames, all channels
+       backlogged at burst 128. The share over the FEC8 frames from frame 500
+       must be at least 97%. Clean decode.
+   * - ``fec8_switch``
+     - All channels backlogged. Four switches in both directions, a record
+       spanning a switch, a reply preempting a ready burst in the first
+       payload of the third and fourth switches, a write back to the old code
+       before the second switch (a second announced change 16 frames after
+       it), a write of the pending code, and ``UP_MODE`` written to PRBS and
+       back while a change is pending (no PRBS frame). ``UP_CODE`` and
+       ``UP_SWITCH`` are read while changes are pending. Clean decode.
+   * - ``fec8_second_write``
+     - Writes back to the old code acted on 5, 8, 11, 15 and 16 frames after
+       the first change, and 9 frames after a change from FEC8, under
+       backlogged traffic: 13 switches, each announced. Clean decode.
+   * - ``fec8_switch_resets``
+     - Uplink core resets and priority resets while changes to either code
+       are pending, a core reset right behind a code write (the announcement
+       goes ahead of its markers), a channel reset while pending. Clean
+       decode.
+   * - ``fec8_mode_hold``
+     - PRBS written while a change is pending loads at its switch. A code
+       write in PRBS mode waits for record mode, and PRBS then loopback
+       written while that change is pending leave record mode until the
+       switch, where loopback loads.
+   * - ``fec8_prbs``, ``fec8_loopback``
+     - PRBS or loopback payloads of 18 bytes switched by slow control in FEC8,
+       with replies waiting in the pause.
+   * - ``fec8_sc_roundtrip``
+     - ``sc_roundtrip`` in FEC8 from reset, every reply in FEC8 frames. Clean
+       decode.
+   * - ``fec8_header_burst``
+     - The frames of ``fec8_switch``, with bursts of 5 to 16 bits added to the
+       headers of every seventh FEC8 frame and of the five frames around each
+       switch. The decode must count one header error a burst and give the
+       codes, code changes and records of the clean decode.
+   * - ``fec8_capture_burst``
+     - ``all_channels`` in FEC8 for 800 frames. Bursts of 1 to 57 bits (every
+       fourth of exactly 57) in the codewords of every sixth FEC8 frame must
+       all be corrected with the records unchanged. A 65-bit burst from byte 4
+       of the codewords must be reported by the decode of the captured frames
+       exactly as by the decode of the model's frames with the same burst,
+       with at least one uncorrectable codeword.
+   * - ``fec8_core_reset_sc``, ``fec8_core_reset_sc_large``
+     - A read, an uplink core reset and eight more reads, each five frames
+       after the one before, in FEC8 with the status interval at 64 and every
+       channel backlogged, on the default and the 32-channel build. The model
+       moves the requests a frame at a time until five messages wait in the
+       queue at once, and fails the run if a reply is lost. ``SC_LOST`` is
+       read. Clean decode.
+   * - ``fec8_seu``
+     - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
+       reset, with five more switches, every frame unchanged. Clean decode.
+
+A write back to the old code cannot be acted on fewer than five frames after
+the first write, because two slow-control requests are at least 45 cycles
+apart. The offsets of 1 to 16 frames are covered by the model's tests of the
+schedule.
+
+Each decode check was run with the model's own ``up.hex`` standing for the
+captured one, at seed 1, and passed: the share of ``fec8_efficiency`` is
+97.57% over 2,499 FEC8 frames, ``fec8_header_burst`` counts 54 header errors
+for 54 bursts, and in ``fec8_capture_burst`` 126 bursts of up to 57 bits give
+240 corrected codewords and none uncorrectable, while the 65-bit burst gives
+one uncorrectable codeword in both decodes. ``make test TEST=name SEED=1`` was
+run for every FEC8 test against the design as merged, with the code schedule,
+frame builder, encoder and registers of the run-time code, and every one
+failed on frames that differ from the model (see the known issues). Decoded
+by the model's receiver, the captured frames of ``fec8_efficiency`` give a
+channel-data share of 97.57% over 2,499 FEC8 frames, and those of
+``fec8_core_reset_sc`` and ``fec8_core_reset_sc_large`` hold all 13 replies,
+with ``SC_LOST`` read as zero. ``all_channels`` and ``efficiency`` passed on
+the same design, the latter with a share of 97.58%.
+
 Unit testbenches
 ----------------
 
