@@ -982,7 +982,7 @@ class SeuAlarm(AllChannels):
 class SeuCounters(AllChannels):
     name = "seu_counters"
     frames = 2000
-    units = (0, 6, 9, 11)
+    unit_count = 4
 
     def setup(self, run):
         if not run.upsets:
@@ -992,6 +992,15 @@ class SeuCounters(AllChannels):
         frame = 40
         while run.access_cycle(frame) < settled:
             frame += 1
+        # the ingest counter and the units that the plan upsets most between the clears and the reads
+        first = run.access_cycle(frame + 6 * self.unit_count)
+        last = run.access_cycle(run.frames - 20 - 6 * self.unit_count)
+        hits = {}
+        for upset in run.upsets:
+            if upset.stage == STAGE_COPY and first < upset.cycle < last and upset.unit != 0:
+                hits[upset.unit] = hits.get(upset.unit, 0) + 1
+        ranked = sorted(hits, key=lambda unit: (-hits[unit], unit))
+        self.units = tuple([0] + sorted(ranked[:self.unit_count - 1]))
         for unit in self.units:
             run.write(frame, ADDR_SEU_BASE + unit, 0, f"clear SEU counter {unit}")
             frame += 6
