@@ -1893,8 +1893,9 @@ disagreement of the three synchronized resets separately.
    * - register file
      - units
      - ``kk_reg2hw_t``, ``kk_ch_reg2hw_t``
-     - active copies and one-cycle write-one pulses; the per-channel burst and
-       count are the shadow values, and the scheduler holds their active copies
+     - active copies and one-cycle write-one pulses; ``UP_MODE`` and the
+       per-channel burst and count are the shadow values, and the code schedule
+       and the scheduler hold their active copies
    * - units
      - register file
      - ``kk_hw2reg_t``, ``kk_ch_hw2reg_t``

@@ -154,10 +154,13 @@ Unit testbenches
      - payload bytes and their code against a behavioral model of the record
        stream and the code schedule, the selection order, core clear, PRBS and
        loopback in both codes, the switch frame with records across it, the
-       code announcement and its send frame, second writes before the switch,
-       discards outside record mode held clear of the agent's lost events,
-       ``rst_ni`` and core clears with a change pending, and a frame number
-       wrap
+       code announcement and its send frame, available from the enable after
+       its load and begun at least eight frames before its switch, writes
+       while a change is pending (acted on at the switch, a write back to the
+       old code giving a second change, a write of the pending code giving
+       none), ``UP_MODE`` held while a change is pending, no change set
+       outside record mode, ``rst_ni`` and core clears with a change pending,
+       and a frame number wrap
    * - ``ingest_buf``
      - channel ingest, buffer manager
      - committed streams byte for byte through banks and bypass, roll-back,

@@ -167,6 +167,7 @@ module kk_fel_top
 
   // uplink code schedule
   kk_code_state_t code_state;
+  kk_up_mode_e    up_mode;
   logic           announce_valid;
   kk_up_code_e    announce_code;
   kk_frame_num_t  announce_switch;
@@ -179,7 +180,9 @@ module kk_fel_top
       .rst_ni           (rst_n),
       .frame_en_i       (frame_en),
       .requested_i      (reg2hw.up_code),
+      .mode_shadow_i    (reg2hw.up_mode),
       .state_o          (code_state),
+      .mode_o           (up_mode),
       .announce_valid_o (announce_valid),
       .announce_code_o  (announce_code),
       .announce_switch_o(announce_switch),
@@ -195,7 +198,6 @@ module kk_fel_top
   kk_payload_t                                payload;
   logic                                       payload_valid;
   kk_up_code_e                                payload_code;
-  logic                                       announce_lost;
   logic                                       sc_lost;
   kk_saved_t                                  saved;
   logic                                       boundary;
@@ -208,7 +210,7 @@ module kk_fel_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .frame_en_i       (frame_en),
-      .up_mode_i        (reg2hw.up_mode),
+      .up_mode_i        (up_mode),
       .core_clear_i     (core_clear),
       .rec_head_i       (rec_head),
       .rec_pull_o       (rec_pull),
@@ -223,8 +225,6 @@ module kk_fel_top
       .announce_valid_i (announce_valid),
       .announce_code_i  (announce_code),
       .announce_switch_i(announce_switch),
-      .sc_lost_i        (sc_lost),
-      .announce_lost_o  (announce_lost),
       .payload_o        (payload),
       .payload_valid_o  (payload_valid),
       .payload_code_o   (payload_code),
@@ -390,7 +390,7 @@ module kk_fel_top
       .frame_en_i      (frame_en),
       .mismatch_i      (unit_mismatch),
       .boundary_i      (boundary),
-      .record_mode_i   (reg2hw.up_mode != KK_MODE_PRBS && reg2hw.up_mode != KK_MODE_LOOPBACK),
+      .record_mode_i   (up_mode != KK_MODE_PRBS && up_mode != KK_MODE_LOOPBACK),
       .alarm_clear_i   (reg2hw.alarm_clear),
       .reset_mismatch_i(reset_mismatch),
       .seu_event_o     (seu_event),
@@ -408,7 +408,7 @@ module kk_fel_top
     hw2reg.counter_event[KK_CNT_SC_CRC] = sc_crc_error;
     hw2reg.counter_event[KK_CNT_SC_ABORT] = sc_abort;
     hw2reg.counter_event[KK_CNT_SC_DUPLICATE] = sc_duplicate;
-    hw2reg.counter_event[KK_CNT_SC_LOST] = sc_lost || announce_lost;
+    hw2reg.counter_event[KK_CNT_SC_LOST] = sc_lost;
     hw2reg.counter_event[KK_CNT_SRAM_SBE] = sram_sbe;
     hw2reg.counter_event[KK_CNT_SRAM_DED] = sram_ded;
     hw2reg.counter_event[KK_CNT_DL_PRBS] = prbs_error;

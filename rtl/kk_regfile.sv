@@ -37,10 +37,7 @@ module kk_regfile
     logic       up_code;
   } config_t;
 
-  typedef struct packed {
-    logic [1:0] up_mode;
-    data_t      status_interval;
-  } active_t;
+  typedef struct packed {data_t status_interval;} active_t;
 
   typedef struct packed {
     logic core_reset;
@@ -66,10 +63,7 @@ module kk_regfile
       up_code: 1'(KK_CODE_STANDARD)
   };
 
-  localparam active_t ActiveReset = '{
-      up_mode: 2'(KK_MODE_RECORDS),
-      status_interval: KK_STATUS_INTERVAL_RESET
-  };
+  localparam active_t ActiveReset = '{status_interval: KK_STATUS_INTERVAL_RESET};
 
   localparam ch_config_t ChConfigReset = '{
       enable: 1'b1,
@@ -162,7 +156,6 @@ module kk_regfile
   always_comb begin
     active_d = active_q;
     if (frame_en_i) begin
-      active_d.up_mode = config_q.up_mode;
       active_d.status_interval = config_q.status_interval;
     end
   end
@@ -203,7 +196,7 @@ module kk_regfile
     reg2hw_o.core_reset = pulse_q.core_reset;
     reg2hw_o.prio_reset = pulse_q.prio_reset;
     reg2hw_o.alarm_clear = pulse_q.alarm_clear;
-    reg2hw_o.up_mode = kk_up_mode_e'(active_q.up_mode);
+    reg2hw_o.up_mode = kk_up_mode_e'(config_q.up_mode);
     reg2hw_o.status_interval = active_q.status_interval;
     reg2hw_o.prbs_check = config_q.prbs_check;
     reg2hw_o.up_code = kk_up_code_e'(config_q.up_code);

@@ -7,7 +7,9 @@ module kk_up_code
     input  kk_rst_t        rst_ni,
     input  logic           frame_en_i,
     input  kk_up_code_e    requested_i,
+    input  kk_up_mode_e    mode_shadow_i,
     output kk_code_state_t state_o,
+    output kk_up_mode_e    mode_o,
     output logic           announce_valid_o,
     output kk_up_code_e    announce_code_o,
     output kk_frame_num_t  announce_switch_o,
@@ -18,6 +20,7 @@ module kk_up_code
 
   typedef struct packed {
     kk_code_state_t state;
+    kk_up_mode_e    mode;
     logic           load;
   } schedule_t;
 
@@ -30,13 +33,14 @@ module kk_up_code
           pending_code: KK_CODE_STANDARD,
           switch_frame: '0
       },
+      mode: KK_MODE_RECORDS,
       load: 1'b0
   };
 
   schedule_t     schedule_d;
   schedule_t     schedule_q;
   kk_frame_num_t frame_number;
-  kk_up_code_e   target;
+  logic          record_mode;
 
   assign frame_number = schedule_q.state.frame_number + kk_frame_num_t'(1);
 
@@ -44,10 +48,11 @@ module kk_up_code
   always_comb begin
     schedule_d = schedule_q;
     schedule_d.load = 1'b0;
-    target = KK_CODE_STANDARD;
+    record_mode = 1'b0;
     if (frame_en_i) begin
       schedule_d.state.frame_number = frame_number;
 
+      // switch
       if (schedule_q.state.pending && schedule_q.state.switch_frame == frame_number) begin
         schedule_d.state.code = schedule_q.state.pending_code;
         schedule_d.state.pending = 1'b0;
@@ -55,8 +60,14 @@ module kk_up_code
         schedule_d.state.switch_frame = '0;
       end
 
-      target = schedule_d.state.pending ? schedule_d.state.pending_code : schedule_d.state.code;
-      if (requested_i != target) begin
+      // payload mode, held while a change is pending
+      if (!schedule_d.state.pending) begin
+        schedule_d.mode = mode_shadow_i;
+      end
+      record_mode = schedule_d.mode == KK_MODE_RECORDS || schedule_d.mode == KK_MODE_RESERVED;
+
+      // new change, never over a pending one
+      if (!schedule_d.state.pending && record_mode && requested_i != schedule_d.state.code) begin
         schedule_d.state.pending = 1'b1;
         schedule_d.state.pending_code = requested_i;
         schedule_d.state.switch_frame = frame_number + Lead;
@@ -77,6 +88,7 @@ module kk_up_code
   );
 
   assign state_o = schedule_q.state;
+  assign mode_o = schedule_q.mode;
   assign announce_valid_o = schedule_q.load;
   assign announce_code_o = schedule_q.state.pending_code;
   assign announce_switch_o = schedule_q.state.switch_frame;
@@ -100,6 +112,25 @@ module kk_up_code
   a_switch_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       state_o.pending |-> state_o.switch_frame != state_o.frame_number);
+
+  a_mode_held :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      frame_en_i && state_o.pending && state_o.switch_frame != frame_number |=> $stable(
+      mode_o
+  ));
+
+  a_pending_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      frame_en_i && state_o.pending && state_o.switch_frame != frame_number |=>
+      state_o.pending && $stable(
+      state_o.pending_code
+  ) && $stable(
+      state_o.switch_frame
+  ));
+
+  a_change_in_record_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      announce_valid_o |-> mode_o == KK_MODE_RECORDS || mode_o == KK_MODE_RESERVED);
 
   a_idle_fields :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

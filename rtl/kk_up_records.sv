@@ -18,8 +18,6 @@ module kk_up_records
     input  logic                                                   announce_valid_i,
     input  kk_up_code_e                                            announce_code_i,
     input  kk_frame_num_t                                          announce_switch_i,
-    input  logic                                                   sc_lost_i,
-    output logic                                                   announce_lost_o,
     input  HEAD_T                                                  rec_head_i,
     output PULL_T                                                  rec_pull_o,
     input  MARK_T                                                  chm_i,
@@ -52,10 +50,7 @@ module kk_up_records
   localparam logic [7:0] AnnounceCheck = kk_crc8_byte(
       kk_crc8_byte(KK_CRC8_INIT, AnnounceTag), AnnounceLength
   );
-  localparam int unsigned LeadWidth = $clog2(KK_CODE_LEAD_FRAMES + 1);
-  localparam logic [LeadWidth-1:0] Lead = LeadWidth'(KK_CODE_LEAD_FRAMES);
-  // the last payload that may carry the record is the one before the switch frame
-  localparam logic [LeadWidth-1:0] LastLead = LeadWidth'(2);
+  localparam kk_frame_num_t MinLead = kk_frame_num_t'(8);
 
   typedef enum logic [1:0] {
     SRC_IDLE  = 2'd0,
@@ -68,8 +63,10 @@ module kk_up_records
   typedef logic [InnerBytes-1:0][7:0] inner_t;
 
   // the next header byte sits in the top lane, and taken counts the inner bytes sent
+  // fresh marks an announcement placed in the register ahead of its boundary
   typedef struct packed {
     logic                  active;
+    logic                  fresh;
     source_e               source;
     logic                  zero;
     logic [2:0]            header_left;
@@ -84,16 +81,14 @@ module kk_up_records
     logic       last;
   } fit_t;
 
-  // lead counts the frames from the payload being built to the switch frame
   typedef struct packed {
-    logic                 valid;
-    kk_up_code_e          code;
-    kk_frame_num_t        switch_frame;
-    logic [LeadWidth-1:0] lead;
+    logic          valid;
+    logic          available;
+    kk_up_code_e   code;
+    kk_frame_num_t switch_frame;
   } announce_t;
 
   typedef struct packed {
-    logic                  lost;
     logic                  core_pending;
     kk_ch_t                core_channel;
     logic [CountWidth-1:0] prio_available;
@@ -113,15 +108,10 @@ module kk_up_records
   announce_t                        announce_d;
   announce_t                        announce_q;
   logic                             announce_mismatch;
-  announce_t                        announce;
+  logic                             announce_ready;
+  logic                             place_announce;
 
   logic                             starting;
-  logic                             want_core;
-  logic                             want_prio;
-  logic                             want_mark;
-  logic                             want_stage;
-  logic                             want_idle;
-  logic                             take_announce;
   logic                             take_core;
   logic                             take_prio;
   logic                             take_mark;
@@ -132,9 +122,6 @@ module kk_up_records
   logic        [          7:0]      length;
   logic        [          7:0]      offset;
   logic        [          7:0]      check;
-  logic                             start_other;
-  record_t                          held;
-  inner_t                           held_inner;
   record_t                          other;
   inner_t                           other_inner;
   record_t                          announce_record;
@@ -144,9 +131,7 @@ module kk_up_records
 
   logic        [PullBytes-1:0][7:0] payload_lanes;
   fit_t                             flight_fit;
-  fit_t                             held_fit;
   fit_t                             other_fit;
-  fit_t                             announce_fit;
   fit_t                             stage_fit;
   fit_t                             counts;
   logic        [          2:0]      stage_header_left;
@@ -171,48 +156,28 @@ module kk_up_records
     return sum[1:0];
   endfunction
 
-  // announcement, loaded in the first build cycle and usable in it
-  always_comb begin
-    announce = announce_q;
-    if (announce_valid_i) begin
-      announce.valid = 1'b1;
-      announce.code = announce_code_i;
-      announce.switch_frame = announce_switch_i;
-      announce.lead = Lead;
-    end
-  end
-
   // selection at a record boundary
-  // the announcement overrides a choice made without it, to keep its load off the priority chain
-  assign starting = !record_q.active;
-  assign want_core = control_q.core_pending;
-  assign want_prio = !want_core && control_q.prio_available != '0 && prio_valid_i;
-  assign want_mark = !want_core && !want_prio && chm_i.valid;
-  assign want_stage = !want_core && !want_prio && !want_mark && rec_head_i.valid;
-  assign want_idle = !want_core && !want_prio && !want_mark && !want_stage;
+  assign starting   = !record_q.active;
+  assign take_core  = control_q.core_pending;
+  assign take_prio  = !take_core && control_q.prio_available != '0 && prio_valid_i;
+  assign take_mark  = !take_core && !take_prio && chm_i.valid;
+  assign take_stage = !take_core && !take_prio && !take_mark && rec_head_i.valid;
+  assign take_idle  = !take_core && !take_prio && !take_mark && !take_stage;
 
-  assign take_announce = announce.valid;
-  assign take_core = want_core && !take_announce;
-  assign take_prio = want_prio && !take_announce;
-  assign take_mark = want_mark && !take_announce;
-  assign take_stage = want_stage && !take_announce;
-  assign take_idle = want_idle && !take_announce;
-
-  // announcement record, with its constant header
+  // announcement record, stamped with its send frame in the cycle that it begins
   always_comb begin
     announce_record = '0;
     announce_record.active = 1'b1;
+    announce_record.fresh = 1'b1;
     announce_record.source = SRC_PRIO;
     announce_record.header_left = 3'd3;
     announce_record.header = {AnnounceTag, AnnounceLength, AnnounceCheck, 8'h00};
     announce_record.payload_left = AnnounceLength;
     announce_inner = '0;
     announce_inner[0] = KK_MSG_ANNOUNCE;
-    announce_inner[1] = 8'(announce.code);
-    announce_inner[2] = announce.switch_frame[15:8];
-    announce_inner[3] = announce.switch_frame[7:0];
-    announce_inner[4] = frame_number_i[15:8];
-    announce_inner[5] = frame_number_i[7:0];
+    announce_inner[1] = 8'(announce_q.code);
+    announce_inner[2] = announce_q.switch_frame[15:8];
+    announce_inner[3] = announce_q.switch_frame[7:0];
   end
 
   // header of any other record that would start now
@@ -222,18 +187,18 @@ module kk_up_records
     offset = '0;
     other = '0;
     other_inner = '0;
-    if (want_core) begin
+    if (take_core) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = control_q.core_channel;
       length = MarkerLength;
       other.source = SRC_MARK;
       other_inner[0] = KK_MARK_CORE_RESET;
-    end else if (want_prio) begin
+    end else if (take_prio) begin
       tag.kind = KK_REC_PRIO;
       length = 8'(prio_msg_i.length);
       other.source = SRC_PRIO;
       other_inner = prio_msg_i.bytes;
-    end else if (want_mark) begin
+    end else if (take_mark) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = chm_i.channel;
       length = MarkerLength;
@@ -241,7 +206,7 @@ module kk_up_records
       other_inner[0] = KK_MARK_CHANNEL_RESET;
       other_inner[1] = chm_i.dropped[15:8];
       other_inner[2] = chm_i.dropped[7:0];
-    end else if (want_stage) begin
+    end else if (take_stage) begin
       tag.kind = rec_head_i.kind;
       tag.start_flag = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA;
       tag.channel = rec_head_i.channel;
@@ -263,12 +228,8 @@ module kk_up_records
     other.active = 1'b1;
   end
 
-  // the selected record enters the last mux, behind the announcement and the record in flight
-  assign start_other = starting && !take_announce;
-  assign held = starting ? announce_record : record_q;
-  assign held_inner = starting ? announce_inner : inner_q;
-  assign current = start_other ? other : held;
-  assign current_inner = start_other ? other_inner : held_inner;
+  assign current = starting ? other : record_q;
+  assign current_inner = starting ? other_inner : inner_q;
 
   // payload bytes of this cycle
   always_comb begin
@@ -277,10 +238,8 @@ module kk_up_records
         payload_lanes[k] = '0;
       end else if (current.source == SRC_STAGE) begin
         payload_lanes[k] = rec_head_i.bytes[8*(PullBytes-1-k)+:8];
-      end else if (start_other) begin
-        payload_lanes[k] = other_inner[k];
       end else if (starting) begin
-        payload_lanes[k] = announce_inner[k];
+        payload_lanes[k] = other_inner[k];
       end else begin
         payload_lanes[k] = inner_q[record_q.taken+TakenWidth'(k)];
       end
@@ -310,9 +269,7 @@ module kk_up_records
 
   assign flight_fit = fit(record_q.header_left, record_q.payload_left, space_i);
   assign other_fit = fit(other.header_left, other.payload_left, space_i);
-  assign announce_fit = fit(announce_record.header_left, announce_record.payload_left, space_i);
-  assign held_fit = starting ? announce_fit : flight_fit;
-  assign counts = start_other ? other_fit : held_fit;
+  assign counts = starting ? other_fit : flight_fit;
   assign header_count = counts.header_count;
   assign payload_count = counts.payload_count;
 
@@ -354,15 +311,20 @@ module kk_up_records
   end
 
   assign prio_pop_o = build_i && starting && take_prio;
-  assign chm_pop_o  = build_i && starting && take_mark;
+  assign chm_pop_o = build_i && starting && take_mark;
 
   // record state
   // an idle fill runs to the end of the payload, and the last idle record may carry over
-  assign idle_rest  = mod3(fill_space_i);
+  assign idle_rest = mod3(fill_space_i);
+
+  // an announcement available at the end of a record is placed in the record register, so it
+  // begins at the next boundary without entering the selection
+  assign announce_ready = announce_q.available || frame_en_i && announce_q.valid;
 
   always_comb begin
     record_d = record_q;
-    inner_d  = inner_q;
+    inner_d = inner_q;
+    place_announce = 1'b0;
     if (build_i) begin
       if (starting && take_idle) begin
         record_d = '0;
@@ -383,8 +345,18 @@ module kk_up_records
         record_d.payload_left = current.payload_left - 8'(payload_count);
         record_d.active = record_d.header_left != '0 || record_d.payload_left != '0;
         record_d.taken = current.taken + TakenWidth'(payload_count);
+        record_d.fresh = 1'b0;
         inner_d = current_inner;
+        if (record_q.fresh) begin
+          inner_d[4] = frame_number_i[15:8];
+          inner_d[5] = frame_number_i[7:0];
+        end
       end
+    end
+    place_announce = announce_ready && !record_d.active;
+    if (place_announce) begin
+      record_d = announce_record;
+      inner_d  = announce_inner;
     end
     if (core_clear_i && record_d.active &&
         (record_d.source == SRC_STAGE || record_d.source == SRC_MARK)) begin
@@ -415,7 +387,7 @@ module kk_up_records
   // core-reset markers, priority credit, saved channel
   always_comb begin
     control_d = control_q;
-    control_d.boundary = build_i && starting;
+    control_d.boundary = build_i && (starting || record_q.fresh);
     if (build_i && starting && take_core) begin
       if (control_q.core_channel == LastChannel) begin
         control_d.core_pending = 1'b0;
@@ -428,10 +400,7 @@ module kk_up_records
     end else if (prio_pop_o) begin
       control_d.prio_available = control_q.prio_available - CountWidth'(1);
     end
-    // a discard waits out the agent's own lost events, which share the counter's one event line
-    control_d.lost = frame_en_i && announce_q.valid && announce_q.lead <= LastLead ||
-        control_q.lost && sc_lost_i;
-    if (build_i && starting && (take_announce || take_prio) && rec_head_i.valid) begin
+    if (build_i && (starting && take_prio || record_q.fresh) && rec_head_i.valid) begin
       control_d.saved.valid   = 1'b1;
       control_d.saved.channel = rec_head_i.channel;
     end
@@ -456,17 +425,20 @@ module kk_up_records
   );
 
   // announcement register, kept through a core clear
-  // an announcement still waiting at the enable of the frame before the switch is dropped
   always_comb begin
-    announce_d = announce;
-    if (build_i && starting && take_announce) begin
-      announce_d.valid = 1'b0;
+    announce_d = announce_q;
+    if (announce_valid_i) begin
+      announce_d.valid = 1'b1;
+      announce_d.available = 1'b0;
+      announce_d.code = announce_code_i;
+      announce_d.switch_frame = announce_switch_i;
     end
     if (frame_en_i && announce_q.valid) begin
-      announce_d.lead = announce_q.lead - LeadWidth'(1);
-      if (announce_q.lead <= LastLead) begin
-        announce_d.valid = 1'b0;
-      end
+      announce_d.available = 1'b1;
+    end
+    if (place_announce) begin
+      announce_d.valid = 1'b0;
+      announce_d.available = 1'b0;
     end
   end
 
@@ -482,7 +454,6 @@ module kk_up_records
 
   assign saved_o = control_q.saved;
   assign boundary_o = control_q.boundary;
-  assign announce_lost_o = control_q.lost && !sc_lost_i;
   assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch || announce_mismatch;
 
 `ifndef SYNTHESIS
@@ -528,21 +499,28 @@ module kk_up_records
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       record_q.header_left <= 3'(HeaderBytes));
 
-  a_lost_delivered :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      control_q.lost && frame_en_i |-> !(announce_q.valid && announce_q.lead <= LastLead));
-
   a_announce_load :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |-> !frame_en_i);
-
-  a_announce_lead :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      announce_q.valid |-> announce_q.lead >= LastLead && announce_q.lead <= Lead);
+      announce_valid_i |-> !frame_en_i && !announce_q.valid && !record_q.fresh);
 
-  a_announce_eligible :
+  a_announce_placed :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      build_i && starting && take_announce |->
-      announce.switch_frame - frame_number_i >= kk_frame_num_t'(LastLead));
+      build_i && starting |-> !announce_q.available);
+
+  a_announce_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |=> !announce_q.available);
+
+  a_announce_at_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) $rose(
+      announce_q.available
+  ) |-> $past(
+      frame_en_i
+  ));
+
+  a_announce_begins :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      build_i && record_q.fresh |-> kk_frame_num_t'({inner_q[2], inner_q[3]} - frame_number_i) >=
+      MinLead);
 
   a_progress :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) build_i && !fill_o |-> count_o != '0);

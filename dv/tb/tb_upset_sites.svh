@@ -75,15 +75,15 @@ localparam int UpsetWidth[UpsetSites] = '{
     57, 57, 134, 134, 134, 134, 134, 134, 134, 134, 134, 134, 134, 134, 134, 134,
     134, 134, 134, 134, 134, 134, 134, 134, 134, 134, 10, 10, 10, 14, 14, 14,
     15, 15, 15, 20, 20, 20, 76, 76, 76, 24, 24, 24, 141, 141, 141, 1,
-    1, 1, 1, 1, 1, 81, 81, 81, 81, 81, 81, 9, 9, 9, 36, 36,
-    36, 4, 4, 4, 51, 51, 51, 128, 128, 128, 17, 17, 17, 23, 23, 23,
+    1, 1, 1, 1, 1, 81, 81, 81, 81, 81, 81, 9, 9, 9, 38, 38,
+    38, 4, 4, 4, 52, 52, 52, 128, 128, 128, 16, 16, 16, 19, 19, 19,
     31, 31, 31, 208, 208, 208, 10, 10, 10, 4, 4, 4, 1, 1, 1, 208,
     208, 208, 58, 58, 58, 64, 64, 64, 64, 64, 64, 256, 256, 256, 33, 33,
     33, 72, 72, 72, 371, 371, 371, 73, 73, 73, 50, 50, 50, 5, 5, 5,
     4, 4, 4, 51, 51, 51, 24, 24, 24, 25, 25, 25, 3, 3, 3, 35,
     35, 35, 3, 3, 3, 34, 34, 34, 4, 4, 4, 12, 12, 12, 3, 3,
     3, 44, 44, 44, 6, 6, 6, 3, 3, 3, 16, 16, 16, 8, 8, 8,
-    6, 6, 6, 9, 9, 9, 20, 20, 20, 18, 18, 18, 3, 3, 3, 16,
+    6, 6, 6, 9, 9, 9, 20, 20, 20, 16, 16, 16, 3, 3, 3, 16,
     16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16,
     16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16,
     16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16,
@@ -1690,24 +1690,24 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1131: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_scan.u_run.u_copy0.q, 8, )
     1132: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_scan.u_run.u_copy1.q, 8, )
     1133: `KK_UPSET_FORCE(tb_top.dut.u_readout.u_stage.u_scan.u_run.u_copy2.q, 8, )
-    1134: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy0.q, 35, )
-    1135: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy1.q, 35, )
-    1136: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy2.q, 35, )
+    1134: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy0.q, 37, )
+    1135: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy1.q, 37, )
+    1136: `KK_UPSET_FORCE(tb_top.dut.u_code.u_schedule.u_copy2.q, 37, )
     1137: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy0.q, 3, )
     1138: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy1.q, 3, )
     1139: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_step.u_reg.u_copy2.q, 3, )
-    1140: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy0.q, 50, )
-    1141: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy1.q, 50, )
-    1142: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy2.q, 50, )
+    1140: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy0.q, 51, )
+    1141: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy1.q, 51, )
+    1142: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_record.u_copy2.q, 51, )
     1143: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy0.q, 127, )
     1144: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy1.q, 127, )
     1145: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_inner.u_copy2.q, 127, )
-    1146: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy0.q, 16, )
-    1147: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy1.q, 16, )
-    1148: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy2.q, 16, )
-    1149: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy0.q, 22, )
-    1150: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy1.q, 22, )
-    1151: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy2.q, 22, )
+    1146: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy0.q, 15, )
+    1147: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy1.q, 15, )
+    1148: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_control.u_copy2.q, 15, )
+    1149: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy0.q, 18, )
+    1150: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy1.q, 18, )
+    1151: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_records.u_announce.u_copy2.q, 18, )
     1152: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_prbs.u_copy0.q, 30, )
     1153: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_prbs.u_copy1.q, 30, )
     1154: `KK_UPSET_FORCE(tb_top.dut.u_framer.u_prbs.u_copy2.q, 30, )
@@ -1813,9 +1813,9 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1254: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_config.u_copy0.q, 19, )
     1255: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_config.u_copy1.q, 19, )
     1256: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_config.u_copy2.q, 19, )
-    1257: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy0.q, 17, )
-    1258: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy1.q, 17, )
-    1259: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy2.q, 17, )
+    1257: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy0.q, 15, )
+    1258: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy1.q, 15, )
+    1259: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_active.u_copy2.q, 15, )
     1260: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_pulse.u_copy0.q, 2, )
     1261: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_pulse.u_copy1.q, 2, )
     1262: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_pulse.u_copy2.q, 2, )

@@ -438,7 +438,6 @@ module tb_control;
   kk_code_state_t after_trace[int unsigned];
 
   logic [1:0] m_mode_shadow;
-  logic [1:0] m_mode_active;
   logic [15:0] m_interval_shadow;
   logic [15:0] m_interval_active;
   logic m_prbs;
@@ -532,7 +531,6 @@ module tb_control;
     m_sched_after = m_sched;
     m_sched_load = 1'b0;
     m_mode_shadow = 2'd0;
-    m_mode_active = 2'd0;
     m_interval_shadow = 16'd1024;
     m_interval_active = 16'd1024;
     m_prbs = 1'b0;
@@ -706,8 +704,8 @@ module tb_control;
     `TB_CHECK(pulse == {m_pulse[0], m_pulse[1], m_pulse[2]},
               $sformatf("control pulses %b, expected %b", pulse, {
                         m_pulse[0], m_pulse[1], m_pulse[2]}))
-    `TB_CHECK(reg2hw.up_mode == kk_up_mode_e'(m_mode_active),
-              $sformatf("active mode %0d, expected %0d", reg2hw.up_mode, m_mode_active))
+    `TB_CHECK(reg2hw.up_mode == kk_up_mode_e'(m_mode_shadow),
+              $sformatf("shadow mode %0d, expected %0d", reg2hw.up_mode, m_mode_shadow))
     `TB_CHECK(reg2hw.status_interval == m_interval_active,
               $sformatf("active interval %0d, expected %0d", reg2hw.status_interval,
                         m_interval_active))
@@ -1031,7 +1029,6 @@ module tb_control;
 
     // active copies take the shadow as it was before this cycle's write
     if (frame_en) begin
-      m_mode_active = m_mode_shadow_before;
       m_interval_active = m_interval_shadow_before;
     end
 
@@ -1787,15 +1784,15 @@ module tb_control;
   task automatic test_shadow_timing();
     longint unsigned write_cycle;
     longint unsigned change_cycle;
-    logic [1:0] previous;
+    logic [15:0] previous;
     begin_test("shadow_active_timing");
     for (int phase = 0; phase < 2; phase++) begin
-      previous = reg2hw.up_mode;
+      previous = reg2hw.status_interval;
       // fields in cycle 8 mod 9 put the access on a frame enable
       align_phase = phase == 0 ? 8 : 0;
       wait_cycles(2 * FrameCycles);
       mark_log();
-      send_request(4'h1, next_seq, AddrUpMode, 16'(previous ^ 2'b01));
+      send_request(4'h1, next_seq, AddrInterval, previous ^ 16'h0001);
       next_seq++;
       write_cycle  = 0;
       change_cycle = 0;
@@ -1803,7 +1800,7 @@ module tb_control;
         @(negedge clk);
         #2;
         if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
-        if (write_cycle != 0 && change_cycle == 0 && reg2hw.up_mode != previous) begin
+        if (write_cycle != 0 && change_cycle == 0 && reg2hw.status_interval != previous) begin
           change_cycle = cycle;
         end
         if (write_cycle != 0 && cycle > write_cycle + 30) break;

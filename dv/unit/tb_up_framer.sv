@@ -14,6 +14,7 @@ module tb_up_framer;
   localparam int unsigned PAYLOAD_BYTES = KK_UP_PAYLOAD_BYTES;
   localparam int unsigned PAYLOAD_BYTES_FEC8 = 18;
   localparam int unsigned LEAD = 16;
+  localparam int unsigned LATEST_START = 8;
   localparam int unsigned SLOTS = KK_STAGE_BURSTS;
   localparam int unsigned QUEUE_DEPTH = KK_PRIO_DEPTH;
   localparam int unsigned MESSAGE_BYTES = KK_PRIO_MAX_BYTES;
@@ -73,6 +74,7 @@ module tb_up_framer;
   logic                           clk;
   kk_rst_t                        rst_n;
   logic                           frame_en;
+  kk_up_mode_e                    mode_shadow;
   kk_up_mode_e                    up_mode;
   logic                           core_clear;
   kk_rec_head_t                   rec_head;
@@ -94,30 +96,28 @@ module tb_up_framer;
   logic                           announce_valid;
   kk_up_code_e                    announce_code;
   kk_frame_num_t                  announce_switch;
-  logic                           announce_lost;
-  logic                           agent_lost;
   kk_up_code_e                    payload_code;
   logic                           code_mismatch;
 
   // bus models of the staging slots, the marker list and the priority queue
-  staged_record                   stage_list            [         $];
+  staged_record                   stage_list             [         $];
   int unsigned                    stage_taken;
-  bit                             mark_pending          [  CHANNELS];
-  logic           [         15:0] mark_dropped          [  CHANNELS];
-  prio_message                    queue                 [         $];
+  bit                             mark_pending           [  CHANNELS];
+  logic           [         15:0] mark_dropped           [  CHANNELS];
+  prio_message                    queue                  [         $];
 
   // reference model of the record stream
-  staged_record                   model_stage           [         $];
-  prio_message                    model_prio            [         $];
-  bit                             model_mark            [  CHANNELS];
-  logic           [         15:0] model_dropped         [  CHANNELS];
-  byte_t                          flight_byte           [         $];
-  bit                             flight_payload        [         $];
+  staged_record                   model_stage            [         $];
+  prio_message                    model_prio             [         $];
+  bit                             model_mark             [  CHANNELS];
+  logic           [         15:0] model_dropped          [  CHANNELS];
+  byte_t                          flight_byte            [         $];
+  bit                             flight_payload         [         $];
   byte_t                          flight_kind;
   int unsigned                    core_next;
   kk_saved_t                      model_saved;
   bit                             prbs_running;
-  bit                             prbs_history          [         $];
+  bit                             prbs_history           [         $];
 
   // reference model of the code schedule
   bit                             model_code;
@@ -127,17 +127,19 @@ module tb_up_framer;
   bit                             model_announce;
   bit                             model_announce_code;
   logic           [         15:0] model_announce_switch;
+  int unsigned                    model_announce_from;
+  kk_up_mode_e                    model_mode;
+  bit                             model_disturbed;
   bit                             requested_driven;
-  bit                             expected_code         [MAX_FRAMES];
-  kk_code_state_t                 expected_state        [MAX_FRAMES];
-  int unsigned                    expected_lost         [MAX_FRAMES];
-  int unsigned                    lost_pulses           [MAX_FRAMES];
+  bit                             expected_code          [MAX_FRAMES];
+  kk_code_state_t                 expected_state         [MAX_FRAMES];
+  kk_up_mode_e                    expected_mode          [MAX_FRAMES];
 
-  kk_payload_t                    expected              [MAX_FRAMES];
-  kk_saved_t                      expected_saved        [MAX_FRAMES];
-  bit                             expected_bound        [MAX_FRAMES];
-  bit                             record_frame          [MAX_FRAMES];
-  int unsigned                    pulses                [MAX_FRAMES];
+  kk_payload_t                    expected               [MAX_FRAMES];
+  kk_saved_t                      expected_saved         [MAX_FRAMES];
+  bit                             expected_bound         [MAX_FRAMES];
+  bit                             record_frame           [MAX_FRAMES];
+  int unsigned                    pulses                 [MAX_FRAMES];
 
   int unsigned                    passed;
   int unsigned                    failed;
@@ -169,15 +171,19 @@ module tb_up_framer;
   int unsigned                    seen_span;
   int unsigned                    seen_announce;
   int unsigned                    seen_announce_first;
-  int unsigned                    seen_replaced;
-  int unsigned                    seen_discard;
+  int unsigned                    seen_announce_wait;
+  int unsigned                    late_announcements;
+  int unsigned                    seen_pending_write;
+  int unsigned                    seen_second_change;
+  int unsigned                    seen_pending_rewrite;
+  int unsigned                    seen_mode_held;
+  int unsigned                    seen_mode_after_switch;
+  int unsigned                    seen_outside;
   int unsigned                    seen_prbs_fec8;
   int unsigned                    seen_loop_fec8;
   int unsigned                    seen_reset_pending;
   int unsigned                    seen_clear_pending;
   int unsigned                    seen_wrap;
-  int unsigned                    seen_lost_wait;
-  int unsigned                    lost_waits;
 
   // clock and watchdog
   initial begin
@@ -216,8 +222,6 @@ module tb_up_framer;
       .announce_valid_i (announce_valid),
       .announce_code_i  (announce_code),
       .announce_switch_i(announce_switch),
-      .sc_lost_i        (agent_lost),
-      .announce_lost_o  (announce_lost),
       .payload_o        (payload),
       .payload_valid_o  (payload_valid),
       .payload_code_o   (payload_code),
@@ -233,7 +237,9 @@ module tb_up_framer;
       .rst_ni           (rst_n),
       .frame_en_i       (frame_en),
       .requested_i      (requested),
+      .mode_shadow_i    (mode_shadow),
       .state_o          (code_state),
+      .mode_o           (up_mode),
       .announce_valid_o (announce_valid),
       .announce_code_o  (announce_code),
       .announce_switch_o(announce_switch),
@@ -291,6 +297,9 @@ module tb_up_framer;
     model_announce = 1'b0;
     model_announce_code = 1'b0;
     model_announce_switch = '0;
+    model_announce_from = 0;
+    model_mode = KK_MODE_RECORDS;
+    model_disturbed = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       model_mark[c] = 1'b0;
       model_dropped[c] = '0;
@@ -317,40 +326,53 @@ module tb_up_framer;
     flight_kind = kind;
   endfunction
 
-  // the code schedule at enable n, and the announcement it loads or drops
-  function automatic void model_schedule(input int unsigned frame, input bit requested_code);
+  // the code schedule at enable n, with the payload mode it holds
+  function automatic void model_schedule(input int unsigned frame, input bit requested_code,
+                                         input kk_up_mode_e shadow);
     logic        [15:0] number;
-    bit                 target;
+    bit                 record;
+    bit                 switched;
     int unsigned        slot;
     number = 16'(frame);
     slot = frame % MAX_FRAMES;
-    expected_lost[slot] = 0;
+    switched = 1'b0;
     if (model_pending && model_switch == number) begin
       model_code = model_pending_code;
       model_pending = 1'b0;
+      switched = 1'b1;
       seen_switches++;
       if (flight_byte.size() > 0 && flight_kind != KIND_IDLE) seen_span++;
+      if (shadow != model_mode) seen_mode_after_switch++;
+      if (model_disturbed && requested_code == model_code) seen_pending_rewrite++;
     end
-    if (model_announce && 16'(model_announce_switch - number) == 16'd1) begin
-      model_announce = 1'b0;
-      expected_lost[slot]++;
-      seen_discard++;
+    if (model_pending) begin
+      if (shadow != model_mode) seen_mode_held++;
+      if (requested_code != model_pending_code) begin
+        model_disturbed = 1'b1;
+        seen_pending_write++;
+      end
+    end else begin
+      model_mode = shadow;
+      model_disturbed = 1'b0;
     end
-    target = model_pending ? model_pending_code : model_code;
-    if (requested_code != target) begin
-      if (model_pending) seen_replaced++;
+    record = model_mode == KK_MODE_RECORDS || model_mode == KK_MODE_RESERVED;
+    if (!model_pending && !record && requested_code != model_code) seen_outside++;
+    if (!model_pending && record && requested_code != model_code) begin
+      if (switched) seen_second_change++;
       model_pending = 1'b1;
       model_pending_code = requested_code;
       model_switch = number + 16'(LEAD);
       model_announce = 1'b1;
       model_announce_code = requested_code;
       model_announce_switch = model_switch;
+      model_announce_from = frame + 1;
     end
     expected_state[slot].frame_number = number;
     expected_state[slot].code = kk_up_code_e'(model_code);
     expected_state[slot].pending = model_pending;
     expected_state[slot].pending_code = kk_up_code_e'(model_pending && model_pending_code);
     expected_state[slot].switch_frame = model_pending ? model_switch : 16'h0000;
+    expected_mode[slot] = model_mode;
     expected_code[slot] = model_code;
     if (model_code) seen_fec8++;
     if (frame >= 65536 && number == 16'h0000) seen_wrap++;
@@ -429,8 +451,10 @@ module tb_up_framer;
         end
         boundaries++;
         data.delete();
-        if (model_announce && 16'(model_announce_switch - number) >= 16'd2) begin
+        if (model_announce && frame >= model_announce_from) begin
           model_announce = 1'b0;
+          if (16'(model_announce_switch - number) < 16'(LATEST_START)) late_announcements++;
+          if (frame > model_announce_from) seen_announce_wait++;
           data = '{
               MESSAGE_ANNOUNCE,
               byte_t'(model_announce_code),
@@ -766,7 +790,6 @@ module tb_up_framer;
     kk_up_mode_e        mode;
     bit                 clear_next;
     bit                 clear_now;
-    int unsigned        agent_lost_run;
     logic        [47:0] loop_value;
 
     // asynchronous reset at a random point in a cycle
@@ -798,12 +821,10 @@ module tb_up_framer;
     upset_parts = profile.upset;
     frame_en <= 1'b1;
     core_clear <= 1'b0;
-    up_mode <= mode;
+    mode_shadow <= mode;
     loop_data <= loop_value;
     requested_driven = profile.start_fec8;
     requested <= kk_up_code_e'(requested_driven);
-    agent_lost_run = 0;
-    agent_lost <= 1'b0;
     drive_views();
 
     end_cycle = FRAME * profile.frames + $urandom_range(2 * FRAME);
@@ -822,13 +843,6 @@ module tb_up_framer;
               frame - 1,
               payload_code,
               expected_code[built]
-              ));
-        check(lost_pulses[built] == expected_lost[built], $sformatf(
-              "%s frame %0d: %0d announcement discards, expected %0d",
-              profile.name,
-              frame - 1,
-              lost_pulses[built],
-              expected_lost[built]
               ));
         check(payload_valid, $sformatf("payload %0d not valid in cycle %0d", built, cycle));
         check(payload == expected[built], $sformatf(
@@ -852,16 +866,14 @@ module tb_up_framer;
       end else if (payload_valid) begin
         report_failure($sformatf("payload valid in cycle %0d", cycle));
       end
-      if (cycle % FRAME == 0) begin
-        lost_pulses[frame%MAX_FRAMES] = 0;
-      end
-      if (announce_lost) begin
-        lost_pulses[frame%MAX_FRAMES]++;
-        check(!agent_lost, $sformatf("discard pulse beside an agent loss in cycle %0d", cycle));
-        if (lost_waits > 0) seen_lost_wait++;
-      end
-      lost_waits = agent_lost ? lost_waits + 1 : 0;
       if (cycle % FRAME == 1) begin
+        check(up_mode == expected_mode[frame%MAX_FRAMES], $sformatf(
+              "%s enable %0d active mode %0d, expected %0d",
+              profile.name,
+              frame,
+              up_mode,
+              expected_mode[frame%MAX_FRAMES]
+              ));
         check(code_state == expected_state[frame%MAX_FRAMES], $sformatf(
               "%s enable %0d code state %h, expected %h",
               profile.name,
@@ -899,10 +911,13 @@ module tb_up_framer;
           add_staged(profile);
           add_channel_markers(profile);
         end
-        mode = pick_mode(mode, profile);
         pulses[frame%MAX_FRAMES] = 0;
-        model_schedule(frame, requested_driven);
-        model_payload(frame, mode, clear_now, loop_value, cycle);
+        model_schedule(frame, requested_driven, mode);
+        model_payload(frame, model_mode, clear_now, loop_value, cycle);
+      end
+      // a shadow write may land in any cycle, the enable's own included
+      if ($urandom_range(FRAME - 1) == 0) begin
+        mode = pick_mode(mode, profile);
       end
       if (cycle % FRAME == FRAME - 1) begin
         clear_next = chance(profile.core_clear) || (flight_kind == KIND_DATA && flight_byte.size() >
@@ -912,11 +927,9 @@ module tb_up_framer;
       end
 
       // inputs of the next cycle
-      frame_en   <= (cycle + 1) % FRAME == 0;
+      frame_en <= (cycle + 1) % FRAME == 0;
       core_clear <= (cycle + 1) % FRAME == 0 && clear_next;
-      if ((cycle + 1) % FRAME == 1) begin
-        up_mode <= mode;
-      end
+      mode_shadow <= mode;
       loop_data <= loop_value;
       // a write shortly before the end leaves a change pending at the next reset
       if ($urandom_range(
@@ -926,13 +939,6 @@ module tb_up_framer;
         requested_driven = !requested_driven;
       end
       requested <= kk_up_code_e'(requested_driven);
-      // the agent reports at most two losses in a row
-      if (agent_lost_run > 0) begin
-        agent_lost_run--;
-      end else if (profile.code_change != 0 && chance(150)) begin
-        agent_lost_run = $urandom_range(1, 2);
-      end
-      agent_lost <= agent_lost_run > 0;
       drive_views();
     end
     upsets_on = 1'b0;
@@ -951,7 +957,7 @@ module tb_up_framer;
     in_reset = 1'b1;
     rst_n = '1;
     frame_en = 1'b0;
-    up_mode = KK_MODE_RECORDS;
+    mode_shadow = KK_MODE_RECORDS;
     core_clear = 1'b0;
     rec_head = '0;
     chm = '0;
@@ -960,13 +966,9 @@ module tb_up_framer;
     prio_msg = '0;
     loop_data = '0;
     requested = KK_CODE_STANDARD;
-    agent_lost = 1'b0;
-    lost_waits = 0;
     for (int i = 0; i < MAX_FRAMES; i++) begin
       record_frame[i] = 1'b0;
       pulses[i] = 0;
-      lost_pulses[i] = 0;
-      expected_lost[i] = 0;
     end
     #1 rst_n = '0;
 
@@ -1013,19 +1015,31 @@ module tb_up_framer;
           seen_switches,
           seen_span
           ));
-    check(seen_announce > 50 && seen_announce_first > 5 && seen_replaced > 10, $sformatf(
-          "announcements %0d, ahead of other records %0d, replaced %0d",
+    check(late_announcements == 0, $sformatf(
+          "%0d announcements begin later than %0d frames before their switch",
+          late_announcements,
+          LATEST_START
+          ));
+    check(seen_announce > 50 && seen_announce_first > 5 && seen_announce_wait > 5, $sformatf(
+          "announcements %0d, ahead of other records %0d, after a record in flight %0d",
           seen_announce,
           seen_announce_first,
-          seen_replaced
+          seen_announce_wait
           ));
-    check(seen_lost_wait > 0, $sformatf("discards held behind an agent loss %0d", seen_lost_wait));
-    check(seen_discard > 2 && seen_prbs_fec8 > 20 && seen_loop_fec8 > 20, $sformatf(
-          "discards %0d, prbs in fec8 %0d, loopback in fec8 %0d",
-          seen_discard,
-          seen_prbs_fec8,
-          seen_loop_fec8
+    check(seen_pending_write > 10 && seen_second_change > 5 && seen_pending_rewrite > 2, $sformatf(
+          "writes while pending %0d, second changes %0d, pending code written back %0d",
+          seen_pending_write,
+          seen_second_change,
+          seen_pending_rewrite
           ));
+    check(seen_mode_held > 10 && seen_mode_after_switch > 2 && seen_outside > 10, $sformatf(
+          "modes held %0d, loaded after a switch %0d, writes outside record mode %0d",
+          seen_mode_held,
+          seen_mode_after_switch,
+          seen_outside
+          ));
+    check(seen_prbs_fec8 > 20 && seen_loop_fec8 > 20, $sformatf(
+          "prbs in fec8 %0d, loopback in fec8 %0d", seen_prbs_fec8, seen_loop_fec8));
     check(seen_reset_pending > 1 && seen_clear_pending > 5 && seen_wrap > 0, $sformatf(
           "resets while pending %0d, clears while pending %0d, frame number wraps %0d",
           seen_reset_pending,
@@ -1042,11 +1056,14 @@ module tb_up_framer;
              seen_prbs, seen_loopback, seen_no_boundary, seen_resets, upsets);
     $display("tb_up_framer: fec8 %0d, switches %0d (%0d spanned), announcements %0d (%0d first)",
              seen_fec8, seen_switches, seen_span, seen_announce, seen_announce_first);
-    $display("tb_up_framer: replaced %0d, discarded %0d, prbs/loopback in fec8 %0d/%0d",
-             seen_replaced, seen_discard, seen_prbs_fec8, seen_loop_fec8);
+    $display("tb_up_framer: announcements after a record %0d, prbs/loopback in fec8 %0d/%0d",
+             seen_announce_wait, seen_prbs_fec8, seen_loop_fec8);
+    $display("tb_up_framer: writes while pending %0d, second changes %0d, written back %0d",
+             seen_pending_write, seen_second_change, seen_pending_rewrite);
+    $display("tb_up_framer: modes held %0d, loaded after a switch %0d, outside record mode %0d",
+             seen_mode_held, seen_mode_after_switch, seen_outside);
     $display("tb_up_framer: pending at reset %0d, at core clear %0d, frame number wraps %0d",
              seen_reset_pending, seen_clear_pending, seen_wrap);
-    $display("tb_up_framer: discards held behind an agent loss %0d", seen_lost_wait);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_up_framer: %0d checks failed", failed);
