@@ -108,7 +108,6 @@ module kk_up_records
   announce_t                        announce_d;
   announce_t                        announce_q;
   logic                             announce_mismatch;
-  logic                             announce_ready;
   logic                             place_announce;
 
   logic                             starting;
@@ -132,13 +131,15 @@ module kk_up_records
   logic        [PullBytes-1:0][7:0] payload_lanes;
   fit_t                             flight_fit;
   fit_t                             other_fit;
-  fit_t                             stage_fit;
   fit_t                             counts;
-  logic        [          2:0]      stage_header_left;
+  logic                             stage_long;
+  logic                             stage_fits;
+  logic        [          2:0]      stage_room;
+  logic                             stage_whole;
   logic        [          2:0]      header_count;
   logic        [          2:0]      payload_count;
   logic        [          1:0]      idle_rest;
-  logic                             unused_fit;
+  logic                             unused_last;
 
   function automatic logic [1:0] mod3(logic [SpaceWidth-1:0] value);
     logic [3:0] sum;
@@ -273,12 +274,27 @@ module kk_up_records
   assign header_count = counts.header_count;
   assign payload_count = counts.payload_count;
 
-  // the pull of a staged record that starts now is sized apart from the selection, which
-  // only gates it, to keep the path from the inputs back to the staging side short
-  assign stage_header_left = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA ? 3'd4 : 3'd3;
-  assign stage_fit = fit(stage_header_left, rec_head_i.length, space_i);
+  // room for payload bytes behind a header, at most one pull
+  function automatic logic [2:0] room_after(logic [SpaceWidth-1:0] space, logic [2:0] header);
+    logic [2:0] room;
+    room = '0;
+    if (space >= SpaceWidth'(header) + SpaceWidth'(PullBytes)) begin
+      room = 3'(PullBytes);
+    end else if (space > SpaceWidth'(header)) begin
+      room = 3'(space - SpaceWidth'(header));
+    end
+    return room;
+  endfunction
 
-  assign unused_fit = ^{stage_fit.header_count, counts.last};
+  // the pull of a staged record that starts now is sized apart from the selection, which
+  // only gates it, to keep the path from the inputs back to the staging side short; the room
+  // behind either header size comes from the space alone, so the head's fields only select
+  assign stage_long  = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA;
+  assign stage_fits  = stage_long ? space_i >= SpaceWidth'(4) : space_i >= SpaceWidth'(3);
+  assign stage_room  = stage_long ? room_after(space_i, 3'd4) : room_after(space_i, 3'd3);
+  assign stage_whole = rec_head_i.length <= 8'(stage_room);
+
+  assign unused_last = counts.last;
 
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
@@ -302,8 +318,8 @@ module kk_up_records
   always_comb begin
     rec_pull_o = '0;
     if (build_i && starting && take_stage) begin
-      rec_pull_o.take = stage_fit.payload_count;
-      rec_pull_o.done = stage_fit.last;
+      rec_pull_o.take = stage_whole ? 3'(rec_head_i.length) : stage_room;
+      rec_pull_o.done = stage_fits && stage_whole;
     end else if (build_i && !starting && record_q.source == SRC_STAGE && !record_q.zero) begin
       rec_pull_o.take = flight_fit.payload_count;
       rec_pull_o.done = flight_fit.last;
@@ -318,13 +334,14 @@ module kk_up_records
   assign idle_rest = mod3(fill_space_i);
 
   // an announcement available at the end of a record is placed in the record register, so it
-  // begins at the next boundary without entering the selection
-  assign announce_ready = announce_q.available || frame_en_i && announce_q.valid;
+  // begins at the next boundary without entering the selection; the end is taken from the record
+  // in flight, because one that starts now never meets an available announcement
+  assign place_announce = frame_en_i ? announce_q.valid && !record_q.active :
+      announce_q.available && build_i && !starting && flight_fit.last;
 
   always_comb begin
     record_d = record_q;
-    inner_d = inner_q;
-    place_announce = 1'b0;
+    inner_d  = inner_q;
     if (build_i) begin
       if (starting && take_idle) begin
         record_d = '0;
@@ -353,7 +370,6 @@ module kk_up_records
         end
       end
     end
-    place_announce = announce_ready && !record_d.active;
     if (place_announce) begin
       record_d = announce_record;
       inner_d  = announce_inner;
@@ -505,7 +521,7 @@ module kk_up_records
 
   a_announce_placed :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      build_i && starting |-> !announce_q.available);
+      announce_q.available |-> record_q.active);
 
   a_announce_after_load :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |=> !announce_q.available);
