@@ -41,36 +41,10 @@ Missing features and unfinished checks
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
-   * - Top-level tests of the FEC8 code
-     - Every ``fec8_*`` test fails against the design as merged and is marked
-       as known, because the frame builder follows three rules that the
-       specification no longer has (cases at seed 1):
-
-       * The announcement is available from the enable that loads it, not
-         from the next one. In ``fec8_efficiency``, ``UP_CODE`` is acted on
-         at enable 26 with F = 42. The model begins the announcement in
-         payload 27 with S = 27, the design in payload 26 with S = 26, and
-         uplink frame 27 is the first to differ.
-       * A write made while a change is pending replaces it. In
-         ``fec8_switch`` a change to the standard code is pending with
-         F = 175 when FEC8 is written again. The model switches at enable 175
-         and announces a second change with F = 191. The design announces a
-         change to FEC8 with F = 187 and never switches, so frames 176 to 331
-         carry the FEC8 header where the receiver expects the standard code.
-         In ``fec8_second_write`` the writes back 5, 8, 11 and 15 frames after
-         the first give no switch at all.
-       * ``UP_MODE`` is not held while a change is pending, and a change is
-         made outside record mode. In ``fec8_mode_hold`` PRBS starts in
-         payload 52 instead of at the switch (payload 62), and the standard
-         code written in PRBS mode comes into force at frame 113 with no
-         announcement, where the model waits for record mode and switches at
-         enable 172.
-
    * - Later work of the requirements
-     - The run-time FEC mode with eight parity bytes, the on-chip uplink
-       decoder, zero suppression, the configuration broadcast and clock-phase
-       monitoring are later work in the requirements, not part of release
-       1.0, and are not built.
+     - The on-chip uplink decoder, zero suppression, the configuration
+       broadcast and clock-phase monitoring are later work in the
+       requirements and are not built. The run-time FEC mode is built.
 
 Missed targets
 --------------
