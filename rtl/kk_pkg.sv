@@ -30,6 +30,12 @@ package kk_pkg;
 `ifndef KK_ORBIT
 `define KK_ORBIT 3564
 `endif
+`ifndef KK_STAGE_BURSTS
+`define KK_STAGE_BURSTS 8
+`endif
+`ifndef KK_RING_WORDS
+`define KK_RING_WORDS 64
+`endif
 
   localparam kk_cfg_t KK_CFG_DEFAULT = '{
       channels: `KK_CHANNELS,
@@ -110,10 +116,11 @@ package kk_pkg;
 
   // readout
   localparam int unsigned KK_STAGE_FRAMES = 5;
-  localparam int unsigned KK_STAGE_BURSTS = 8;
-  localparam int unsigned KK_QUEUE_W = 3;
-  localparam int unsigned KK_RING_WORDS = 64;
-  localparam int unsigned KK_RING_W = 6;
+  // both sizes must be powers of two, because the queue and ring indices wrap
+  localparam int unsigned KK_STAGE_BURSTS = `KK_STAGE_BURSTS;
+  localparam int unsigned KK_QUEUE_W = $clog2(KK_STAGE_BURSTS);
+  localparam int unsigned KK_RING_WORDS = `KK_RING_WORDS;
+  localparam int unsigned KK_RING_W = $clog2(KK_RING_WORDS);
   localparam int unsigned KK_BURST_WORDS_MAX = 17;
   localparam int unsigned KK_READ_BACKLOG_MAX = 16;
   localparam int unsigned KK_RD_LATENCY = 3;
