@@ -3,6 +3,8 @@ module kk_readout_fv
 #(
     parameter int unsigned CHANNELS = 3,
     parameter int unsigned REGION = 64,
+    // largest burst written to the shadow register, in bytes
+    parameter int unsigned MAX_BURST = 128,
     // 0 free traffic with every reset, 1 enabled channels and no reset for the service bound,
     // 2 address-coded data and no reset for the records
     parameter int unsigned SCENARIO = 0,
@@ -40,7 +42,7 @@ module kk_readout_fv
       unlock_threshold: 8,
       unlock_window: 64,
       orbit_length: 3564,
-      max_burst: 128
+      max_burst: MAX_BURST
   };
 
   localparam int unsigned FrameCycles = KK_FRAME_CYCLES;
@@ -133,7 +135,7 @@ module kk_readout_fv
       ch_reg[c].overflow_clear = overflow_clear_i[c];
       ch_reg[c].burst_shadow = burst_i[c];
       ch_reg[c].count_shadow = count_i[c];
-      assume (burst_i[c] != '0 && burst_i[c] <= KK_BURST_RESET);
+      assume (burst_i[c] != '0 && burst_i[c] <= 8'(MAX_BURST));
       assume (count_i[c] != '0);
       if (SCENARIO == ScenarioService) begin
         assume (enable_i[c] && !channel_reset_i[c] && count_i[c] <= 8'(TRANSFER));
