@@ -33,7 +33,7 @@ prove: timeout 300
 cover: timeout 300
 
 [engines]
-facts: smtbmc bitwuzla
+facts: abc bmc3
 steps: smtbmc bitwuzla
 prove: smtbmc bitwuzla
 cover: smtbmc yices
