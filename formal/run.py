@@ -26,9 +26,28 @@ FRAME_CYCLES = 9
 
 # tasks left out of the default run, each with its reason; --long runs them too
 LONG = {
-    "readout:records": "passes in about 55 minutes, past the 40-minute limit of a CI task",
-    "readout:records_cover": "reaches no verdict within an hour on eight cores",
-    "readout:damage_cover": "reached step 54 of 58 in 30 minutes, short of the marker at step 56",
+    "readout:records": "at the small size it reached step 49 of 60 in 412 s and was stopped, "
+                       "far past a quarter of its 3600 s limit under load",
+    "readout:records_cover": "not run at the small size, and reached no verdict within an hour "
+                             "on eight cores at the wide size",
+    "readout:damage_cover": "377 s of processor time at the small size, about twice what a "
+                            "quarter of its 2400 s limit allows under load",
+    "readout:safety_wide": "3 channels and 64-byte regions, 468 s on a loaded eight-core machine "
+                           "before the voted copies were merged",
+    "readout:service_wide": "3 channels and 64-byte regions, 346 s on a loaded eight-core machine "
+                            "before the voted copies were merged",
+    "readout:service_2_wide": "3 channels and 64-byte regions, 553 s on a loaded eight-core "
+                              "machine before the voted copies were merged",
+    "readout:service_3_wide": "3 channels and 64-byte regions, 2035 s on eight cores beside "
+                              "coverage",
+    "readout:records_wide": "2 channels and 64-byte regions, 3325 s on a loaded machine",
+    "readout:cover_wide": "3 channels and 64-byte regions, kept with the other wide tasks",
+    "readout:service_cover_wide": "3 channels and 64-byte regions, timed out at its 1800 s limit "
+                                  "on eight cores beside coverage",
+    "readout:damage_cover_wide": "3 channels and 64-byte regions, reached step 54 of 58 in 30 "
+                                 "minutes",
+    "readout:records_cover_wide": "2 channels and 64-byte regions, no verdict within an hour on "
+                                  "eight cores",
 }
 
 # sby stops a task at its own time-out; the runner kills it this much later if it hangs there
@@ -105,6 +124,7 @@ class Job:
         self.status = "ERROR"
         self.reason = ""
         self.seconds = None
+        self.cpu = None
 
 
 RUNNING = set()
@@ -121,6 +141,19 @@ def stop_all(signum, frame):
     sys.exit(1)
 
 
+def wait_tree(process, limit):
+    # wait4 returns the processor time of sby and of every process it waited for
+    deadline = time.monotonic() + limit
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None
+        time.sleep(0.5)
+
+
 def run_job(job, sby, root):
     shutil.rmtree(job.workdir, ignore_errors=True)
     if STOP.is_set():
@@ -135,12 +168,12 @@ def run_job(job, sby, root):
                                    start_new_session=True)
         RUNNING.add(process.pid)
         try:
-            process.wait(timeout=job.limit + KILL_MARGIN)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            job.status = "TIMEOUT"
-            job.reason = "killed by the runner"
+            job.cpu = wait_tree(process, job.limit + KILL_MARGIN)
+            if job.cpu is None:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                job.status = "TIMEOUT"
+                job.reason = "killed by the runner"
         finally:
             RUNNING.discard(process.pid)
     job.seconds = int(time.monotonic() - started)
@@ -227,18 +260,25 @@ def main():
     wall = int(time.monotonic() - started)
 
     passed = 0
-    lines = []
+    cpu = 0.0
+    lines = [f"{'task':26} {'mode':6} {'depth':28} {'verdict':8} {'wall':>6}   "
+             f"{'cpu':>6}   {'limit':>6}"]
     for job in jobs:
         mode, depth = describe(job.options, job.note, job.frames)
         seconds = "-" if job.seconds is None else str(job.seconds)
-        line = f"{job.label:26} {mode:6} {depth:28} {job.status.lower():8} {seconds:>6} s"
+        used = "-" if job.cpu is None else str(int(job.cpu))
+        limit = "-" if job.limit is None else str(job.limit)
+        line = (f"{job.label:26} {mode:6} {depth:28} {job.status.lower():8} {seconds:>6} s "
+                f"{used:>6} s {limit:>6} s")
         if job.reason:
             line += f"  ({job.reason})"
         lines.append(line)
         passed += job.status == "PASS"
+        cpu += job.cpu or 0.0
     failed = len(jobs) - passed
     lines += left_out
-    lines.append(f"{passed} passed, {failed} failed, {wall} s on {workers} jobs"
+    lines.append(f"{passed} passed, {failed} failed, {wall} s on {workers} jobs, "
+                 f"{int(cpu)} s of processor time"
                  + (f", {len(left_out)} not run" if left_out else ""))
     print("\n".join(lines), flush=True)
     with open(os.path.join(build, "summary.txt"), "w") as summary:
