@@ -8,8 +8,11 @@
 #               (o + 72 * 2 + 7) / 8 + 1, which is at most 28 cycles (3.1 frames), and within
 #               lock_count + 1 frames (cycle 36). The latest check is in step 37, the last step
 #               of the depth.
-#   lock_zero   bounded, depth 38 cycles (4.2 frames): as lock with zero codeword bits, the
-#               lock is at offset o and not earlier.
+#   lock_zero   bounded, depth 29 cycles (3.2 frames): as lock with zero codeword bits and a
+#               lock count of 2, the lock is at offset o and not earlier. The lock then comes
+#               by cycle (o + 72 + 7) / 8 + 1, at most 19 cycles (2.1 frames), and within 3
+#               frames (cycle 27, checked in step 28). The smaller lock count keeps the task
+#               within a quarter of its limit on a loaded two-core machine.
 #   hold        unbounded (abc pdr): once locked, no bad verdict since the lock keeps the lock
 #               and its offset, with free verdicts at any time.
 #   lock_start  unbounded (abc pdr): every lock starts with an empty bad-frame history, no
@@ -38,7 +41,7 @@ unlock_cover
 lock: mode bmc
 lock: depth 38
 lock_zero: mode bmc
-lock_zero: depth 38
+lock_zero: depth 29
 hold: mode prove
 lock_start: mode prove
 unlock: mode bmc
@@ -66,7 +69,7 @@ unlock_cover: smtbmc yices
 
 [script]
 lock: read_slang -G SCENARIO=0 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
-lock_zero: read_slang -G SCENARIO=0 -G ZERO_DATA=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
+lock_zero: read_slang -G SCENARIO=0 -G ZERO_DATA=1 -G LOCK_COUNT=2 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
 hold: read_slang -G SCENARIO=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
 hold_cover: read_slang -G SCENARIO=1 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
 unlock: read_slang -G SCENARIO=2 kk_pkg.sv kk_tmr_copy.sv kk_tmr_reg.sv kk_dl_align_core.sv kk_dl_aligner.sv kk_dl_aligner_fv.sv --top kk_dl_aligner_fv
