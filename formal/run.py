@@ -30,8 +30,6 @@ LONG = {
                        "far past a quarter of its 3600 s limit under load",
     "readout:records_cover": "not run at the small size, and reached no verdict within an hour "
                              "on eight cores at the wide size",
-    "readout:damage_cover": "377 s of processor time at the small size, about twice what a "
-                            "quarter of its 2400 s limit allows under load",
     "readout:safety_wide": "3 channels and 64-byte regions, 468 s on a loaded eight-core machine "
                            "before the voted copies were merged",
     "readout:service_wide": "3 channels and 64-byte regions, 346 s on a loaded eight-core machine "

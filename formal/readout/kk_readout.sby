@@ -48,7 +48,7 @@
 #   damage_cover   depth 58 cycles (6.4 frames), in the service setting: the covers of cover,
 #                  and a marker with reason 0x04 after a record damaged by a double-bit ring
 #                  word. The first commit is seen at the second enable, so the first record can
-#                  leave at step 55 and its marker at step 56. Covers are checked from step 50
+#                  leave at step 55 and its marker at step 56. Covers are checked from step 54
 #                  on.
 #   records_cover  depth 60 cycles (6.7 frames), in the records setting: two records and a
 #                  marker leave.
@@ -104,7 +104,7 @@ service_cover: depth 60
 service_cover: skip 50
 damage_cover: mode cover
 damage_cover: depth 58
-damage_cover: skip 50
+damage_cover: skip 54
 records_cover: mode cover
 records_cover: depth 60
 safety_wide: mode bmc
