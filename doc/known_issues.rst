@@ -16,27 +16,30 @@ Missing features and unfinished checks
      - Reason
    * - Readout proofs outside CI
      - ``readout:records`` (each committed byte leaves in exactly one record,
-       in order, or is counted by a marker; 2 channels, no resets, 60 cycles)
-       passed in 3325 s on a loaded machine, past the 40-minute limit of a CI
-       task, so it runs only in ``make formal-long``. It assumes that no ring
-       word is upset, so damaged records are checked in simulation only, and
-       its cover ``readout:records_cover`` was not run again on the ring
-       stand-in. ``readout:damage_cover`` (a ``0x04`` marker after a record
-       damaged by a double-bit ring word, depth 58) reached step 54 of 58 in
-       30 minutes, short of the marker's first possible step 56, and also
-       runs only in ``make formal-long``. The readout bind file checks grant
-       lengths, resume points, record order, lengths, markers and marker
-       reasons in every readout unit test, but not the byte values. The check
-       that the staging unit disagrees only after a ring read with an error
-       exists in the formal harness only, because the bind file does not see
-       the ring's ports.
+       in order, or is counted by a marker, 60 cycles) reached step 49 of 60
+       at the small size in 412 s with abc bmc3 and was stopped, so it cannot
+       finish within a quarter of its 3600 s limit under load. At three
+       channels and 64-byte regions it passed in 3325 s. It assumes that no
+       ring word is upset, so damaged records are checked in simulation only.
+       ``readout:records_cover`` was not run at the small size. Both run only
+       in ``make formal-long``, as do the ``_wide`` tasks at three channels
+       and 64-byte regions. The readout bind file checks grant lengths,
+       resume points, record order, lengths, markers and marker reasons in
+       every readout unit test, but not the byte values. The check that the
+       staging unit disagrees only after a ring read with an error exists in
+       the formal harness only, because the bind file does not see the ring's
+       ports.
    * - Bounded service depths
-     - For transfers of up to two and three bursts (``readout:service_2`` and
-       ``service_3``), the depths of 57 and 66 cycles reach the first step at
-       which the count can pass its bound of 5 and 7 enables with room, not
-       the worst case of the grant rule, which ends near enable 12 and
-       enable 22. The service check bound into simulation covers transfers of
-       one burst only.
+     - At two channels the service bound is T + 1 enables with room for
+       transfers of up to T bursts. The depths of 30, 39 and 48 cycles
+       (``readout:service``, ``service_2`` and ``service_3``) reach the first
+       step at which the count can pass the bound, which is not shown to be
+       the worst case of the grant rule. ``service_3`` also passed at 66
+       cycles (7.3 frames) in 308 s outside CI. abc pdr did not close the
+       property for T = 1 at the small size: with the service assertion
+       alone it reached frame 21 in seven minutes without an invariant and
+       was stopped. The service check bound into simulation covers transfers
+       of one burst only.
    * - Expression coverage
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
@@ -59,9 +62,10 @@ Missed targets
    * - CI time
      - On eight cores CI aims at half an hour and took 2510 s (about 42
        minutes) on a clean clone, most of it in ``make coverage`` (1788 s)
-       with ``make formal`` (1579 s) beside it. No two-core run was made.
-       From the processor time of the steps, two cores would take about 90
-       to 120 minutes, close to the two-hour limit of a CI run.
+       with ``make formal`` (1579 s) beside it. No two-core run of the whole
+       of CI was made. ``make formal`` alone passed in 850 s on two loaded
+       cores and now takes about 1210 s of processor time, above its aim of
+       900 s, which would leave the other steps most of a two-core run.
 
 Weaknesses
 ----------
