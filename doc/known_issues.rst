@@ -63,8 +63,8 @@ Missed targets
      - On eight cores CI aims at half an hour and took 2510 s (about 42
        minutes) on a clean clone, most of it in ``make coverage`` (1788 s)
        with ``make formal`` (1579 s) beside it. No two-core run of the whole
-       of CI was made. ``make formal`` alone passed in 850 s on two loaded
-       cores and now takes about 1210 s of processor time, above its aim of
+       of CI was made. ``make formal`` alone passed in 908 s on two loaded
+       cores and took 1101 s of processor time, above its aim of
        900 s, which would leave the other steps most of a two-core run.
 
 Weaknesses

@@ -272,8 +272,8 @@ burst can be cut by its commit pointer, and a full queue stops a grant. The
 queue and ring sizes are package defines (``KK_STAGE_BURSTS`` and
 ``KK_RING_WORDS``, 8 and 64 in every shipped build), and the other sizes are
 parameters of the harness. At this size the queue limit binds before the ring
-and backlog limits, which can bind only in the ``_wide`` tasks and in the readout
-model. The ``_wide`` tasks keep three channels (two for the records), 64-byte
+and backlog limits, which can bind only in the ``_wide`` tasks and in the
+readout model. The ``_wide`` tasks keep three channels (two for the records), 64-byte
 regions, bursts of up to 128 bytes, eight queue entries and 64 ring words, and
 run in ``make formal-long``.
 
@@ -284,7 +284,9 @@ one constraint that a double-bit flag is raised only with the error flag. The
 records proof also assumes that no ring word is upset: no read flags an error,
 and each read returns the data of the word last written at its index, which an
 assertion checks against every ring write. A ring read with an error that makes
-the staging unit disagree is reached by a cover point (``readout:cover``).
+the staging unit disagree is reached by a cover point (``readout:cover``), and
+a ``0x04`` marker after a record damaged by a double-bit ring word by
+``readout:damage_cover`` at step 56.
 
 The three copies of every voted register in the readout share their input,
 clock and reset, and the harness resets them in step 0, so they hold the same
@@ -292,9 +294,11 @@ value in every step. The readout proof script merges them, which leaves the
 solver a third of the state. Masking of a corrupted copy is proved on each
 voted cell. The bounded readout proofs and the field facts of the encoder use
 abc bmc3, which was about twice as fast as smtbmc on them, and the
-covers use smtbmc with yices. Cover points that can first be reached late are
-checked from a stated step on, because the checks at the steps before cost
-most of the time and cannot succeed.
+covers use smtbmc with yices. In ``readout:service_cover`` and
+``damage_cover`` the covers are checked only from a few steps before the first
+step at which their late cover can be reached (the skip option of the task),
+because the checks at the earlier steps took most of the time. Their other
+covers are reached there as well, and earlier in ``readout:cover``.
 
 .. list-table:: CI tasks (``make formal``)
    :header-rows: 1
@@ -315,140 +319,133 @@ most of the time and cannot succeed.
      - bmc, abc bmc3
      - every state
      - 600
-     - 50
-     - 33
+     - 62
+     - 42
    * - ``up_rs_enc:steps``
      - bmc, smtbmc bitwuzla
      - every state
      - 300
-     - 21
-     - 13
+     - 18
+     - 9
    * - ``up_rs_enc:prove_root0``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 6
+     - 5
      - 2
    * - ``up_rs_enc:prove_root1``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 24
-     - 13
+     - 18
+     - 10
    * - ``up_rs_enc:prove_root2``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 6
-     - 3
+     - 4
+     - 2
    * - ``up_rs_enc:prove_root3``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 70
-     - 37
+     - 42
+     - 27
    * - ``up_rs_enc:cover``
      - cover, smtbmc yices
      - 12 cycles
      - 300
      - 9
-     - 5
+     - 4
    * - ``dl_aligner:lock``
      - bmc, smtbmc yices
      - 38 cycles (4.2 frames)
      - 600
-     - 74
+     - 72
      - 49
    * - ``dl_aligner:lock_zero``
      - bmc, smtbmc yices
      - 29 cycles (3.2 frames)
      - 600
-     - 155 (past a quarter)
-     - 54
+     - 93
+     - 51
    * - ``dl_aligner:hold``
      - prove, abc pdr
      - unbounded
      - 300
-     - 39
-     - 18
+     - 28
+     - 15
    * - ``dl_aligner:lock_start``
      - prove, abc pdr
      - unbounded
      - 300
-     - 49
-     - 27
+     - 33
+     - 22
    * - ``dl_aligner:unlock``
      - bmc, smtbmc bitwuzla
      - 70 cycles (7.8 frames)
      - 600
-     - 136
-     - 90
+     - 99
+     - 67
    * - ``dl_aligner:hold_cover``
      - cover, smtbmc yices
      - 64 cycles (7.1 frames)
      - 300
-     - 35
-     - 24
+     - 45
+     - 25
    * - ``dl_aligner:unlock_cover``
      - cover, smtbmc yices
      - 56 cycles (6.2 frames)
      - 300
-     - 23
-     - 16
+     - 31
+     - 20
    * - ``readout:safety``
      - bmc, abc bmc3
      - 60 cycles (6.7 frames)
      - 2400
-     - 390
-     - 250
+     - 326
+     - 201
    * - ``readout:service``
      - bmc, abc bmc3
      - 30 cycles (3.3 frames)
      - 2400
-     - 59
-     - 34
+     - 35
+     - 26
    * - ``readout:service_2``
      - bmc, abc bmc3
      - 39 cycles (4.3 frames)
      - 2400
-     - 140
-     - 82
+     - 76
+     - 56
    * - ``readout:service_3``
      - bmc, abc bmc3
      - 48 cycles (5.3 frames)
      - 2400
-     - 158
-     - 106
+     - 168
+     - 92
    * - ``readout:cover``
      - cover, smtbmc yices
      - 36 cycles (4.0 frames)
      - 1800
-     - 38
-     - 25
+     - 40
+     - 27
    * - ``readout:service_cover``
      - cover, smtbmc yices
      - 60 cycles (6.7 frames)
      - 1800
-     - 189
-     - 120
+     - 195
+     - 132
    * - ``readout:damage_cover``
      - cover, smtbmc yices
      - 58 cycles (6.4 frames)
      - 2400
-     - 278
-     - 187
+     - 390
+     - 207
 
 The times were measured with ``make formal JOBS=2`` on two cores
 (``taskset``), with two busy loops on the same two cores as load and other
-work on the machine. Every task in the table finished within a quarter of its limit. The
-run passed its 28 tasks in 850 s with 1069 s of processor time, with
-``dl_aligner:lock_zero`` still at lock count 3, where it took 155 s (104 s of
-processor time), just past a quarter of its limit. At lock count 2 it took
-78 s (54 s) in a run of its own beside ``dl_aligner:lock`` under the same
-load. ``readout:damage_cover`` was brought back into CI after the run, with
-its cover checks from step 54, and took 278 s (187 s) beside
-``readout:service_cover`` under the same load. Together this brings ``make
-formal`` to about 1210 s of processor time.
+work on the machine. The run passed its 29 tasks in 908 s with 1101 s of
+processor time, and every task finished within a quarter of its limit.
 
 Gate-level simulation
 ---------------------
@@ -614,9 +611,9 @@ On a clean clone on eight cores with an empty home folder, ``.ci/run`` passed
 in 2510 s: lint 48 s, the model's tests 35 s, ``make test`` 288 s, ``make
 elab`` 2 s, ``make coverage`` 1788 s and ``make mutants`` 348 s, with ``make
 formal`` (1579 s) beside them. The aim is half an hour. No two-core run of
-the whole of CI was made. ``make formal`` has since been cut to about 1210 s
-of processor time (see Formal proofs), and it passed in 850 s on two cores
-with two busy loops beside it, before its damaged-record cover was added back.
+the whole of CI was made. ``make formal`` has since been cut to 1101 s of
+processor time, and it passed in 908 s on two cores with two busy loops beside
+it (see Formal proofs).
 
 What was run
 ------------
