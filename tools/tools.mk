@@ -1,6 +1,8 @@
 # commands of the team's simulator, synthesis, router and equivalence checker
 
-SIM_RUN       := poppy sim
+# Runs go side by side, one to a job slot, so each is held to one thread. By default poppy
+# starts a thread for every core it may use.
+SIM_RUN       := poppy sim --threads 1 --build-threads 1
 SIM_RANDOM     = --two-state=random:$(SEED) --two-state-module $(1)
 SIM_BUILD     := poppy verilate
 
