@@ -18,6 +18,8 @@ SLANG      := slang
 JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 VERILATOR_FILES ?=
+# the generated C++ compiles in less than half the time at -O1 and simulates as fast as at -Os
+VERILATOR_OPTIMIZE ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # unit testbenches, the longest build first, with their tops
 UNIT_TESTS := ingest_buf prim up_encoder up_framer readout dl_aligner dl_decoder control sram_rows
@@ -98,7 +100,8 @@ unit-%:
 	$(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk $(VERILATOR_OPTIMIZE) \
+	  >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run.log

@@ -31,6 +31,8 @@ SCRAMBLER_TAP = 39
 PLAN_TIMEOUT = 600
 # generated C++ files above this size are compiled without optimization
 LARGE_SOURCE = 4 << 20
+# -O1 compiles the testbench in less than half the processor time of -Os and simulates as fast
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 
 class JobSlots:
@@ -233,8 +235,8 @@ def large_sources(obj):
     """Make options that compile the large generated files at -O0, or none.
 
     In the upset build two files hold the force and release cases of every site. They run once
-    per upset, and at -Os each of them keeps one core busy for most of the build. The precompiled
-    header is made at -Os, which -O0 cannot use, so these files read the header itself.
+    per upset, and optimized they keep one core busy for most of the build. The precompiled
+    header is made at -O1, which -O0 cannot use, so these files read the header itself.
     """
     objects = [name[:-len(".cpp")] + ".o" for name in sorted(os.listdir(obj))
                if name.endswith(".cpp") and "__Slow" not in name
@@ -242,8 +244,8 @@ def large_sources(obj):
     if not objects:
         return []
     with open(os.path.join(obj, "large.mk"), "w") as handle:
-        handle.write("%s: OPT_FAST = -O0\n" % " ".join(objects))
-        handle.write("%s: VK_PCH_I_FAST = -include $(VK_PCH_H)\n" % " ".join(objects))
+        handle.write("%s: override OPT_FAST = -O0\n" % " ".join(objects))
+        handle.write("%s: override VK_PCH_I_FAST = -include $(VK_PCH_H)\n" % " ".join(objects))
     return ["-f", "large.mk"]
 
 
@@ -262,7 +264,7 @@ def build_locked(folder, build, upsets, coverage, slots, log):
         options.insert(options.index("--top-module"), lint_waivers)
     if coverage:
         options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS]
-    compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"]
+    compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"] + OPTIMIZE
     key = stamp(options + compile_command + [str(LARGE_SOURCE)])
     stamp_file = os.path.join(folder, "stamp")
     if os.path.exists(binary) and os.path.exists(stamp_file):
@@ -585,6 +587,10 @@ def main():
     binaries = {}
     keys = sorted({(test.build, test.upsets) for test in chosen},
                   key=lambda key: (not key[1], key[0] != "default", key[0]))
+    # A build with upset sites runs the plain tests of its configuration as well, because the
+    # sites only add tasks that a plain test never calls. One build is then compiled, not two.
+    shared = [key for key in keys if not key[1] and (key[0], True) in keys]
+    keys = [key for key in keys if key not in shared]
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys)))
     if args.sim == "verilator":
         for rank, key in enumerate(keys):
@@ -597,6 +603,8 @@ def main():
                     log("build of %s failed: %s" % (variant_name(key[0], key[1], False), problem))
 
             binaries[key].add_done_callback(report)
+        for key in shared:
+            binaries[key] = binaries[(key[0], True)]
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(chosen))) as pool:
