@@ -143,6 +143,7 @@ pnr-unit:
 # line, branch and cover-point coverage over the unit tests and the top-level list
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
+CI_TESTS       := $(shell awk -F'\t' '!/^\#/ && $$1 != "name" && $$5 == "yes" {print $$1}' dv/tests/tests.tsv)
 
 coverage:
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
@@ -152,7 +153,7 @@ coverage:
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
-	  --units '$(UNIT_TESTS)' --out $(COVERAGE_DIR)/report.txt
+	  --units '$(UNIT_TESTS)' --tests '$(CI_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
 # the unit and top-level runs overlap and take their slots from one make, the top level
 # first, as its upset build is the longest step

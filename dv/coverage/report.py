@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import sys
 from collections import defaultdict
 
@@ -95,15 +96,20 @@ def span(point):
     return lines
 
 
-def check_inputs(folder, units):
+def check_inputs(folder, units, tests):
     missing = []
     for unit in units:
         path = os.path.join(folder, "unit", unit, "coverage.dat")
         if not os.path.exists(path) or os.path.getsize(path) == 0:
             missing.append(path)
     top = os.path.join(folder, "data")
-    if not os.path.isdir(top) or not any(name.endswith(".dat") for name in os.listdir(top)):
+    found = os.listdir(top) if os.path.isdir(top) else []
+    if not any(name.endswith(".dat") for name in found):
         missing.append(os.path.join(top, "*.dat"))
+    for test in tests:
+        pattern = re.compile(re.escape(test) + r"_\d+\.dat$")
+        if not any(pattern.match(name) and os.path.getsize(os.path.join(top, name)) > 0 for name in found):
+            missing.append(os.path.join(top, test + "_*.dat"))
     if missing:
         raise Failure("coverage inputs missing: " + " ".join(missing))
 
@@ -117,6 +123,7 @@ def main():
     parser.add_argument("--data", required=True, help="merged coverage data")
     parser.add_argument("--inputs", help="folder of the unit and top-level data that was merged")
     parser.add_argument("--units", default="", help="unit tests whose data must be present")
+    parser.add_argument("--tests", default="", help="top-level tests whose data must be present")
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.tsv"))
     parser.add_argument("--points", default=os.path.join(HERE, "cover_points.tsv"))
     parser.add_argument("--target", type=float, default=90.0)
@@ -125,7 +132,7 @@ def main():
 
     failures = []
     if args.inputs:
-        check_inputs(args.inputs, args.units.split())
+        check_inputs(args.inputs, args.units.split(), args.tests.split())
     points = parse_points(args.data)
     exclusions = read_table(args.exclusions, EXCLUSION_COLUMNS)
     required = read_table(args.points, POINT_COLUMNS)
