@@ -4,6 +4,7 @@
 # starts a thread for every core it may use.
 SIM_RUN       := poppy sim --threads 1 --build-threads 1
 SIM_RANDOM     = --two-state=random:$(SEED) --two-state-module $(1)
+SIM_FIRST_ERROR := --stop-after-errors 1
 SIM_BUILD     := poppy verilate
 
 ELAB_CMD       = gatesyn lint --top $(1) --rules chip --no-latches --check-all
