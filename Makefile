@@ -4,6 +4,7 @@ SHELL         := /bin/bash
 
 SEED      ?= 1
 TEST      ?=
+FIRST_ERROR ?=
 SIM       ?= team
 BUILD     ?= default
 BUILD_DIR := build
@@ -109,7 +110,8 @@ unit-%:
 unit-team-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(SIM_RUN) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) +hex_dir=$(BUILD_DIR)/unit/$* | \
+	$(SIM_RUN) $(if $(FIRST_ERROR),$(SIM_FIRST_ERROR)) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) \
+	  +hex_dir=$(BUILD_DIR)/unit/$* | \
 	  tee $(BUILD_DIR)/unit/$*/run_team.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run_team.log
 

@@ -76,7 +76,9 @@ def run(row, build, sim):
         command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1", "BUILD_DIR=build",
                    "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1"]
     else:
-        command = ["make", "--no-print-directory", f"unit-team-{row['test']}", "SEED=1", "BUILD_DIR=build"]
+        # the run ends at its first error, which is a kill, so a caught fault costs a fraction of the test
+        command = ["make", "--no-print-directory", f"unit-team-{row['test']}", "SEED=1", "BUILD_DIR=build",
+                   "FIRST_ERROR=1"]
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=LIMIT)
     except subprocess.TimeoutExpired:
