@@ -19,7 +19,7 @@ SLANG      := slang
 JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 VERILATOR_FILES ?=
-# the generated C++ compiles in less than half the time at -O1 and simulates as fast as at -Os
+# at -O1 the top-level testbench compiled in less than half the time of -Os and simulated as fast
 VERILATOR_OPTIMIZE ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # unit testbenches, the longest build first, with their tops

@@ -57,11 +57,18 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time
-     - On eight cores CI aims at half an hour and took 2510 s (about 42
-       minutes) on a clean clone, most of it in ``make coverage`` (1788 s)
-       with ``make formal`` (1579 s) beside it. No two-core run was made.
-       From the processor time of the steps, two cores would take about 90
-       to 120 minutes, close to the two-hour limit of a CI run.
+     - On two cores CI must finish within 75 minutes, and on eight it aims at
+       half an hour. No full run of ``.ci/run`` has finished on two cores.
+       In the last one, on a clean clone and on two cores of a shared,
+       heavily loaded machine, with ``make formal`` stopped, lint, the
+       model's tests, ``make test`` and ``make elab`` took 1004 s on the
+       clock and 760 s of processor time, and ``make coverage`` had not
+       finished when this was written. From the processor time measured for
+       each build and test, the whole run needs about 95 core-minutes
+       besides ``make formal``, most of it the Verilator simulations and
+       builds of ``make coverage``, so two cores would take about 55 minutes
+       with a formal run of 15 core-minutes. This is a projection, not a
+       measurement.
 
 Weaknesses
 ----------

@@ -320,8 +320,9 @@ Planted faults
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
-(``--sim verilator`` selects Verilator), as many at once as there are cores. A
-fault is killed when its test fails or its cycle watchdog fires. Kills, waived
+(``--sim verilator`` selects Verilator), as many at once as there are cores.
+In the team simulator a run ends at its first error. A fault is killed when its
+test fails or its cycle watchdog fires. Kills, waived
 faults, faults proved equivalent, known survivors, new survivors and errors are
 counted apart, and only kills count as passed. A new survivor, a build error, a
 wall-clock time-out or a row whose old text is not at its line fails the run.
@@ -424,21 +425,82 @@ CI time
 the cores (at least two), and runs lint, the model's tests, ``make test``,
 ``make elab``, ``make coverage`` and ``make mutants`` beside it. The proofs'
 log is printed at the end, and their result decides the run like any other
-step. Lint builds its five builds side by side. The unit testbenches build and
-run side by side, each C++ compile taking its job slots from the calling make,
-and ``make coverage`` runs the unit and top-level tests together. The
-top-level runner shares make's job slots between Verilator builds, model runs
-and simulations, and starts each test when its build is ready, longest first.
-The two generated files of the upset build over 4 MB are compiled without
-optimization (one of them took 254 s of processor time at ``-Os`` and 34 s at
-``-O0``). ``JOBS=n`` limits every step to n jobs.
+step. Each step prints its time on the clock and its processor time. Lint
+builds its five builds side by side. The unit testbenches build and run side by
+side, each C++ compile taking its job slots from the calling make, and ``make
+coverage`` runs the unit and top-level tests together. The top-level runner
+shares make's job slots between Verilator builds, model runs and simulations,
+and starts each test when its build is ready, longest first. ``JOBS=n`` limits
+every step to n jobs.
 
-On a clean clone on eight cores with an empty home folder, ``.ci/run`` passed
-in 2510 s: lint 48 s, the model's tests 35 s, ``make test`` 288 s, ``make
-elab`` 2 s, ``make coverage`` 1788 s and ``make mutants`` 348 s, with ``make
-formal`` (1579 s) beside them. The aim is half an hour. No two-core run was
-made. From the processor time of the steps, two cores would take about 90 to
-120 minutes, close to the two-hour limit of a CI run.
+Each build configuration is compiled once for coverage. The default build
+carries the upset sites, and its plain tests run on that build, because the
+sites add only the force and release tasks that a plain test never calls. The
+generated C++ is compiled at ``-O1``, and the two files of the upset build
+over 4 MB, which hold the force and release cases, at ``-O0``. Each simulator
+run in ``make test`` and ``make mutants`` is held to one thread, because the
+runs already go side by side, one to a job slot.
+
+The compile options were chosen from the processor time (user and system) of
+the coverage build of the default configuration with upset sites, its C++
+compiled on one or two cores of the shared machine, and from the run time of
+the top-level tests on the resulting simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the build or run
+     - ``-Os``
+     - ``-O1``
+     - ``-O0``
+   * - C++ compile, all files
+     - 1120 s
+     - 486 s
+     - 212 s
+   * - the largest force file (16.5 MB)
+     - 189 s
+     - 94 s
+     - 31 s
+   * - the file of the longest combinational function (15,000 lines)
+     - 105 s
+     - 5 s
+     - 3 s
+   * - ``all_channels`` simulation
+     - 36.7 s
+     - 32.9 s
+     - 168.9 s
+   * - ``efficiency`` simulation
+     - 53.9 s
+     - 52.5 s
+     - not run to the end
+
+Verilator itself took 36 s. At ``-O0`` the simulation takes four to five
+times as long, so only the force files, which run once per upset, are compiled
+so. The build as chosen then takes about 400 s of processor time (the ``-O1``
+times with the two force files at ``-O0``), against about 850 s with the force
+files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run below
+it took 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
+the ingest and buffer unit has two generated files of 11 and 14 MB, which took
+69 s and 73 s of processor time at ``-Os``.
+
+In the team simulator the compile is a small part of a run (``ded_short``,
+2,700 cycles, compiles and runs in 3.4 s), so every test there still compiles
+its own design.
+
+Run to the end, the 30 planted faults took 528 s of processor time on one core
+in the team simulator, and the proof of ``m33`` 84 s. Most of it went to the
+six faults of the ingest and buffer unit, about 50 s each, whose testbench
+reports every failing cycle (three million lines for ``m03``). Ended at the
+first error, ``m03`` took 2.6 s instead of 37 s, and all 30 faults with the
+proof 331 s on one core of the loaded machine, with the same outcome (27
+killed, two of them by the watchdog, 2 waived, 1 proved equivalent).
+
+On a clean clone on two cores of the shared machine, with an empty home
+folder and ``make formal`` stopped, ``.ci/run`` took 72 s for lint (93 s of
+processor time), 43 s for the model's tests (26 s), 888 s for ``make test``
+(639 s) and 1 s for ``make elab``. Its coverage step had not finished when
+this was written. On two cores CI must finish within 75 minutes, and on eight
+it aims at half an hour.
 
 What was run
 ------------
@@ -451,4 +513,7 @@ mutants``), the full ``seu_campaign`` at seeds 1 to 3, ``make synth`` and
 ``make pnr`` with its gate-level test. Not run on this state: ``make
 formal-long``, ``make model`` (the protocols it checks are unchanged), the
 full ``ber`` test (the downlink receiver is unchanged) and a CI run on two
-cores.
+cores to its end. The compile options, the shared upset build and the end of
+a mutant run at its first error came after the eight-core run. With them,
+``make lint``, the model's tests, ``make test``, ``make elab`` and ``make
+mutants`` were run, and ``make coverage`` was started on a clean clone.

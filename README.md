@@ -95,7 +95,11 @@ Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
 uses the team simulator by default (`SIM=verilator` selects Verilator). CI
 (`.ci/run`) runs `make formal` beside `make lint`, the model's own tests, `make
 test`, `make elab`, `make coverage` and `make mutants`, with parallelism taken
-from the cores found, and prints the time of each step.
+from the cores found, and prints the time and processor time of each step. On
+two cores of a shared machine, `.ci/run` on a clean clone took 72 s for `make
+lint`, 43 s for the model's tests, 888 s for `make test` (639 s of processor
+time) and 1 s for `make elab`. Its coverage and mutant steps had not finished
+there, and the known issues give the projected total.
 
 ## Measured results
 
