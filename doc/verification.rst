@@ -479,7 +479,7 @@ times as long, so only the force files, which run once per upset, are compiled
 so. The build as chosen then takes about 400 s of processor time (the ``-O1``
 times with the two force files at ``-O0``), against about 850 s with the force
 files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run below
-it took 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
+it took about 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
 the ingest and buffer unit has two generated files of 11 and 14 MB, which took
 69 s and 73 s of processor time at ``-Os``.
 
