@@ -61,14 +61,13 @@ Missed targets
        half an hour. No full run of ``.ci/run`` has finished on two cores.
        In the last one, on a clean clone and on two cores of a shared,
        heavily loaded machine, with ``make formal`` stopped, lint, the
-       model's tests, ``make test`` and ``make elab`` took 1004 s on the
-       clock and 760 s of processor time, and ``make coverage`` had not
-       finished when this was written. From the processor time measured for
-       each build and test, the whole run needs about 95 core-minutes
-       besides ``make formal``, most of it the Verilator simulations and
-       builds of ``make coverage``, so two cores would take about 55 minutes
-       with a formal run of 15 core-minutes. This is a projection, not a
-       measurement.
+       model's tests, ``make test``, ``make elab`` and ``make coverage`` took
+       3815 s (64 minutes) on the clock and 4663 s of processor time, and the
+       mutant step had not finished when this was written. With ``make
+       mutants`` at 331 s of processor time and ``make formal`` at 15
+       core-minutes, the run needs about 98 core-minutes, so two idle cores
+       would take about 50 minutes. This is a projection, not a measurement.
+       ``make coverage`` alone took 65 of these core-minutes.
 
 Weaknesses
 ----------

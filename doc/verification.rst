@@ -498,9 +498,10 @@ killed, two of them by the watchdog, 2 waived, 1 proved equivalent).
 On a clean clone on two cores of the shared machine, with an empty home
 folder and ``make formal`` stopped, ``.ci/run`` took 72 s for lint (93 s of
 processor time), 43 s for the model's tests (26 s), 888 s for ``make test``
-(639 s) and 1 s for ``make elab``. Its coverage step had not finished when
-this was written. On two cores CI must finish within 75 minutes, and on eight
-it aims at half an hour.
+(639 s), 1 s for ``make elab`` and 2811 s for ``make coverage`` (3903 s, with
+lines at 99.6%, branches at 99.8% and 14 of 14 cover points hit). Its mutant
+step had not finished when this was written. On two cores CI must finish
+within 75 minutes, and on eight it aims at half an hour.
 
 What was run
 ------------
@@ -516,4 +517,4 @@ full ``ber`` test (the downlink receiver is unchanged) and a CI run on two
 cores to its end. The compile options, the shared upset build and the end of
 a mutant run at its first error came after the eight-core run. With them,
 ``make lint``, the model's tests, ``make test``, ``make elab`` and ``make
-mutants`` were run, and ``make coverage`` was started on a clean clone.
+mutants`` were run, and ``make coverage`` on a clean clone.

@@ -98,8 +98,9 @@ test`, `make elab`, `make coverage` and `make mutants`, with parallelism taken
 from the cores found, and prints the time and processor time of each step. On
 two cores of a shared machine, `.ci/run` on a clean clone took 72 s for `make
 lint`, 43 s for the model's tests, 888 s for `make test` (639 s of processor
-time) and 1 s for `make elab`. Its coverage and mutant steps had not finished
-there, and the known issues give the projected total.
+time), 1 s for `make elab` and 2811 s for `make coverage` (3903 s of processor
+time). Its mutant step had not finished there, and the known issues give the
+projected total.
 
 ## Measured results
 
