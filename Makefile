@@ -4,6 +4,7 @@ SHELL         := /bin/bash
 
 SEED      ?= 1
 TEST      ?=
+FIRST_ERROR ?=
 SIM       ?= team
 BUILD     ?= default
 BUILD_DIR := build
@@ -18,6 +19,8 @@ SLANG      := slang
 JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 VERILATOR_FILES ?=
+# at -O1 the top-level testbench compiled in less than half the time of -Os and simulated as fast
+VERILATOR_OPTIMIZE ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # unit testbenches, the longest build first, with their tops
 UNIT_TESTS := ingest_buf prim up_encoder up_framer readout dl_aligner dl_decoder control sram_rows
@@ -98,7 +101,8 @@ unit-%:
 	$(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk $(VERILATOR_OPTIMIZE) \
+	  >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run.log
@@ -106,7 +110,8 @@ unit-%:
 unit-team-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(SIM_RUN) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) +hex_dir=$(BUILD_DIR)/unit/$* | \
+	$(SIM_RUN) $(if $(FIRST_ERROR),$(SIM_FIRST_ERROR)) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) \
+	  +hex_dir=$(BUILD_DIR)/unit/$* | \
 	  tee $(BUILD_DIR)/unit/$*/run_team.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run_team.log
 
@@ -140,6 +145,7 @@ pnr-unit:
 # line, branch and cover-point coverage over the unit tests and the top-level list
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
+CI_TESTS       := $(shell awk -F'\t' '!/^\#/ && $$1 != "name" && $$5 == "yes" {print $$1}' dv/tests/tests.tsv)
 
 coverage:
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
@@ -149,7 +155,7 @@ coverage:
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
-	  --units '$(UNIT_TESTS)' --out $(COVERAGE_DIR)/report.txt
+	  --units '$(UNIT_TESTS)' --tests '$(CI_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
 # the unit and top-level runs overlap and take their slots from one make, the top level
 # first, as its upset build is the longest step

@@ -60,12 +60,19 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time
-     - On eight cores CI aims at half an hour and took 2510 s (about 42
-       minutes) on a clean clone, most of it in ``make coverage`` (1788 s)
-       with ``make formal`` (1579 s) beside it. No two-core run of the whole
-       of CI was made. ``make formal`` alone passed in 908 s on two loaded
-       cores and took 1101 s of processor time, above its aim of
-       900 s, which would leave the other steps most of a two-core run.
+     - On two cores CI must finish within 75 minutes, and on eight it aims at
+       half an hour. No full run of ``.ci/run`` has finished on two cores.
+       In the last one, on a clean clone and on two cores of a shared,
+       heavily loaded machine, with ``make formal`` stopped, lint, the
+       model's tests, ``make test``, ``make elab`` and ``make coverage`` took
+       3815 s (64 minutes) on the clock and 4663 s of processor time, and the
+       mutant step had not finished when this was written. With ``make
+       mutants`` at 331 s of processor time and ``make formal`` at 15
+       core-minutes, the run needs about 98 core-minutes, so two idle cores
+       would take about 50 minutes. This is a projection, not a measurement.
+       ``make coverage`` alone took 65 of these core-minutes.
+       ``make formal`` alone passed in 908 s on two loaded cores and took
+       1101 s of processor time.
 
 Weaknesses
 ----------
