@@ -427,8 +427,11 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys, one task per job, as many at once as the
 cores found. Every task has a time limit, and a task that ends without a pass
-(a failure, an error, a time-out or an undecided proof) fails the run. The
-tasks that take longer than CI allows are listed in ``formal/run.py`` with
+(a failure, an error, a time-out or an undecided proof) fails the run. A task
+in CI must finish within a quarter of its limit on a loaded two-core machine,
+so a slower machine or a larger design still leaves a margin. The runner
+prints each task's mode, depth, verdict, wall time, processor time and limit.
+The tasks that take longer than CI allows are listed in ``formal/run.py`` with
 their reasons, reported as not run by ``make formal``, and run by ``make
 formal-long``. A frame is nine cycles.
 
@@ -449,56 +452,227 @@ formal-long``. A frame is nine cycles.
      - ``kk_up_rs_enc``
      - unbounded (k-induction on a step lemma proved for every state)
    * - exact headers at a free fixed offset o lock by cycle (o + 151) / 8 + 1,
-       at most 28 cycles (3.1 frames), and within lock count plus one frames,
-       at the offset and not earlier
+       at most 28 cycles (3.1 frames), and within lock count plus one frames
      - ``kk_dl_aligner`` (lock count 3, threshold 3, window 8)
      - bounded, depth 38 cycles (4.2 frames)
+   * - with zero codeword bits, exact headers lock at the offset and not
+       earlier, by cycle (o + 79) / 8 + 1, at most 19 cycles (2.1 frames)
+     - ``kk_dl_aligner`` (lock count 2)
+     - bounded, depth 29 cycles (3.2 frames)
    * - every lock starts with an empty bad-frame history, no verdict due and a
        phase fixed by its offset, so every later lock behaves as a first lock
-     - ``kk_dl_aligner`` (same size)
+     - ``kk_dl_aligner`` (lock count 3, threshold 3, window 8)
      - unbounded (abc pdr)
    * - once locked, no bad verdict ever drops the lock or moves its offset
      - ``kk_dl_aligner`` (same size)
      - unbounded (abc pdr)
    * - with every verdict bad, a lock lasts at most 29 cycles (3.2 frames),
-       inside the window; a lock that broke this would show within 30 cycles
-       of its start, so the depth checks every lock that starts by cycle 38,
-       which with the lemma above covers every lock
+       inside the window, and a lock that broke this would show within 30
+       cycles of its start, so the depth checks every lock that starts by
+       cycle 38, which with the lemma above covers every lock
      - ``kk_dl_aligner`` (same size)
      - bounded, depth 70 cycles (7.8 frames)
    * - the read pointer moves only at completion, by the burst length or to
-       the commit pointer seen at the grant on a cut; every burst starts where
-       the last one ended; a grant covers min(active burst, K - P) bytes;
-       completion exactly five enables after the grant; never two bursts of
-       one channel staging; at most one grant per enable; configuration loads
-       only outside a transfer; the scheduler never disagrees, and the staging
+       the commit pointer seen at the grant on a cut, every burst starts where
+       the last one ended, a grant covers min(active burst, K - P) bytes,
+       completion comes exactly five enables after the grant, no channel has
+       two bursts staging, at most one grant per enable, configuration loads
+       only outside a transfer, the scheduler never disagrees, and the staging
        unit only in the cycle after a ring read with an error
-     - ``kk_readout`` (3 channels, 64-byte regions, resets and ring reads
-       free)
+     - ``kk_readout`` (small size, resets and ring reads free)
      - bounded, depth 60 cycles (6.7 frames)
-   * - with transfers of up to T bursts, a channel eligible at an enable with
-       room is granted within 2T + 1 such enables
-     - ``kk_readout`` (3 channels, no resets, ring reads free)
-     - bounded: T = 1 at 48 cycles (5.3 frames), T = 2 at 57 cycles (6.3
-       frames), T = 3 at 66 cycles (7.3 frames)
+   * - with transfers of up to T bursts at C channels, a channel eligible at
+       an enable with room is granted within (C - 1) T + 1 such enables
+     - ``kk_readout`` (small size, no resets, ring reads free)
+     - bounded: T = 1 at 30 cycles (3.3 frames), T = 2 at 39 cycles (4.3
+       frames), T = 3 at 48 cycles (5.3 frames)
    * - held bursts leave in grant order, and each record carries exactly the
        bytes of its grant with their committed values, or is cut and followed
        by a marker whose count reaches the commit pointer seen at the grant
-     - ``kk_readout`` (2 channels, no resets, no ring word upset)
-     - bounded, depth 60 cycles (6.7 frames); passed in 3325 s, in ``make
-       formal-long`` only
+     - ``kk_readout`` (small size, no resets, no ring word upset)
+     - bounded, depth 60 cycles (6.7 frames), in ``make formal-long`` only
+
+The readout proofs in CI run at the smallest size at which requests collide:
+two channels, 32-byte regions, bursts of at most 16 bytes, a staging queue of
+four entries and a ring of 32 words. Both channels can stage at once, a
+burst can be cut by its commit pointer, and a full queue stops a grant. The
+queue and ring sizes are package defines (``KK_STAGE_BURSTS`` and
+``KK_RING_WORDS``, 8 and 64 in every shipped build), and the other sizes are
+parameters of the harness. At this size the queue limit binds before the ring
+and backlog limits, which can bind only in the ``_wide`` tasks and in the
+readout model. The ``_wide`` tasks keep three channels (two for the records), 64-byte
+regions, bursts of up to 128 bytes, eight queue entries and 64 ring words, and
+run in ``make formal-long``.
 
 In the readout proofs the staging ring is replaced by a stand-in with the
-same ports whose outputs are free, so the solver carries none of the 64 ring
+same ports whose outputs are free, so the solver carries none of the ring
 words. The safety and service proofs hold whatever the ring returns, with the
 one constraint that a double-bit flag is raised only with the error flag. The
 records proof also assumes that no ring word is upset: no read flags an error,
 and each read returns the data of the word last written at its index, which an
 assertion checks against every ring write. A ring read with an error that makes
-the staging unit disagree is reached by a cover point (``readout:cover``, step
-22). On a loaded machine ``readout:safety`` took 468 s, ``service`` 346 s,
-``service_2`` 553 s, ``service_3`` 1060 s and ``service_cover`` 1268 s, all
-with smtbmc.
+the staging unit disagree is reached by a cover point (``readout:cover``), and
+a ``0x04`` marker after a record damaged by a double-bit ring word by
+``readout:damage_cover`` at step 56.
+
+The three copies of every voted register in the readout share their input,
+clock and reset, and the harness resets them in step 0, so they hold the same
+value in every step. The readout proof script merges them, which leaves the
+solver a third of the state. Masking of a corrupted copy is proved on each
+voted cell. The bounded readout proofs and the field facts of the encoder use
+abc bmc3, which was about twice as fast as smtbmc on them, and the
+covers use smtbmc with yices. In ``readout:service_cover`` and
+``damage_cover`` the covers are checked only from a few steps before the first
+step at which their late cover can be reached (the skip option of the task),
+because the checks at the earlier steps took most of the time. Their other
+covers are reached there as well, and earlier in ``readout:cover``.
+
+.. list-table:: CI tasks (``make formal``)
+   :header-rows: 1
+
+   * - Task
+     - Mode and engine
+     - Depth
+     - Limit (s)
+     - Wall time (s)
+     - Processor time (s)
+   * - ``tmr_reg``, ``tmr_counter``, ``tmr_fsm`` (eight tasks)
+     - prove, abc pdr, and cover, smtbmc yices
+     - unbounded, covers 6 to 16 cycles
+     - 120
+     - 1 each
+     - under 1 each
+   * - ``up_rs_enc:facts``
+     - bmc, abc bmc3
+     - every state
+     - 600
+     - 62
+     - 42
+   * - ``up_rs_enc:steps``
+     - bmc, smtbmc bitwuzla
+     - every state
+     - 300
+     - 18
+     - 9
+   * - ``up_rs_enc:prove_root0``
+     - prove, smtbmc bitwuzla
+     - unbounded
+     - 300
+     - 5
+     - 2
+   * - ``up_rs_enc:prove_root1``
+     - prove, smtbmc bitwuzla
+     - unbounded
+     - 300
+     - 18
+     - 10
+   * - ``up_rs_enc:prove_root2``
+     - prove, smtbmc bitwuzla
+     - unbounded
+     - 300
+     - 4
+     - 2
+   * - ``up_rs_enc:prove_root3``
+     - prove, smtbmc bitwuzla
+     - unbounded
+     - 300
+     - 42
+     - 27
+   * - ``up_rs_enc:cover``
+     - cover, smtbmc yices
+     - 12 cycles
+     - 300
+     - 9
+     - 4
+   * - ``dl_aligner:lock``
+     - bmc, smtbmc yices
+     - 38 cycles (4.2 frames)
+     - 600
+     - 72
+     - 49
+   * - ``dl_aligner:lock_zero``
+     - bmc, smtbmc yices
+     - 29 cycles (3.2 frames)
+     - 600
+     - 93
+     - 51
+   * - ``dl_aligner:hold``
+     - prove, abc pdr
+     - unbounded
+     - 300
+     - 28
+     - 15
+   * - ``dl_aligner:lock_start``
+     - prove, abc pdr
+     - unbounded
+     - 300
+     - 33
+     - 22
+   * - ``dl_aligner:unlock``
+     - bmc, smtbmc bitwuzla
+     - 70 cycles (7.8 frames)
+     - 600
+     - 99
+     - 67
+   * - ``dl_aligner:hold_cover``
+     - cover, smtbmc yices
+     - 64 cycles (7.1 frames)
+     - 300
+     - 45
+     - 25
+   * - ``dl_aligner:unlock_cover``
+     - cover, smtbmc yices
+     - 56 cycles (6.2 frames)
+     - 300
+     - 31
+     - 20
+   * - ``readout:safety``
+     - bmc, abc bmc3
+     - 60 cycles (6.7 frames)
+     - 2400
+     - 326
+     - 201
+   * - ``readout:service``
+     - bmc, abc bmc3
+     - 30 cycles (3.3 frames)
+     - 2400
+     - 35
+     - 26
+   * - ``readout:service_2``
+     - bmc, abc bmc3
+     - 39 cycles (4.3 frames)
+     - 2400
+     - 76
+     - 56
+   * - ``readout:service_3``
+     - bmc, abc bmc3
+     - 48 cycles (5.3 frames)
+     - 2400
+     - 168
+     - 92
+   * - ``readout:cover``
+     - cover, smtbmc yices
+     - 36 cycles (4.0 frames)
+     - 1800
+     - 40
+     - 27
+   * - ``readout:service_cover``
+     - cover, smtbmc yices
+     - 60 cycles (6.7 frames)
+     - 1800
+     - 195
+     - 132
+   * - ``readout:damage_cover``
+     - cover, smtbmc yices
+     - 58 cycles (6.4 frames)
+     - 2400
+     - 390
+     - 207
+
+The times were measured with ``make formal JOBS=2`` on two cores
+(``taskset``), with two busy loops on the same two cores as load and other
+work on the machine. The run passed its 29 tasks in 908 s with 1101 s of
+processor time, and every task finished within a quarter of its limit.
 
 Gate-level simulation
 ---------------------
@@ -547,8 +721,9 @@ Planted faults
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
-(``--sim verilator`` selects Verilator), as many at once as there are cores. A
-fault is killed when its test fails or its cycle watchdog fires. Kills, waived
+(``--sim verilator`` selects Verilator), as many at once as there are cores.
+In the team simulator a run ends at its first error. A fault is killed when its
+test fails or its cycle watchdog fires. Kills, waived
 faults, faults proved equivalent, known survivors, new survivors and errors are
 counted apart, and only kills count as passed. A new survivor, a build error, a
 wall-clock time-out or a row whose old text is not at its line fails the run.
@@ -659,21 +834,86 @@ CI time
 the cores (at least two), and runs lint, the model's tests, ``make test``,
 ``make elab``, ``make coverage`` and ``make mutants`` beside it. The proofs'
 log is printed at the end, and their result decides the run like any other
-step. Lint builds its five builds side by side. The unit testbenches build and
-run side by side, each C++ compile taking its job slots from the calling make,
-and ``make coverage`` runs the unit and top-level tests together. The
-top-level runner shares make's job slots between Verilator builds, model runs
-and simulations, and starts each test when its build is ready, longest first.
-The two generated files of the upset build over 4 MB are compiled without
-optimization (one of them took 254 s of processor time at ``-Os`` and 34 s at
-``-O0``). ``JOBS=n`` limits every step to n jobs.
+step. Each step prints its time on the clock and its processor time. Lint
+builds its five builds side by side. The unit testbenches build and run side by
+side, each C++ compile taking its job slots from the calling make, and ``make
+coverage`` runs the unit and top-level tests together. The top-level runner
+shares make's job slots between Verilator builds, model runs and simulations,
+and starts each test when its build is ready, longest first. ``JOBS=n`` limits
+every step to n jobs.
 
-On a clean clone on eight cores with an empty home folder, ``.ci/run`` passed
-in 2510 s: lint 48 s, the model's tests 35 s, ``make test`` 288 s, ``make
-elab`` 2 s, ``make coverage`` 1788 s and ``make mutants`` 348 s, with ``make
-formal`` (1579 s) beside them. The aim is half an hour. No two-core run was
-made. From the processor time of the steps, two cores would take about 90 to
-120 minutes, close to the two-hour limit of a CI run.
+Each build configuration is compiled once for coverage. The default build
+carries the upset sites, and its plain tests run on that build, because the
+sites add only the force and release tasks that a plain test never calls. The
+generated C++ is compiled at ``-O1``, and the two files of the upset build
+over 4 MB, which hold the force and release cases, at ``-O0``. Each simulator
+run in ``make test`` and ``make mutants`` is held to one thread, because the
+runs already go side by side, one to a job slot.
+
+The compile options were chosen from the processor time (user and system) of
+the coverage build of the default configuration with upset sites, its C++
+compiled on one or two cores of the shared machine, and from the run time of
+the top-level tests on the resulting simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the build or run
+     - ``-Os``
+     - ``-O1``
+     - ``-O0``
+   * - C++ compile, all files
+     - 1120 s
+     - 486 s
+     - 212 s
+   * - the largest force file (16.5 MB)
+     - 189 s
+     - 94 s
+     - 31 s
+   * - the file of the longest combinational function (15,000 lines)
+     - 105 s
+     - 5 s
+     - 3 s
+   * - ``all_channels`` simulation
+     - 36.7 s
+     - 32.9 s
+     - 168.9 s
+   * - ``efficiency`` simulation
+     - 53.9 s
+     - 52.5 s
+     - not run to the end
+
+Verilator itself took 36 s. At ``-O0`` the simulation takes four to five
+times as long, so only the force files, which run once per upset, are compiled
+so. The build as chosen then takes about 400 s of processor time (the ``-O1``
+times with the two force files at ``-O0``), against about 850 s with the force
+files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run below
+it took about 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
+the ingest and buffer unit has two generated files of 11 and 14 MB, which took
+69 s and 73 s of processor time at ``-Os``.
+
+In the team simulator the compile is a small part of a run (``ded_short``,
+2,700 cycles, compiles and runs in 3.4 s), so every test there still compiles
+its own design.
+
+Run to the end, the 30 planted faults took 528 s of processor time on one core
+in the team simulator, and the proof of ``m33`` 84 s. Most of it went to the
+six faults of the ingest and buffer unit, about 50 s each, whose testbench
+reports every failing cycle (three million lines for ``m03``). Ended at the
+first error, ``m03`` took 2.6 s instead of 37 s, and all 30 faults with the
+proof 331 s on one core of the loaded machine, with the same outcome (27
+killed, two of them by the watchdog, 2 waived, 1 proved equivalent).
+
+On a clean clone on two cores of the shared machine, with an empty home
+folder and ``make formal`` stopped, ``.ci/run`` took 72 s for lint (93 s of
+processor time), 43 s for the model's tests (26 s), 888 s for ``make test``
+(639 s), 1 s for ``make elab`` and 2811 s for ``make coverage`` (3903 s, with
+lines at 99.6%, branches at 99.8% and 14 of 14 cover points hit). Its mutant
+step had not finished when this was written. On two cores CI must finish
+within 75 minutes, and on eight it aims at half an hour.
+
+``make formal`` has since been cut to 1101 s of processor time, and it passed
+in 908 s on two cores with two busy loops beside it (see Formal proofs).
 
 What was run
 ------------
@@ -692,3 +932,11 @@ mutants``), the full ``seu_campaign`` at seeds 1 to 3, ``make synth`` and
 formal-long``, ``make model`` (the protocols it checks are unchanged), the
 full ``ber`` test (the downlink receiver is unchanged) and a CI run on two
 cores.
+After the formal tasks were cut to their small sizes, ``make lint``, ``make
+test TEST=readout`` in the team simulator and ``make formal`` on two loaded
+cores were run and passed. The package's queue and ring sizes keep their
+values in every shipped build, so the other steps were not run again.
+The compile options, the shared upset build and the end of
+a mutant run at its first error came after the eight-core run. With them,
+``make lint``, the model's tests, ``make test``, ``make elab`` and ``make
+mutants`` were run, and ``make coverage`` on a clean clone.

@@ -61,7 +61,7 @@ prove: timeout 300
 cover: timeout 300
 
 [engines]
-facts: smtbmc bitwuzla
+facts: abc bmc3
 steps: smtbmc bitwuzla
 update: smtbmc bitwuzla
 prove: smtbmc bitwuzla
