@@ -45,10 +45,9 @@ Missing features and unfinished checks
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
    * - Later work of the requirements
-     - The run-time FEC mode with eight parity bytes, the on-chip uplink
-       decoder, zero suppression, the configuration broadcast and clock-phase
-       monitoring are later work in the requirements, not part of release
-       1.0, and are not built.
+     - The on-chip uplink decoder, zero suppression, the configuration
+       broadcast and clock-phase monitoring are later work in the
+       requirements and are not built. The run-time FEC mode is built.
 
 Missed targets
 --------------

@@ -7,38 +7,50 @@ module kk_up_records
     parameter type MARK_T = kk_chm_t,
     parameter type MSG_T = kk_prio_msg_t
 ) (
-    input  logic                                               clk_i,
-    input  kk_rst_t                                            rst_ni,
-    input  logic                                               frame_en_i,
-    input  logic                                               build_i,
-    input  logic      [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      space_i,
-    input  logic                                               core_clear_i,
-    input  HEAD_T                                              rec_head_i,
-    output PULL_T                                              rec_pull_o,
-    input  MARK_T                                              chm_i,
-    output logic                                               chm_pop_o,
-    input  logic                                               prio_valid_i,
-    input  logic      [      $clog2(KK_PRIO_DEPTH+1)-1:0]      prio_count_i,
-    input  MSG_T                                               prio_msg_i,
-    output logic                                               prio_pop_o,
-    output logic      [                              7:0][7:0] lanes_o,
-    output logic      [                              3:0]      count_o,
-    output logic                                               fill_o,
-    output kk_saved_t                                          saved_o,
-    output logic                                               boundary_o,
-    output logic                                               mismatch_o
+    input  logic                                                   clk_i,
+    input  kk_rst_t                                                rst_ni,
+    input  logic                                                   frame_en_i,
+    input  logic                                                   build_i,
+    input  logic          [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      space_i,
+    input  logic          [$clog2(KK_UP_PAYLOAD_BYTES+1)-1:0]      fill_space_i,
+    input  logic                                                   core_clear_i,
+    input  kk_frame_num_t                                          frame_number_i,
+    input  logic                                                   announce_valid_i,
+    input  kk_up_code_e                                            announce_code_i,
+    input  kk_frame_num_t                                          announce_switch_i,
+    input  HEAD_T                                                  rec_head_i,
+    output PULL_T                                                  rec_pull_o,
+    input  MARK_T                                                  chm_i,
+    output logic                                                   chm_pop_o,
+    input  logic                                                   prio_valid_i,
+    input  logic          [      $clog2(KK_PRIO_DEPTH+1)-1:0]      prio_count_i,
+    input  MSG_T                                                   prio_msg_i,
+    output logic                                                   prio_pop_o,
+    output logic          [                              7:0][7:0] lanes_o,
+    output logic          [                              3:0]      count_o,
+    output logic                                                   fill_o,
+    output kk_saved_t                                              saved_o,
+    output logic                                                   boundary_o,
+    output logic                                                   mismatch_o
 );
 
   localparam int unsigned Lanes = 8;
   localparam int unsigned PullBytes = 4;
   localparam int unsigned HeaderBytes = 4;
   localparam int unsigned InnerBytes = KK_PRIO_MAX_BYTES;
+  localparam int unsigned TakenWidth = $clog2(KK_PRIO_MAX_BYTES);
   localparam int unsigned SpaceWidth = $clog2(KK_UP_PAYLOAD_BYTES + 1);
   localparam int unsigned CountWidth = $clog2(KK_PRIO_DEPTH + 1);
   localparam int unsigned IdleBytes = 3;
   localparam kk_ch_t LastChannel = kk_ch_t'(CFG.channels - 1);
   localparam logic [7:0] IdleCheck = kk_crc8_byte(kk_crc8_byte(KK_CRC8_INIT, 8'h00), 8'h00);
   localparam logic [7:0] MarkerLength = 8'(KK_MARK_BYTES);
+  localparam logic [7:0] AnnounceLength = 8'(KK_ANNOUNCE_BYTES);
+  localparam logic [7:0] AnnounceTag = {KK_REC_PRIO, 6'd0};
+  localparam logic [7:0] AnnounceCheck = kk_crc8_byte(
+      kk_crc8_byte(KK_CRC8_INIT, AnnounceTag), AnnounceLength
+  );
+  localparam kk_frame_num_t MinLead = kk_frame_num_t'(8);
 
   typedef enum logic [1:0] {
     SRC_IDLE  = 2'd0,
@@ -50,14 +62,17 @@ module kk_up_records
   typedef logic [HeaderBytes-1:0][7:0] header_t;
   typedef logic [InnerBytes-1:0][7:0] inner_t;
 
-  // the next header byte sits in the top lane
+  // the next header byte sits in the top lane, and taken counts the inner bytes sent
+  // fresh marks an announcement placed in the register ahead of its boundary
   typedef struct packed {
-    logic       active;
-    source_e    source;
-    logic       zero;
-    logic [2:0] header_left;
-    header_t    header;
-    logic [7:0] payload_left;
+    logic                  active;
+    logic                  fresh;
+    source_e               source;
+    logic                  zero;
+    logic [2:0]            header_left;
+    header_t               header;
+    logic [7:0]            payload_left;
+    logic [TakenWidth-1:0] taken;
   } record_t;
 
   typedef struct packed {
@@ -65,6 +80,13 @@ module kk_up_records
     logic [2:0] payload_count;
     logic       last;
   } fit_t;
+
+  typedef struct packed {
+    logic          valid;
+    logic          available;
+    kk_up_code_e   code;
+    kk_frame_num_t switch_frame;
+  } announce_t;
 
   typedef struct packed {
     logic                  core_pending;
@@ -83,6 +105,10 @@ module kk_up_records
   control_t                         control_d;
   control_t                         control_q;
   logic                             control_mismatch;
+  announce_t                        announce_d;
+  announce_t                        announce_q;
+  logic                             announce_mismatch;
+  logic                             place_announce;
 
   logic                             starting;
   logic                             take_core;
@@ -95,21 +121,25 @@ module kk_up_records
   logic        [          7:0]      length;
   logic        [          7:0]      offset;
   logic        [          7:0]      check;
-  record_t                          fresh;
-  inner_t                           fresh_inner;
+  record_t                          other;
+  inner_t                           other_inner;
+  record_t                          announce_record;
+  inner_t                           announce_inner;
   record_t                          current;
   inner_t                           current_inner;
 
   logic        [PullBytes-1:0][7:0] payload_lanes;
   fit_t                             flight_fit;
-  fit_t                             fresh_fit;
-  fit_t                             stage_fit;
+  fit_t                             other_fit;
   fit_t                             counts;
-  logic        [          2:0]      stage_header_left;
+  logic                             stage_long;
+  logic                             stage_fits;
+  logic        [          2:0]      stage_room;
+  logic                             stage_whole;
   logic        [          2:0]      header_count;
   logic        [          2:0]      payload_count;
   logic        [          1:0]      idle_rest;
-  logic                             unused_fit;
+  logic                             unused_last;
 
   function automatic logic [1:0] mod3(logic [SpaceWidth-1:0] value);
     logic [3:0] sum;
@@ -135,56 +165,72 @@ module kk_up_records
   assign take_stage = !take_core && !take_prio && !take_mark && rec_head_i.valid;
   assign take_idle  = !take_core && !take_prio && !take_mark && !take_stage;
 
-  // header of the record that would start now
+  // announcement record, stamped with its send frame in the cycle that it begins
+  always_comb begin
+    announce_record = '0;
+    announce_record.active = 1'b1;
+    announce_record.fresh = 1'b1;
+    announce_record.source = SRC_PRIO;
+    announce_record.header_left = 3'd3;
+    announce_record.header = {AnnounceTag, AnnounceLength, AnnounceCheck, 8'h00};
+    announce_record.payload_left = AnnounceLength;
+    announce_inner = '0;
+    announce_inner[0] = KK_MSG_ANNOUNCE;
+    announce_inner[1] = 8'(announce_q.code);
+    announce_inner[2] = announce_q.switch_frame[15:8];
+    announce_inner[3] = announce_q.switch_frame[7:0];
+  end
+
+  // header of any other record that would start now
   always_comb begin
     tag = '0;
     length = '0;
     offset = '0;
-    fresh = '0;
-    fresh_inner = '0;
+    other = '0;
+    other_inner = '0;
     if (take_core) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = control_q.core_channel;
       length = MarkerLength;
-      fresh.source = SRC_MARK;
-      fresh_inner[0] = KK_MARK_CORE_RESET;
+      other.source = SRC_MARK;
+      other_inner[0] = KK_MARK_CORE_RESET;
     end else if (take_prio) begin
       tag.kind = KK_REC_PRIO;
       length = 8'(prio_msg_i.length);
-      fresh.source = SRC_PRIO;
-      fresh_inner = prio_msg_i.bytes;
+      other.source = SRC_PRIO;
+      other_inner = prio_msg_i.bytes;
     end else if (take_mark) begin
       tag.kind = KK_REC_MARKER;
       tag.channel = chm_i.channel;
       length = MarkerLength;
-      fresh.source = SRC_MARK;
-      fresh_inner[0] = KK_MARK_CHANNEL_RESET;
-      fresh_inner[1] = chm_i.dropped[15:8];
-      fresh_inner[2] = chm_i.dropped[7:0];
+      other.source = SRC_MARK;
+      other_inner[0] = KK_MARK_CHANNEL_RESET;
+      other_inner[1] = chm_i.dropped[15:8];
+      other_inner[2] = chm_i.dropped[7:0];
     end else if (take_stage) begin
       tag.kind = rec_head_i.kind;
       tag.start_flag = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA;
       tag.channel = rec_head_i.channel;
       length = rec_head_i.length;
       offset = rec_head_i.start_offset;
-      fresh.source = SRC_STAGE;
+      other.source = SRC_STAGE;
     end
 
     check = kk_crc8_byte(kk_crc8_byte(KK_CRC8_INIT, tag), length);
     if (tag.start_flag) begin
       check = kk_crc8_byte(check, offset);
-      fresh.header = {tag, length, offset, check};
-      fresh.header_left = 3'd4;
+      other.header = {tag, length, offset, check};
+      other.header_left = 3'd4;
     end else begin
-      fresh.header = {tag, length, check, 8'h00};
-      fresh.header_left = 3'd3;
+      other.header = {tag, length, check, 8'h00};
+      other.header_left = 3'd3;
     end
-    fresh.payload_left = length;
-    fresh.active = 1'b1;
+    other.payload_left = length;
+    other.active = 1'b1;
   end
 
-  assign current = starting ? fresh : record_q;
-  assign current_inner = starting ? fresh_inner : inner_q;
+  assign current = starting ? other : record_q;
+  assign current_inner = starting ? other_inner : inner_q;
 
   // payload bytes of this cycle
   always_comb begin
@@ -193,8 +239,10 @@ module kk_up_records
         payload_lanes[k] = '0;
       end else if (current.source == SRC_STAGE) begin
         payload_lanes[k] = rec_head_i.bytes[8*(PullBytes-1-k)+:8];
+      end else if (starting) begin
+        payload_lanes[k] = other_inner[k];
       end else begin
-        payload_lanes[k] = current_inner[k];
+        payload_lanes[k] = inner_q[record_q.taken+TakenWidth'(k)];
       end
     end
   end
@@ -221,17 +269,32 @@ module kk_up_records
   endfunction
 
   assign flight_fit = fit(record_q.header_left, record_q.payload_left, space_i);
-  assign fresh_fit = fit(fresh.header_left, fresh.payload_left, space_i);
-  assign counts = starting ? fresh_fit : flight_fit;
+  assign other_fit = fit(other.header_left, other.payload_left, space_i);
+  assign counts = starting ? other_fit : flight_fit;
   assign header_count = counts.header_count;
   assign payload_count = counts.payload_count;
 
-  // the pull of a staged record that starts now is sized apart from the selection, which
-  // only gates it, to keep the path from the inputs back to the staging side short
-  assign stage_header_left = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA ? 3'd4 : 3'd3;
-  assign stage_fit = fit(stage_header_left, rec_head_i.length, space_i);
+  // room for payload bytes behind a header, at most one pull
+  function automatic logic [2:0] room_after(logic [SpaceWidth-1:0] space, logic [2:0] header);
+    logic [2:0] room;
+    room = '0;
+    if (space >= SpaceWidth'(header) + SpaceWidth'(PullBytes)) begin
+      room = 3'(PullBytes);
+    end else if (space > SpaceWidth'(header)) begin
+      room = 3'(space - SpaceWidth'(header));
+    end
+    return room;
+  endfunction
 
-  assign unused_fit = ^{stage_fit.header_count, counts.last};
+  // the pull of a staged record that starts now is sized apart from the selection, which
+  // only gates it, to keep the path from the inputs back to the staging side short; the room
+  // behind either header size comes from the space alone, so the head's fields only select
+  assign stage_long  = rec_head_i.start_flag && rec_head_i.kind == KK_REC_DATA;
+  assign stage_fits  = stage_long ? space_i >= SpaceWidth'(4) : space_i >= SpaceWidth'(3);
+  assign stage_room  = stage_long ? room_after(space_i, 3'd4) : room_after(space_i, 3'd3);
+  assign stage_whole = rec_head_i.length <= 8'(stage_room);
+
+  assign unused_last = counts.last;
 
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
@@ -255,8 +318,8 @@ module kk_up_records
   always_comb begin
     rec_pull_o = '0;
     if (build_i && starting && take_stage) begin
-      rec_pull_o.take = stage_fit.payload_count;
-      rec_pull_o.done = stage_fit.last;
+      rec_pull_o.take = stage_whole ? 3'(rec_head_i.length) : stage_room;
+      rec_pull_o.done = stage_fits && stage_whole;
     end else if (build_i && !starting && record_q.source == SRC_STAGE && !record_q.zero) begin
       rec_pull_o.take = flight_fit.payload_count;
       rec_pull_o.done = flight_fit.last;
@@ -264,11 +327,17 @@ module kk_up_records
   end
 
   assign prio_pop_o = build_i && starting && take_prio;
-  assign chm_pop_o  = build_i && starting && take_mark;
+  assign chm_pop_o = build_i && starting && take_mark;
 
   // record state
   // an idle fill runs to the end of the payload, and the last idle record may carry over
-  assign idle_rest  = mod3(space_i);
+  assign idle_rest = mod3(fill_space_i);
+
+  // an announcement available at the end of a record is placed in the record register, so it
+  // begins at the next boundary without entering the selection; the end is taken from the record
+  // in flight, because one that starts now never meets an available announcement
+  assign place_announce = frame_en_i ? announce_q.valid && !record_q.active :
+      announce_q.available && build_i && !starting && flight_fit.last;
 
   always_comb begin
     record_d = record_q;
@@ -292,8 +361,18 @@ module kk_up_records
         record_d.header_left = current.header_left - header_count;
         record_d.payload_left = current.payload_left - 8'(payload_count);
         record_d.active = record_d.header_left != '0 || record_d.payload_left != '0;
-        inner_d = current_inner >> (8 * payload_count);
+        record_d.taken = current.taken + TakenWidth'(payload_count);
+        record_d.fresh = 1'b0;
+        inner_d = current_inner;
+        if (record_q.fresh) begin
+          inner_d[4] = frame_number_i[15:8];
+          inner_d[5] = frame_number_i[7:0];
+        end
       end
+    end
+    if (place_announce) begin
+      record_d = announce_record;
+      inner_d  = announce_inner;
     end
     if (core_clear_i && record_d.active &&
         (record_d.source == SRC_STAGE || record_d.source == SRC_MARK)) begin
@@ -324,7 +403,7 @@ module kk_up_records
   // core-reset markers, priority credit, saved channel
   always_comb begin
     control_d = control_q;
-    control_d.boundary = build_i && starting;
+    control_d.boundary = build_i && (starting || record_q.fresh);
     if (build_i && starting && take_core) begin
       if (control_q.core_channel == LastChannel) begin
         control_d.core_pending = 1'b0;
@@ -337,7 +416,7 @@ module kk_up_records
     end else if (prio_pop_o) begin
       control_d.prio_available = control_q.prio_available - CountWidth'(1);
     end
-    if (build_i && starting && take_prio && rec_head_i.valid) begin
+    if (build_i && (starting && take_prio || record_q.fresh) && rec_head_i.valid) begin
       control_d.saved.valid   = 1'b1;
       control_d.saved.channel = rec_head_i.channel;
     end
@@ -361,9 +440,37 @@ module kk_up_records
       .mismatch_o(control_mismatch)
   );
 
+  // announcement register, kept through a core clear
+  always_comb begin
+    announce_d = announce_q;
+    if (announce_valid_i) begin
+      announce_d.valid = 1'b1;
+      announce_d.available = 1'b0;
+      announce_d.code = announce_code_i;
+      announce_d.switch_frame = announce_switch_i;
+    end
+    if (frame_en_i && announce_q.valid) begin
+      announce_d.available = 1'b1;
+    end
+    if (place_announce) begin
+      announce_d.valid = 1'b0;
+      announce_d.available = 1'b0;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(announce_t)
+  ) u_announce (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (announce_d),
+      .q_o       (announce_q),
+      .mismatch_o(announce_mismatch)
+  );
+
   assign saved_o = control_q.saved;
   assign boundary_o = control_q.boundary;
-  assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch;
+  assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch || announce_mismatch;
 
 `ifndef SYNTHESIS
   logic rst_vote_n;
@@ -407,6 +514,29 @@ module kk_up_records
   a_header_range :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       record_q.header_left <= 3'(HeaderBytes));
+
+  a_announce_load :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      announce_valid_i |-> !frame_en_i && !announce_q.valid && !record_q.fresh);
+
+  a_announce_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      announce_q.available |-> record_q.active);
+
+  a_announce_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) announce_valid_i |=> !announce_q.available);
+
+  a_announce_at_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) $rose(
+      announce_q.available
+  ) |-> $past(
+      frame_en_i
+  ));
+
+  a_announce_begins :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      build_i && record_q.fresh |-> kk_frame_num_t'({inner_q[2], inner_q[3]} - frame_number_i) >=
+      MinLead);
 
   a_progress :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) build_i && !fill_o |-> count_o != '0);
