@@ -2,16 +2,17 @@
 
 kathakali-fel is a radiation-tolerant front-end link concentrator. It packs up
 to 32 front-end byte streams into an uplink of 288-bit frames, each carrying 26
-scrambled payload bytes under two byte-interleaved RS(17,13) codes, and it
-terminates a 72-bit downlink that carries fast commands, slow control and user
+scrambled payload bytes under two byte-interleaved RS(17,13) codes, or 18 under
+two RS(17,9) codes in the run-time FEC8 mode, and it terminates a 72-bit downlink that carries fast commands, slow control and user
 bits. The whole block runs on one 360 MHz clock, with the 40 MHz frame rate as a
 one-in-nine enable. Every flop is triplicated in a voted cell with write-back
 or held as a (72,64) SEC-DED codeword, so a single upset never changes a frame
 or a fast command, and a double-bit error in any SEC-DED word is marked to the
 back end instead of being passed on.
 
-This is release 1.0 of the block. Its version is the value of the `VERSION`
-register given in the specification.
+This is release 1.1 of the block, which adds the run-time FEC8 mode to release
+1.0. Its version is the value of the `VERSION` register given in the
+specification (`0x0101`).
 
 ```
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
@@ -19,11 +20,12 @@ register given in the specification.
                                v                              v
                          kk_rd_sched (round-robin, priority) --> kk_rd_stage (64-word ring, 8 bursts)
                                                               | ready records
- kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback)
-    ^    | register bus                                       | 26 bytes per frame
-    |    v                                                    v
-    |  kk_regfile (voted, shadow and active)              kk_up_encoder (scrambler, 2 x RS(17,13),
-    |                                                       interleave, header, gearbox) --> up_data_o
+ kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback,
+    ^    | register bus                                       |  code announcement) <-- kk_up_code
+    |    v                                                    | 26 or 18 bytes per frame
+    |  kk_regfile (voted, shadow and active)                  v
+    |                                                    kk_up_encoder (scrambler, 2 x RS(17,13) or
+    |                                                      RS(17,9), interleave, header, gearbox) --> up_data_o
  dl_data_i --> kk_dl_aligner (3 voted cores) --> kk_dl_decoder (RS(8,6), descrambler)
                                                    |--> slow-control word --> kk_sc_agent
                                                    |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
@@ -47,13 +49,22 @@ register given in the specification.
   words shared by up to eight held bursts, so that small bursts keep the link
   full.
 - A record stream with start offsets for resynchronization after a lost frame,
-  markers for dropped data and resets, and idle fill.
+  markers for dropped data and resets, and idle fill. After a damaged staging
+  record the channel's next record with a packet start carries its offset, so
+  the back end loses only the packets with a byte in the damaged record.
 - Double-bit errors marked wherever they occur: bank words cut their burst with
   a marker, staging ring words mark their record damaged and follow it with a
   marker, and the ingest's open and roll-back words and the priority-queue
   entries are written back poisoned, so that the reader sees the error.
 - Uplink scrambler x^58 + x^39 + 1 and two interleaved RS(17,13) codes (any
   burst of up to 25 bits is corrected).
+- A run-time FEC8 mode selected by `UP_CODE`: two interleaved RS(17,9) codes
+  with eight parity bytes each and 18 payload bytes a frame (any burst of up to
+  57 bits is corrected), a second header `0xF990`, and a code change that
+  takes effect exactly at a frame announced 16 frames ahead by a priority
+  message, with the current code and any pending change in the status
+  message. The record stream, scrambler and PRBS generator run on across a
+  change. The priority queue holds six messages.
 - Downlink aligner with three voted cores over all 72 bit offsets, RS(8,6)
   decoder, self-synchronizing descrambler, fixed fast-command latency, voted
   bunch counter, and slow control with sequence numbers, CRC-8, duplicate
