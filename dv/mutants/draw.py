@@ -6,7 +6,8 @@ logic and half from data logic, spread over the units by their share of
 candidate lines. Each drawn line takes the first operator of a fixed list that
 applies to it. The table is written once. Later draws (--add-control,
 --add-data) append rows from lines not yet in the table and leave every
-existing row as it is.
+existing row as it is. --changed-since REV limits the pool to lines added or
+changed since a git revision, and --units to the named units.
 """
 import argparse
 import hashlib
@@ -21,7 +22,7 @@ UNITS = {
              "kk_secded_dec.sv", "kk_reset_tmr.sv", "kk_sram_1p.sv"],
     "ingest_buf": ["kk_ch_ingest.sv", "kk_buf_mgr.sv"],
     "readout": ["kk_rd_sched.sv", "kk_rd_stage.sv"],
-    "up_framer": ["kk_up_framer.sv", "kk_up_records.sv", "kk_frame_timer.sv"],
+    "up_framer": ["kk_up_framer.sv", "kk_up_records.sv", "kk_up_code.sv", "kk_frame_timer.sv"],
     "up_encoder": ["kk_up_encoder.sv", "kk_up_scrambler.sv", "kk_up_rs_enc.sv"],
     "dl_aligner": ["kk_dl_align_core.sv", "kk_dl_aligner.sv"],
     "dl_decoder": ["kk_dl_decoder.sv"],
@@ -109,12 +110,37 @@ def shuf(items, count, seed):
     return [items[int(k)] for k in result.stdout.split()]
 
 
-def draw_pool(rtl):
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(rtl, revision):
+    """Line numbers of the working tree added or changed since the revision, by file name."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", rtl],
+                            capture_output=True, text=True, check=True)
+    changed = {}
+    name = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = None if text == "+++ /dev/null" else Path(text[4:]).name
+            continue
+        match = HUNK.match(text)
+        if match and name:
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            changed.setdefault(name, set()).update(range(first, first + count))
+    return changed
+
+
+def draw_pool(rtl, units=None, changed=None):
     pool = {"control": [], "data": []}
     for unit, files in UNITS.items():
+        if units and unit not in units:
+            continue
         for name in files:
             path = Path(rtl) / name
             for number, text, kind in candidates(path):
+                if changed is not None and number not in changed.get(name, ()):
+                    continue
                 pool[kind].append((unit, name, number, text))
     return pool
 
@@ -159,10 +185,14 @@ def main():
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
     parser.add_argument("--add-control", type=int, default=0, help="rows to add from control lines")
     parser.add_argument("--add-data", type=int, default=0, help="rows to add from data lines")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this git revision")
+    parser.add_argument("--units", nargs="+", choices=sorted(UNITS), help="draw only from these units")
     args = parser.parse_args()
 
     out = Path(args.out)
-    pool = draw_pool(args.rtl)
+    changed = changed_lines(args.rtl, args.changed_since) if args.changed_since else None
+    pool = draw_pool(args.rtl, args.units, changed)
     if args.add_control or args.add_data:
         if not out.exists():
             sys.exit(f"{out} missing: rows are added to an existing table")
