@@ -2310,6 +2310,36 @@ module tb_readout;
     check_flag_due(6, 1'b0, "after the next record");
   endtask
 
+  // Channel 2's record after its damaged one ends exactly at the next length byte
+  // (pkt_left equal to its length), so it holds no packet start, carries no flag and keeps the
+  // channel flag-due. The record after it starts with that length byte and takes the forced flag.
+  task automatic case_damage_flag_edge();
+    bit ok;
+    start_case(47);
+    for (int c = 0; c < N; c++) enable[c] = 1'b0;
+    set_config(2, 32, 1);
+    add_packet(2, 20);
+    add_packet(2, 42);
+    add_packet(2, 30);
+    enable[2] = 1'b1;
+    hold_ready(3, ok);
+    if (!ok) begin
+      drain();
+      return;
+    end
+    if (m_slots[1].start != 32 || m_slots[1].kept != 32 || m_slots[1].pkt_left != 32 ||
+        m_slots[2].start != 64 || m_slots[2].pkt_left != 0 || m_slots[2].since_flag == 7) begin
+      fail("damage flag edge setup gave other bursts than planned");
+    end
+
+    ring_watch = 1'b1;
+    flip_ring(m_slots[0], 2, 64, 70);
+    release_bursts(1, 0, 1);
+    check_flags(1, 1, 16'd64);
+    check_flag_due(2, 1'b0, "after the forced flag");
+    drain();
+  endtask
+
   // a damaged record, then a channel reset, an uplink core reset or rst_ni while the channel is
   // flag-due
   task automatic damage_one(int channel, output bit ok);
@@ -2403,7 +2433,7 @@ module tb_readout;
     check_flags(0, 0);
   endtask
 
-  localparam int DIRECTED_CASES = 26;
+  localparam int DIRECTED_CASES = 27;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -2430,7 +2460,8 @@ module tb_readout;
       "damage_since_flag",
       "damage_cut_flag",
       "damage_flag_reset",
-      "damage_load"
+      "damage_load",
+      "damage_flag_edge"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -2464,6 +2495,7 @@ module tb_readout;
       23: case_damage_cut_flag();
       24: case_damage_flag_reset();
       25: case_damage_load();
+      26: case_damage_flag_edge();
       default: case_random(seed);
     endcase
     if (errors == previous) begin
