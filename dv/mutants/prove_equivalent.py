@@ -15,11 +15,18 @@ from run_mutants import ROOT, apply, read_table
 # units and the files that the faulted module needs, in order
 SOURCES = {
     "up_framer": ["rtl/kk_pkg.sv", "rtl/kk_tmr_copy.sv", "rtl/kk_tmr_reg.sv", "rtl/kk_tmr_counter.sv",
-                  "rtl/kk_up_records.sv"],
+                  "rtl/kk_up_code.sv", "rtl/kk_up_records.sv"],
 }
 
 
-def script(sources, gold, gate, top):
+# Nets that a fault changes by design, left out of the matching. Every output and register
+# must still be proven equal.
+UNMATCHED = {
+    "m44": ["other"],
+}
+
+
+def script(sources, gold, gate, top, blacklist=None):
     lines = []
     for name, path in (("gold", gold), ("gate", gate)):
         lines += [
@@ -31,7 +38,7 @@ def script(sources, gold, gate, top):
     lines += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
-        "equiv_make gold gate equiv",
+        f"equiv_make -blacklist {blacklist} gold gate equiv" if blacklist else "equiv_make gold gate equiv",
         "hierarchy -top equiv",
         "async2sync",
         "equiv_simple -seq 2",
@@ -53,7 +60,12 @@ def prove(row, build):
     if problem:
         return False, problem
     top = Path(row["file"]).stem
-    (folder / "prove.ys").write_text(script(SOURCES[row["unit"]], ROOT / row["file"], gate, top))
+    sources = [source for source in SOURCES[row["unit"]] if source != row["file"]]
+    blacklist = None
+    if row["id"] in UNMATCHED:
+        blacklist = folder / "unmatched.txt"
+        blacklist.write_text("\n".join(UNMATCHED[row["id"]]) + "\n")
+    (folder / "prove.ys").write_text(script(sources, ROOT / row["file"], gate, top, blacklist))
     log = folder / "prove.log"
     result = subprocess.run(["yosys", "-q", "-l", str(log), str(folder / "prove.ys")],
                             stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, check=False)
