@@ -66,6 +66,14 @@ Missing features and unfinished checks
          announcement, where the model waits for record mode and switches at
          enable 172.
 
+   * - Planted fault m39
+     - The fault sets a burst's packet-start bit at the grant. The bit is
+       recomputed in the next cycle and read only once the burst is staged,
+       so no port can see it and no test can kill it. The equivalence proof
+       of ``prove_equivalent.py`` needs every register equal, which this bit
+       is not for one cycle, and a proof with that bit left out of the
+       matching did not finish on the staging unit within 7 minutes, so the
+       row is a known survivor in ``make mutants``.
    * - Later work of the requirements
      - The run-time FEC mode with eight parity bytes, the on-chip uplink
        decoder, zero suppression, the configuration broadcast and clock-phase

@@ -113,7 +113,7 @@ from the cores found, and prints the time of each step.
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 27 killed, 2 waived, 1 proved equivalent | `make mutants` |
+| Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor | `make mutants` |
 | Clock at the slow corner, full size before layout | 360 MHz | +145.8 ps worst setup slack (ideal clock), +22 ps with the estimated clock tree and wires | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
