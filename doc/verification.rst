@@ -337,6 +337,18 @@ covers use smtbmc with yices. In ``readout:service_cover`` and
 step at which their late cover can be reached (the skip option of the task),
 because the checks at the earlier steps took most of the time. Their other
 covers are reached there as well, and earlier in ``readout:cover``.
+``readout:records_cover`` checks its covers from step 56, the first step at
+which the second record can leave. A run that checked from step 46 on reached
+the staging covers at step 46 and a marker at step 47, and the second record
+first at step 56.
+
+``readout:records`` gives abc its assumptions back as separate outputs
+(``unfold -s``) before the sequential sweep, so that ``scorr -c`` can merge
+signals that are equal only under them, and folds them again before bmc3.
+This leaves 1163 of the 1501 flops and about half of the and nodes. bmc3 runs
+with the glucose solver (``-g``), which reached step 50 in two thirds of the
+time of its default solver without the sweep and kept pace with it after the
+sweep. The proof still takes longer than CI allows (see the known issues).
 
 .. list-table:: CI tasks (``make formal``)
    :header-rows: 1
@@ -479,11 +491,21 @@ covers are reached there as well, and earlier in ``readout:cover``.
      - 2400
      - 390
      - 207
+   * - ``readout:records_cover``
+     - cover, smtbmc yices
+     - 60 cycles (6.7 frames)
+     - 3600
+     - 341
+     - 198
 
 The times were measured with ``make formal JOBS=2`` on two cores
 (``taskset``), with two busy loops on the same two cores as load and other
 work on the machine. The run passed its 29 tasks in 908 s with 1101 s of
 processor time, and every task finished within a quarter of its limit.
+``readout:records_cover`` is not part of that run. It was measured alone with
+``python3 formal/run.py --only readout:records_cover --jobs 1`` on the same
+two cores under the same load, and no whole run of ``make formal`` with it was
+made.
 
 Gate-level simulation
 ---------------------

@@ -28,8 +28,6 @@ FRAME_CYCLES = 9
 LONG = {
     "readout:records": "at the small size it reached step 49 of 60 in 412 s and was stopped, "
                        "far past a quarter of its 3600 s limit under load",
-    "readout:records_cover": "not run at the small size, and reached no verdict within an hour "
-                             "on eight cores at the wide size",
     "readout:safety_wide": "3 channels and 64-byte regions, 468 s on a loaded eight-core machine "
                            "before the voted copies were merged",
     "readout:service_wide": "3 channels and 64-byte regions, 346 s on a loaded eight-core machine "

@@ -51,7 +51,8 @@
 #                  leave at step 55 and its marker at step 56. Covers are checked from step 54
 #                  on.
 #   records_cover  depth 60 cycles (6.7 frames), in the records setting: two records and a
-#                  marker leave.
+#                  marker leave. The second record first leaves at step 56, and covers are
+#                  checked from step 56 on.
 # kk_rd_ring is replaced by a stand-in whose outputs are cut, so the solver carries neither the
 # ring words nor their check bits, and the packet-start scan result is cut because it only
 # carries packet offsets. A double-bit flag comes only with an error flag. Outside the records
@@ -64,6 +65,10 @@
 # copy is reset in step 0, so they hold the same value in every step. The script merges them
 # to cut the state the solver carries to a third. Masking of a corrupted copy is proved on each
 # voted cell in the TMR proofs.
+# The records task hands abc its assumptions back as separate outputs (unfold -s), so that the
+# sequential sweep (scorr -c) merges signals that are equal only under them, and folds them
+# again. At the small size this left 1163 of 1501 flops and 14268 of 29772 and nodes. bmc3 uses
+# glucose (-g), which was faster than its default solver on the late steps before the sweep.
 # Run from the repository root.
 
 [tasks]
@@ -107,6 +112,7 @@ damage_cover: depth 58
 damage_cover: skip 54
 records_cover: mode cover
 records_cover: depth 60
+records_cover: skip 56
 safety_wide: mode bmc
 safety_wide: depth 60
 service_wide: mode bmc
@@ -149,7 +155,7 @@ safety: abc bmc3
 service: abc bmc3
 service_2: abc bmc3
 service_3: abc bmc3
-records: abc bmc3
+records: abc unfold -s; scorr -c; fold; dc2; bmc3 -g
 cover: smtbmc yices
 service_cover: smtbmc yices
 damage_cover: smtbmc yices
