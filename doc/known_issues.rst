@@ -16,19 +16,23 @@ Missing features and unfinished checks
      - Reason
    * - Readout proofs outside CI
      - ``readout:records`` (each committed byte leaves in exactly one record,
-       in order, or is counted by a marker, 60 cycles) reached step 49 of 60
-       at the small size in 412 s with abc bmc3 and was stopped, so it cannot
-       finish within a quarter of its 3600 s limit under load. At three
-       channels and 64-byte regions it passed in 3325 s. It assumes that no
-       ring word is upset, so damaged records are checked in simulation only.
-       ``readout:records_cover`` was not run at the small size. Both run only
-       in ``make formal-long``, as do the ``_wide`` tasks at three channels
-       and 64-byte regions. The readout bind file checks grant lengths,
-       resume points, record order, lengths, markers and marker reasons in
-       every readout unit test, but not the byte values. The check that the
-       staging unit disagrees only after a ring read with an error exists in
-       the formal harness only, because the bind file does not see the ring's
-       ports.
+       in order, or is counted by a marker, 60 cycles) passed at the small
+       size in 1141 s with 725 s of processor time on two loaded cores
+       (``python3 formal/run.py --only readout:records --jobs 1``), above a
+       quarter of its 3600 s limit. The ten steps from 50 on took seven
+       eighths of the time, the last alone about three minutes. Checking the
+       records of one channel only reached step 50 in three quarters of the
+       time of the whole check, so a split by channel was not kept. At three
+       channels and 64-byte regions it passed
+       in 3325 s. It assumes that no ring word is upset, so damaged records
+       are checked in simulation only. It runs only in ``make formal-long``,
+       as do the ``_wide`` tasks at three channels and 64-byte regions.
+       ``readout:records_cover`` runs in CI. The readout bind file checks
+       grant lengths, resume points, record order, lengths, markers and marker
+       reasons in every readout unit test, but not the byte values. The check
+       that the staging unit disagrees only after a ring read with an error
+       exists in the formal harness only, because the bind file does not see
+       the ring's ports.
    * - Bounded service depths
      - At two channels the service bound is T + 1 enables with room for
        transfers of up to T bursts. The depths of 30, 39 and 48 cycles
@@ -66,6 +70,8 @@ Missed targets
        of CI was made. ``make formal`` alone passed in 908 s on two loaded
        cores and took 1101 s of processor time, above its aim of
        900 s, which would leave the other steps most of a two-core run.
+       ``readout:records_cover``, measured alone under the same load, adds
+       341 s and 198 s of processor time.
 
 Weaknesses
 ----------

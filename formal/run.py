@@ -26,8 +26,8 @@ FRAME_CYCLES = 9
 
 # tasks left out of the default run, each with its reason; --long runs them too
 LONG = {
-    "readout:records": "at the small size it reached step 49 of 60 in 412 s and was stopped, "
-                       "far past a quarter of its 3600 s limit under load",
+    "readout:records": "passed at the small size in 1141 s with 725 s of processor time on two "
+                       "loaded cores, above a quarter of its 3600 s limit",
     "readout:safety_wide": "3 channels and 64-byte regions, 468 s on a loaded eight-core machine "
                            "before the voted copies were merged",
     "readout:service_wide": "3 channels and 64-byte regions, 346 s on a loaded eight-core machine "

@@ -69,6 +69,8 @@
 # sequential sweep (scorr -c) merges signals that are equal only under them, and folds them
 # again. At the small size this left 1163 of 1501 flops and 14268 of 29772 and nodes. bmc3 uses
 # glucose (-g), which was faster than its default solver on the late steps before the sweep.
+# records passed in 1141 s with 725 s of processor time on two loaded cores, so it stays outside
+# CI, and records_cover in 341 s with 198 s.
 # Run from the repository root.
 
 [tasks]
