@@ -23,9 +23,9 @@ Missing features and unfinished checks
        eighths of the time, the last alone about three minutes. Checking the
        records of one channel only reached step 50 in three quarters of the
        time of the whole check, so a split by channel was not kept. At three
-       channels and 64-byte regions it passed
-       in 3325 s. It assumes that no ring word is upset, so damaged records
-       are checked in simulation only. It runs only in ``make formal-long``,
+       channels and 64-byte regions it passed in 3325 s. It assumes that no
+       ring word is upset, so damaged records are checked in simulation
+       only. It runs only in ``make formal-long``,
        as do the ``_wide`` tasks at three channels and 64-byte regions.
        ``readout:records_cover`` runs in CI. The readout bind file checks
        grant lengths, resume points, record order, lengths, markers and marker
