@@ -125,17 +125,22 @@ projected total.
 | Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` |
 | Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` |
 | Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` |
-| Channel data at 64-byte bursts | no idle fill | 95.34%, no idle fill (header bound 95.52%) | `make test TEST=burst64` |
+| Channel data at 64-byte bursts | no idle fill | 95.33%, no idle fill (header bound 95.52%) | `make test TEST=burst64` |
+| Channel data in FEC8, all backlogged, status at default | 97% | 97.57% over the FEC8 frames | `make test TEST=fec8_efficiency` |
+| Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits in captured FEC8 frames corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` |
+| Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
+| Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
+| Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
 | Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor | `make mutants` |
-| Clock at the slow corner, full size before layout | 360 MHz | +145.8 ps worst setup slack (ideal clock), +22 ps with the estimated clock tree and wires | `make synth` |
+| Clock at the slow corner, full size before layout | 360 MHz | +43.4 ps worst setup slack (ideal clock), +9 ps with the estimated clock tree and wires | `make synth`, `make pnr` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
-`make pnr` synthesizes the full default build (252,244 cells, 51,321
-registers, 565 voted cells with every copy kept), proves the netlist equal to
+`make pnr` synthesizes the full default build (255,887 cells, 51,915
+registers, 568 voted cells with every copy kept), proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
@@ -147,8 +152,8 @@ agent, the register file and the monitor. Each routed netlist is proved equal to
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. The whole run passed in 458
-s on eight cores.
+the full-size synthesis and its equivalence proof. The whole run passed in 440
+s on six cores of a shared eight-core machine.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
 corners). Cells exclude fill, decap and tap cells, and area includes macros.
@@ -159,14 +164,15 @@ Every unit has every net routed and no router violation.
 | kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
 | kk_ch_ingest | 5135 | 782 | 697.4 | 970.0 | 8.5 | 15.1 |
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
-| kk_readout | 90553 | 12933 | 487.9 | 811.7 | 23.6 | 12.3 |
-| kk_up_framer | 7731 | 1150 | 503.0 | 791.5 | 8.3 | 9.8 |
-| kk_up_encoder | 8201 | 1356 | 1032.9 | 1479.8 | 7.0 | 8.2 |
+| kk_readout | 99146 | 13839 | 290.5 | 713.1 | 85.8 | 17.4 |
+| kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
+| kk_up_framer | 8373 | 1227 | 564.8 | 822.1 | 18.7 | 13.2 |
+| kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
-| kk_sc_agent | 5290 | 802 | 521.4 | 803.5 | 12.5 | 16.3 |
-| kk_regfile | 33586 | 4927 | 804.1 | 1359.9 | 60.9 | 27.3 |
+| kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
+| kk_regfile | 33807 | 4944 | 757.0 | 1341.5 | 61.6 | 23.3 |
 | kk_seu_monitor | 300 | 43 | 952.0 | 1007.9 | 3.6 | 4.3 |
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
