@@ -103,6 +103,20 @@ Weaknesses
        share at 91.43% and 95.52%, so 97% is reachable only from bursts of
        about 103 bytes. The share targets of these two tests are checked on
        the default build only.
+   * - Priority queue behind repeated core resets
+     - The queue depth covers one uplink core reset while messages wait. A
+       second core reset written while the markers of the first are still
+       pending sends 6N more marker bytes ahead of the queue (144 at 24
+       channels, more than the bytes sent between two requests), so a run of
+       back-to-back core resets can fill the queue, and the replies that
+       then find it full are counted in ``SC_LOST``. No test writes core
+       resets back to back.
+   * - Channel-data share in FEC8 at the status floor
+     - With every channel backlogged at 128-byte bursts, the share is 97.57%
+       in FEC8 with status at its default interval (``fec8_efficiency``). At
+       the 64-frame floor of ``STATUS_INTERVAL`` the specification's bound
+       falls to 96.77% in FEC8 (97.03% in the standard code). This was not
+       measured.
    * - Data lost after a damaged record
      - After a double-bit error in a staging ring word, the back end discards
        the packets with a byte in the damaged record and nothing more,
