@@ -55,7 +55,12 @@ Missing features and unfinished checks
        of ``prove_equivalent.py`` needs every register equal, which this bit
        is not for one cycle, and a proof with that bit left out of the
        matching did not finish on the staging unit within 7 minutes, so the
-       row is a known survivor in ``make mutants``.
+       row is a known survivor in ``make mutants``. A second attempt at two
+       channels, two queue entries and a ring of 32 words, with the ring's
+       read data as shared free inputs and the bit's register and its
+       combinational copies left out, was stopped after 600 s of processor
+       time in the first equivalence pass, with 10,229 of 15,860 cells proved
+       and none failed.
    * - Later work of the requirements
      - The on-chip uplink decoder, zero suppression, the configuration
        broadcast and clock-phase monitoring are later work in the
