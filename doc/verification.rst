@@ -996,47 +996,75 @@ In the team simulator the compile is a small part of a run (``ded_short``,
 2,700 cycles, compiles and runs in 3.4 s), so every test there still compiles
 its own design.
 
-Run to the end, the 30 planted faults took 528 s of processor time on one core
-in the team simulator, and the proof of ``m33`` 84 s. Most of it went to the
-six faults of the ingest and buffer unit, about 50 s each, whose testbench
-reports every failing cycle (three million lines for ``m03``). Ended at the
-first error, ``m03`` took 2.6 s instead of 37 s, and all 30 faults with the
-proof 331 s on one core of the loaded machine, with the same outcome (27
-killed, two of them by the watchdog, 2 waived, 1 proved equivalent).
+Run to the end, the 30 planted faults of release 1.0 took 528 s of processor
+time on one core in the team simulator, most of it in the six faults of the
+ingest and buffer unit, whose testbench reports every failing cycle. Each
+fault's run now ends at its first error.
 
-On a clean clone on two cores of the shared machine, with an empty home
-folder and ``make formal`` stopped, ``.ci/run`` took 72 s for lint (93 s of
-processor time), 43 s for the model's tests (26 s), 888 s for ``make test``
-(639 s), 1 s for ``make elab`` and 2811 s for ``make coverage`` (3903 s, with
-lines at 99.6%, branches at 99.8% and 14 of 14 cover points hit). Its mutant
-step had not finished when this was written. On two cores CI must finish
-within 75 minutes, and on eight it aims at half an hour.
+On a clean clone of the final design (38 planted faults, 66 top-level CI
+tests, 30 formal tasks) restricted to two cores with ``taskset -c 0,1``, with
+an empty home folder and every other process of the machine kept off those
+two cores, ``.ci/run`` ran as in the table below. Its coverage step failed
+its last check, because two lines of the coverage exclusions still named the
+lines that the top's frame-period assertion had before the run-time code
+moved it. The exclusions were corrected, the report of that run's merged data
+then passed (lines 99.7%, branches 99.8%, 14 of 14 cover points), and ``make
+mutants``, which the failed run did not reach, was measured alone on the same
+two cores. The lint step was slowed by a coverage run of an earlier,
+abandoned measurement that still held the two cores for its first minutes.
 
-``make formal`` has since been cut to 1101 s of processor time, and it passed
-in 908 s on two cores with two busy loops beside it (see Formal proofs).
+.. list-table::
+   :header-rows: 1
+
+   * - Step, two cores
+     - Clock
+     - Processor time
+   * - ``make formal`` (beside the steps below)
+     - 872 s
+     - 1373 s
+   * - ``make lint``
+     - 548 s
+     - 105 s
+   * - model tests
+     - 165 s
+     - 37 s
+   * - ``make test``
+     - 542 s
+     - 848 s
+   * - ``make elab``
+     - 1 s
+     - 2 s
+   * - ``make coverage``
+     - about 2300 s
+     - 4562 s
+   * - ``make mutants`` (measured alone)
+     - 264 s
+     - 477 s
+   * - whole run, to the end of coverage
+     - 3555 s
+     - 6929 s
+   * - whole run with ``make mutants``
+     - 3819 s (64 minutes)
+     - 7406 s
 
 What was run
 ------------
 
-After the start flag after a damaged record was added, the model's tests,
-``ded_ring``, ``ded_ring_small``, ``ded_ring_burst32`` and
-``ded_ring_burst32_small`` at seeds 1 to 3, and ``ded``, ``ded_small``,
-``ded_ring_core_reset``, ``efficiency``, ``all_channels`` and ``burst32`` at
-seed 1 were run in the team simulator, and all passed. The following were run
-on the design before that change: ``.ci/run`` on a clean
-clone (``make lint`` on the five builds with the upset-site check, the model's
-tests, every unit test and the CI list of top-level tests in the team
-simulator, ``make elab``, ``make coverage``, ``make formal`` and ``make
-mutants``), the full ``seu_campaign`` at seeds 1 to 3, ``make synth`` and
-``make pnr`` with its gate-level test. Not run on this state: ``make
-formal-long``, ``make model`` (the protocols it checks are unchanged), the
-full ``ber`` test (the downlink receiver is unchanged) and a CI run on two
-cores.
-After the formal tasks were cut to their small sizes, ``make lint``, ``make
-test TEST=readout`` in the team simulator and ``make formal`` on two loaded
-cores were run and passed. The package's queue and ring sizes keep their
-values in every shipped build, so the other steps were not run again.
-The compile options, the shared upset build and the end of
-a mutant run at its first error came after the eight-core run. With them,
-``make lint``, the model's tests, ``make test``, ``make elab`` and ``make
-mutants`` were run, and ``make coverage`` on a clean clone.
+On the final design, with the start flag after a damaged record and the
+run-time FEC8 mode:
+
+* ``.ci/run`` on clean clones with an empty home folder, on eight cores and on
+  two (see CI time);
+* ``make test TEST=seu_campaign UPSETS=5000`` at seeds 1 to 3 (5,500 upsets in
+  5,000 events each), every frame, fast command and alarm change as predicted;
+* ``make pnr``: the full-size synthesis with its voted-group check and
+  equivalence proof, every unit laid out alone, each routed netlist proved
+  equal to its RTL, and ``ded_short`` on the netlist. Its full-size
+  synthesis is the one that ``make synth`` runs.
+
+Not run on the final design: ``make formal-long`` (``readout:records`` passed
+alone at the small size, see Formal proofs), ``make model`` (the protocols it
+checks are unchanged), the full ``ber`` test (the downlink receiver is
+unchanged), and the top-level tests at seeds other than 1, except the loss
+checks of ``ded_ring`` and ``ded_ring_burst32``, which were run at seeds 1
+to 3 on the design with the start flag after damage.

@@ -135,7 +135,7 @@ projected total.
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
 | Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor | `make mutants` |
-| Clock at the slow corner, full size before layout | 360 MHz | +43.4 ps worst setup slack (ideal clock), +9 ps with the estimated clock tree and wires | `make synth`, `make pnr` |
+| Clock at the slow corner, full size before layout | 360 MHz | +43.4 ps worst setup slack (ideal clock), +9 ps with the estimated clock tree and wires | `make pnr` (its full-size synthesis, as in `make synth`) |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
