@@ -1001,8 +1001,41 @@ time on one core in the team simulator, most of it in the six faults of the
 ingest and buffer unit, whose testbench reports every failing cycle. Each
 fault's run now ends at its first error.
 
-On a clean clone of the final design (38 planted faults, 66 top-level CI
-tests, 30 formal tasks) restricted to two cores with ``taskset -c 0,1``, with
+On a clean clone of the final design with an empty home folder, ``.ci/run``
+passed on eight cores in 1170 s (19.5 minutes) with 8007 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step, eight cores
+     - Clock
+     - Processor time
+   * - ``make formal`` (56 tasks, beside the steps below)
+     - 449 s
+     - 1731 s
+   * - ``make lint``
+     - 26 s
+     - 90 s
+   * - model tests
+     - 41 s
+     - 43 s
+   * - ``make test``
+     - 236 s
+     - 880 s
+   * - ``make elab``
+     - 1 s
+     - 1 s
+   * - ``make coverage`` (lines 99.7%, branches 99.8%, 14 of 14 cover points)
+     - 730 s
+     - 4768 s
+   * - ``make mutants`` (38 faults)
+     - 134 s
+     - 492 s
+
+The two-core run was made on a clean clone of the design one step earlier,
+without the records cover in ``make formal`` (198 s of processor time) and
+with the 30 planted faults of release 1.0 in its table, restricted to two
+cores with ``taskset -c 0,1``, with
 an empty home folder and every other process of the machine kept off those
 two cores, ``.ci/run`` ran as in the table below. Its coverage step failed
 its last check, because two lines of the coverage exclusions still named the
@@ -1010,8 +1043,10 @@ lines that the top's frame-period assertion had before the run-time code
 moved it. The exclusions were corrected, the report of that run's merged data
 then passed (lines 99.7%, branches 99.8%, 14 of 14 cover points), and ``make
 mutants``, which the failed run did not reach, was measured alone on the same
-two cores. The lint step was slowed by a coverage run of an earlier,
-abandoned measurement that still held the two cores for its first minutes.
+two cores with the final table of 38 faults. The lint step was slowed by a
+coverage run of an earlier, abandoned measurement that still held the two
+cores for its first minutes. The records cover would add about 100 s on two
+cores, where the proofs share the cores with the other steps.
 
 .. list-table::
    :header-rows: 1

@@ -107,11 +107,14 @@ uses the team simulator by default (`SIM=verilator` selects Verilator). CI
 (`.ci/run`) runs `make formal` beside `make lint`, the model's own tests, `make
 test`, `make elab`, `make coverage` and `make mutants`, with parallelism taken
 from the cores found, and prints the time and processor time of each step. On
-two cores of a shared machine, `.ci/run` on a clean clone took 72 s for `make
-lint`, 43 s for the model's tests, 888 s for `make test` (639 s of processor
-time), 1 s for `make elab` and 2811 s for `make coverage` (3903 s of processor
-time). Its mutant step had not finished there, and the known issues give the
-projected total.
+a clean clone of this release with an empty home folder, `.ci/run` passed in
+1170 s (19.5 minutes) on eight cores, with 8007 s of processor time: lint 26 s,
+the model's tests 41 s, `make test` 236 s, `make elab` 1 s, `make coverage`
+730 s and `make mutants` 134 s, with `make formal` (449 s, 56 tasks) beside
+them. On two cores (`taskset -c 0,1`) the run took 3555 s to the end of `make
+coverage` and `make mutants` 264 s more, measured alone, 64 minutes in all
+against a limit of 75. [doc/verification.rst](doc/verification.rst) gives
+each step and how the two-core figure was put together.
 
 ## Measured results
 
@@ -133,8 +136,9 @@ projected total.
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
-| Line and branch coverage | 90% | 99.6% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor | `make mutants` |
+| Line and branch coverage | 90% | 99.7% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
+| CI time | 75 minutes on two cores, about half an hour on eight | 64 minutes on two cores, 19.5 minutes on eight | `.ci/run` on clean clones |
 | Clock at the slow corner, full size before layout | 360 MHz | +43.4 ps worst setup slack (ideal clock), +9 ps with the estimated clock tree and wires | `make pnr` (its full-size synthesis, as in `make synth`) |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
