@@ -369,9 +369,9 @@ Run-time FEC mode
 -----------------
 
 The plan of the run-time FEC mode carried two findings of the review of the
-later work (rows 35 and 36). Its specification was then read by a reviewer
-who had no part in it, who worked concrete cases through the new text and
-recomputed its figures. Rows 37 to 47 are that reviewer's findings.
+later work (rows 35 and 36). Its specification was then reviewed on its own,
+apart from its writing, with concrete cases worked through the new text and
+its figures recomputed. Rows 37 to 47 are the findings of that review.
 
 .. list-table::
    :header-rows: 1
