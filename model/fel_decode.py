@@ -1,17 +1,11 @@
 from collections import Counter
 
-import galois
 import numpy as np
-import reedsolo
 
-from fel_codes import GF_EXP, GF_MUL, GF_POLY, crc8, up_descrambler
+from fel_codes import crc8
 from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CHANNEL_RESET,
-                    MARK_CORE_RESET, MARK_DED, MARK_RING, MAX_BURST, PAYLOAD_BYTES, UP_HEADER)
+                    MARK_CORE_RESET, MARK_DED, MARK_RING, MAX_BURST)
 
-RS_N = 17
-RS_K = 13
-DATA_BITS = 8 * PAYLOAD_BYTES
-SPOILED_BYTES = 8
 MAX_CHANNELS = 32
 MAX_MESSAGE = 16
 
