@@ -121,6 +121,10 @@ rising edge of ``clk_i``.
      - out
      - 1
      - a disagreement or watchdog event since the last alarm clear
+   * - ``up_loop_i``
+     - in
+     - 32
+     - loopback words for the uplink check unit, aligned as on ``up_data_o``
 
 Reset and cycle numbering
 -------------------------
@@ -949,6 +953,227 @@ uncorrectable codewords per code, and code changes with the frame at which
 each took effect and whether it came from an announcement or from the
 fallback.
 
+Uplink check unit
+-----------------
+
+The check unit decodes the uplink as a back end would, for self-test of the
+encoder, the serializer and the link. It is off the data path, so nothing it
+does changes ``up_data_o``, ``up_frame_o`` or any other output. Its results
+are read through its own registers. It takes its words from one of two
+sources:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - ``CHECK_CONTROL`` bit 1
+     - Word taken in cycle t
+     - Frame phase and code
+   * - internal
+     - 0
+     - the value of ``up_data_o`` in cycle t
+     - word 0 in every cycle with ``up_frame_o`` high, code of its payload
+   * - loopback
+     - 1
+     - the value of ``up_loop_i`` in cycle t
+     - found from the headers
+
+``up_loop_i`` is meant for the serializer's parallel loopback: words aligned
+as on ``up_data_o`` but delayed by an unknown number of cycles. The unit's
+datapath (its word buffer, syndromes, solver, error search, correction,
+descrambler and payload checks) is not triplicated, because it never reaches
+the uplink. It is the only unvoted logic of the block. Its control state and
+its counters are voted cells.
+
+Activity
+~~~~~~~~
+
+``CHECK_CONTROL`` (except bit 8), ``CHECK_PATTERN_HI``, ``CHECK_PATTERN_LO``
+and ``CHECK_MASK`` are shadow registers. The active copies load at the first
+frame enable e after the write access (9e > w for an access in cycle w) and
+are used from cycle 9e + 1.
+
+The unit is active in cycle c if the active enable (bit 0) is set in cycles
+c - 1 and c and the active source is the same in both. In every other cycle
+it is held in reset: at the edge that ends that cycle every frame in flight
+is dropped, the finder is unlocked without a lock loss, the stream of checked
+bits is broken and any injection arm is dropped. The counters and the code
+field of ``CHECK_STATUS`` keep their values. An enable or a source change
+loaded at enable e therefore makes cycle 9e + 2 the first active cycle, and a
+disable loaded at enable d makes cycle 9d the last one. No port or register
+of the block is affected by the unit's resets, and the unit ignores its
+source while it is not active.
+
+A frame is taken if the finder is locked at its header (the locking word
+counts as locked, the unlocking header does not, see below) and all nine of
+its words are taken in active cycles. Its results are
+counted in cycle t0 + 54, where t0 is the cycle of its word 0, if the unit is
+active in every cycle from t0 to t0 + 54. This latency of 54 cycles is the
+same for both sources and both codes. The frame is then counted.
+
+Internal source
+~~~~~~~~~~~~~~~
+
+Uplink frame m begins in cycle 9m + 9 (see Timing), so on the internal source
+word 0 of frame m is in cycle 9m + 9, and every frame whose nine words are
+taken is taken. The frame's code is the code of the
+payload it carries, as chosen under Code changes, so the unit follows every
+code change exactly. The finder is locked at phase 0 from the cycle after the
+first word 0 taken, until the unit is held in reset.
+
+Error injection applies to the internal source only. A frame whose word 0 is
+in cycle t0 is injected if the active ``CHECK_CONTROL`` bit 2 is set in cycle
+t0, or if it is the armed frame. Word w of an injected frame is taken XOR the
+pattern (``CHECK_PATTERN_HI`` in bits 31:16 and ``CHECK_PATTERN_LO`` in bits
+15:0) if bit w of ``CHECK_MASK`` is set, with the active values of cycle t0.
+A write of ``CHECK_CONTROL`` with bit 8 set, whose access is in cycle w, arms
+the frame whose word 0 is in cycle 9(e + 1), where e is the first frame enable
+after w. If that frame is not taken, the arm is dropped and nothing is
+injected. A write that sets bit 0 and bit 8 together therefore injects into the
+first frame taken. The pattern acts after ``up_data_o`` is sampled, so the
+uplink never sees it.
+
+Frame finder
+~~~~~~~~~~~~
+
+On the loopback source the finder hunts for the headers. The phase of a word
+taken in cycle t is t mod 9. While unlocked, the finder keeps for each phase
+the number of consecutive taken words of that phase whose bits 31:16 are
+exactly ``0xF628`` or ``0xF990``. A word that is neither sets the count of its
+phase to zero. The word that brings a count to four locks the finder at its
+phase. That word is word 0 of the first taken frame, and every count is set to
+zero. If the finder is hunting in an active cycle t1 and the words of cycles
+t1, t1 + 9, t1 + 18 and t1 + 27 are exact headers, it is locked in cycle
+t1 + 28, at that phase or another, whatever the other words hold and provided
+the unit stays active. On a clean stream whose first word is taken in cycle s
+it is therefore locked in cycle s + 36 at the latest.
+
+While locked at phase p, the word of every cycle t with t mod 9 = p is the
+header of a frame, and the eight words after it are its words 1 to 8. Each
+header is classed as standard (exactly ``0xF628``), FEC8 (exactly
+``0xF990``), near (not exact, but at most three bits differ from one of the
+two headers) or neither. The two headers differ in eight bits, so no header is
+near both. A header that is neither adds one to a miss count, and any other
+header sets the count to zero. The header that brings the count to four
+unlocks the finder. Its frame is not taken, ``CHECK_LOCK_LOSS`` advances in
+the cycle of that header, and the hunt starts in the next cycle with every
+count at zero. The three frames with the earlier misses are taken. A word
+dropped or repeated by the source moves the phase, so the finder unlocks
+after four frames and locks again at the new phase within the bound above.
+
+``CHECK_STATUS`` bit 0 is high from the cycle after a locking word up to and
+including the cycle of the unlocking header or the next cycle held in reset,
+and bits 7:4 hold the phase while bit 0 is high and zero otherwise. The header
+classes and the finder's state are voted, so an upset of the unit's word
+register never moves the lock.
+
+Code of a frame on the loopback source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit sees no code announcement on the loopback source, so it takes the
+code from the headers with a persistence rule that looks two frames ahead.
+The first frame after a lock takes the code of its own header. Every later
+frame k takes the code of frame k - 1, unless both of the following hold, in
+which case it takes the other code X:
+
+1. the header of frame k is not exactly the header of the code of frame k - 1;
+2. at least two of the headers of frames k, k + 1 and k + 2 are exactly the
+   header of X.
+
+Headers of frames k + 1 and k + 2 that the finder does not examine while
+locked count as not exact. One damaged header therefore never changes the
+code, and a change is followed from its first frame even when one of the first
+three headers in the new code is damaged. Two cases cost more than a count.
+A damaged header on the last frame before a change makes that frame decoded in
+the new code, as the back end's fallback rule does (see Receiver rules). A
+burst that turns the first header of the new code exactly into the old header
+makes that frame decoded in the old code.
+
+Decoding
+~~~~~~~~
+
+Each codeword of a taken frame is decoded in the frame's code with bounded
+distance t = 2 in the standard code and t = 4 in FEC8. A codeword within t
+symbols of the received word is corrected to it. Any other received word is
+uncorrectable and is passed on as received. The outcome of every frame is
+therefore fixed by its received bytes and its code alone.
+
+The payload of a taken frame is its D data bytes (26 or 18), byte i being
+symbol i / 2 of codeword A for even i and of codeword B for odd i, after
+correction. The payloads of taken frames form a bit stream, MSB of byte 0
+first. Two taken frames are consecutive in the stream if the word 0 of the
+second is nine cycles after that of the first. Any other frame boundary is a
+gap.
+
+The unit descrambles the stream with its own self-synchronizing descrambler
+(x^58 + x^39 + 1), each output bit being the stream bit XOR the stream bits 39
+and 58 positions earlier. An output bit is valid if the 58 bits before it lie
+in the stream since the last gap. Invalid bits are neither compared nor
+checked.
+
+Payload checks
+~~~~~~~~~~~~~~
+
+On the internal source every valid descrambled bit of a taken frame is
+compared with the same bit of the payload that the frame builder built for the
+frame (payload n for uplink frame n + 1). Each bit that differs adds one to
+``CHECK_COMPARE``. This checks the scrambler, the encoders and the gearbox end
+to end in every payload mode.
+
+A frame is PRBS-checked if the active ``CHECK_CONTROL`` bit 3 is set in the
+cycle of its word 0. A valid descrambled bit is checked if it and the 31 bits
+before it are valid and lie in consecutive PRBS-checked frames with no gap.
+A checked bit is in error if it differs from the XOR of the descrambled bits 28
+and 31 positions earlier, as in the PRBS-31 payload mode, and each error adds
+one to ``CHECK_PRBS``. The check applies on either source.
+
+Counters and status
+~~~~~~~~~~~~~~~~~~~
+
+In cycle t0 + 54 a counted frame adds to the counters as follows. Every
+counter is 16 bits, saturates at ``0xFFFF`` (an addition that would pass it
+leaves ``0xFFFF``) and clears on any write. A clear and an addition in one
+cycle leave zero. ``rst_ni`` clears the counters and nothing else does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Added per counted frame
+   * - ``CHECK_FRAMES``
+     - one
+   * - ``CHECK_HEADER``
+     - one if its header is not exactly the header of its code
+   * - ``CHECK_CORRECTED``
+     - its codewords corrected with one or more symbols changed (0 to 2)
+   * - ``CHECK_SYMBOLS``
+     - the symbols changed in its corrected codewords (0 to 8)
+   * - ``CHECK_UNCORRECTABLE``
+     - its uncorrectable codewords (0 to 2)
+   * - ``CHECK_COMPARE``
+     - its valid payload bits that differ from the frame builder's, internal
+       source only (0 to 208)
+   * - ``CHECK_PRBS``
+     - its checked bits in error (0 to 208)
+   * - ``CHECK_LOCK_LOSS``
+     - nothing, because it advances by one in the cycle of each unlocking
+       header
+
+``CHECK_STATUS`` bit 1 takes the code of each counted frame in cycle t0 + 54,
+so it shows the code of the last counted frame from cycle t0 + 55. Bit 2 is
+high in every active cycle.
+
+Upsets in the check unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The voted cells of the unit belong to unit 12 for ``SEU_*`` counting
+(``SEU_CHECK``). An upset of one copy is masked and counted like any other.
+An upset of an unvoted datapath flop can change the counts of at most two
+consecutive counted frames: every such flop holds bytes or results of one
+frame, except the descrambler and PRBS history, which reaches 89 bits into the
+next frame. It never changes the uplink, the counting of frames, the lock
+state or any other unit.
+
 Priority messages
 -----------------
 
@@ -1324,6 +1549,37 @@ Global registers
      - counter
      - 0
      - disagreement cycles of unit u
+   * - ``0x0030``
+     - ``CHECK_CONTROL``
+     - shadow, W1
+     - 0
+     - 0 check enable, 1 source (0 internal, 1 loopback), 2 inject every
+       frame, 3 PRBS check, 8 inject once (W1)
+   * - ``0x0031``
+     - ``CHECK_PATTERN_HI``
+     - shadow
+     - 0
+     - injection pattern bits 31:16
+   * - ``0x0032``
+     - ``CHECK_PATTERN_LO``
+     - shadow
+     - 0
+     - injection pattern bits 15:0
+   * - ``0x0033``
+     - ``CHECK_MASK``
+     - shadow
+     - 0
+     - 8:0 words of the frame that are injected
+   * - ``0x0034``
+     - ``CHECK_STATUS``
+     - RO
+     - 0
+     - 0 locked, 1 code of the last counted frame, 2 active, 7:4 phase
+   * - ``0x0038`` + j
+     - check counters
+     - counter
+     - 0
+     - see below and under Uplink check unit
 
 .. list-table::
    :header-rows: 1
@@ -1365,9 +1621,40 @@ Global registers
      - ``ALIGN_RESYNC0`` to ``2``
      - cycles in which aligner core k disagreed with the vote
 
+.. list-table::
+   :header-rows: 1
+
+   * - Offset j
+     - Counter
+     - Counts
+   * - 0
+     - ``CHECK_FRAMES``
+     - counted frames
+   * - 1
+     - ``CHECK_HEADER``
+     - counted frames whose header is not exactly that of their code
+   * - 2
+     - ``CHECK_CORRECTED``
+     - codewords corrected
+   * - 3
+     - ``CHECK_SYMBOLS``
+     - symbols corrected
+   * - 4
+     - ``CHECK_UNCORRECTABLE``
+     - uncorrectable codewords
+   * - 5
+     - ``CHECK_COMPARE``
+     - payload bits that differ from the frame builder's
+   * - 6
+     - ``CHECK_PRBS``
+     - PRBS-31 errors in checked payload bits
+   * - 7
+     - ``CHECK_LOCK_LOSS``
+     - unlocks of the frame finder
+
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
-9 slow control, 10 register file, 11 monitor and reset tree. The frame
+9 slow control, 10 register file, 11 monitor and reset tree, 12 check unit. The frame
 timer's cells count as the frame builder's.
 
 Upset monitor
@@ -1761,6 +2048,14 @@ Concurrent requests
      - the core reset acts first and the channel reset is then complete
    * - channel clear or core reset and the channel's flags
      - the pending flag clears and the overflow flag stays
+   * - check enable and inject once in one write
+     - the first frame taken is injected
+   * - check counter addition and clear in one cycle
+     - the counter is zero
+   * - uplink core reset, priority reset or channel reset while the check unit
+       is active
+     - the unit goes on decoding the words it takes, because no soft reset
+       reaches it
 
 Internal interfaces
 -------------------
@@ -1902,3 +2197,26 @@ disagreement of the three synchronized resets separately.
      - register file
      - ``kk_hw2reg_t``, ``kk_ch_hw2reg_t``
      - status values and one-cycle event pulses for the counters
+   * - register file
+     - check unit
+     - ``kk_chk_reg2hw_t``
+     - active copies from cycle 9e + 1; ``inject_once`` and
+       ``counter_clear`` for one cycle, in the cycle of the write access
+   * - check unit
+     - register file
+     - ``kk_chk_hw2reg_t``
+     - its counters and the fields of ``CHECK_STATUS``, read directly
+   * - encoder
+     - check unit
+     - ``up_data_o``, ``up_frame_o``
+     - the output register, in the cycle in which the port shows it
+   * - frame builder
+     - check unit
+     - ``kk_payload_t``, valid, ``kk_up_code_e``
+     - the encoder's input, payload n and its code in cycle 9n + 9
+   * - check unit
+     - its decoder core
+     - word valid, index, word; solve, code; ``kk_chk_dec_t``
+     - word w of a frame in cycle c + w, where c = t0 + 1; the frame's code in
+       cycle c + 19, or no solve if the frame is not taken; the result in
+       cycle c + 42, one cycle

@@ -187,6 +187,71 @@ package kk_pkg;
     kk_frame_num_t switch_frame;
   } kk_code_state_t;
 
+  // uplink check unit
+  localparam int unsigned KK_CHK_SYMBOLS = 17;
+  localparam int unsigned KK_CHK_CODEWORDS = 2;
+  localparam int unsigned KK_CHK_T_STANDARD = 2;
+  localparam int unsigned KK_CHK_T_FEC8 = 4;
+  localparam int unsigned KK_CHK_SOLVE_DELAY = 19;
+  localparam int unsigned KK_CHK_DEC_LATENCY = 42;
+  localparam int unsigned KK_CHK_LATENCY = 54;
+  localparam int unsigned KK_CHK_LOCK_HEADERS = 4;
+  localparam int unsigned KK_CHK_UNLOCK_HEADERS = 4;
+  localparam int unsigned KK_CHK_NEAR_BITS = 3;
+  localparam int unsigned KK_CHK_COUNTERS = 8;
+
+  typedef logic [KK_CHK_SYMBOLS-1:0][7:0] kk_chk_codeword_t;
+
+  // decoder core result, one frame
+  typedef struct packed {
+    logic                                      valid;
+    kk_up_code_e                               code;
+    logic [KK_CHK_CODEWORDS-1:0]               uncorrectable;
+    logic [KK_CHK_CODEWORDS-1:0][2:0]          corrected;
+    logic [KK_CHK_CODEWORDS-1:0][KK_CHK_SYMBOLS-1:0][7:0] codeword;
+  } kk_chk_dec_t;
+
+  // header class of one frame
+  typedef enum logic [1:0] {
+    KK_HDR_NEITHER  = 2'd0,
+    KK_HDR_NEAR     = 2'd1,
+    KK_HDR_STANDARD = 2'd2,
+    KK_HDR_FEC8     = 2'd3
+  } kk_hdr_class_e;
+
+  // check counters, offsets from KK_ADDR_CHECK_COUNTER_BASE
+  typedef enum logic [2:0] {
+    KK_CHK_CNT_FRAMES        = 3'd0,
+    KK_CHK_CNT_HEADER        = 3'd1,
+    KK_CHK_CNT_CORRECTED     = 3'd2,
+    KK_CHK_CNT_SYMBOLS       = 3'd3,
+    KK_CHK_CNT_UNCORRECTABLE = 3'd4,
+    KK_CHK_CNT_COMPARE       = 3'd5,
+    KK_CHK_CNT_PRBS          = 3'd6,
+    KK_CHK_CNT_LOCK_LOSS     = 3'd7
+  } kk_chk_counter_e;
+
+  // register file to check unit, active copies and pulses
+  typedef struct packed {
+    logic                        enable;
+    logic                        source;
+    logic                        inject_every;
+    logic                        prbs_check;
+    logic [31:0]                 pattern;
+    logic [KK_UP_WORDS-1:0]      mask;
+    logic                        inject_once;
+    logic [KK_CHK_COUNTERS-1:0]  counter_clear;
+  } kk_chk_reg2hw_t;
+
+  // check unit to register file
+  typedef struct packed {
+    logic                                    locked;
+    kk_up_code_e                             code;
+    logic                                    active;
+    logic [3:0]                              phase;
+    logic [KK_CHK_COUNTERS-1:0][KK_CNT_W-1:0] counter;
+  } kk_chk_hw2reg_t;
+
   // slow control words
   localparam logic [3:0] KK_SC_START_TAG = 4'hA;
   localparam logic [3:0] KK_SC_CMD_WRITE = 4'h1;
@@ -244,6 +309,12 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_UP_SWITCH = 16'h000C;
   localparam logic [15:0] KK_ADDR_COUNTER_BASE = 16'h0010;
   localparam logic [15:0] KK_ADDR_SEU_BASE = 16'h0020;
+  localparam logic [15:0] KK_ADDR_CHECK_CONTROL = 16'h0030;
+  localparam logic [15:0] KK_ADDR_CHECK_PATTERN_HI = 16'h0031;
+  localparam logic [15:0] KK_ADDR_CHECK_PATTERN_LO = 16'h0032;
+  localparam logic [15:0] KK_ADDR_CHECK_MASK = 16'h0033;
+  localparam logic [15:0] KK_ADDR_CHECK_STATUS = 16'h0034;
+  localparam logic [15:0] KK_ADDR_CHECK_COUNTER_BASE = 16'h0038;
   localparam logic [15:0] KK_ADDR_CHANNEL_BASE = 16'h0100;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
@@ -256,6 +327,13 @@ package kk_pkg;
   localparam int unsigned KK_CTRL_CORE_RESET = 0;
   localparam int unsigned KK_CTRL_PRIO_RESET = 1;
   localparam int unsigned KK_CTRL_ALARM_CLEAR = 2;
+
+  // check control register bits
+  localparam int unsigned KK_CHK_CTRL_ENABLE = 0;
+  localparam int unsigned KK_CHK_CTRL_SOURCE = 1;
+  localparam int unsigned KK_CHK_CTRL_INJECT_EVERY = 2;
+  localparam int unsigned KK_CHK_CTRL_PRBS_CHECK = 3;
+  localparam int unsigned KK_CHK_CTRL_INJECT_ONCE = 8;
 
   // global counters, offsets from KK_ADDR_COUNTER_BASE
   typedef enum logic [3:0] {
@@ -288,9 +366,10 @@ package kk_pkg;
     KK_UNIT_FC      = 4'd8,
     KK_UNIT_SC      = 4'd9,
     KK_UNIT_REGFILE = 4'd10,
-    KK_UNIT_MONITOR = 4'd11
+    KK_UNIT_MONITOR = 4'd11,
+    KK_UNIT_CHECK   = 4'd12
   } kk_unit_e;
-  localparam int unsigned KK_NUM_UNITS = 12;
+  localparam int unsigned KK_NUM_UNITS = 13;
 
   // per-channel register offsets
   localparam logic [3:0] KK_CH_CONTROL = 4'd0;
