@@ -478,3 +478,82 @@ its figures recomputed. Rows 37 to 47 are the findings of that review.
      - low
      - They count in the frame builder's counter.
      - top-level ``fec8_seu``
+
+Uplink check unit
+-----------------
+
+The plan of the check unit carried row 11 of the review of the later work,
+which is why the unit takes the code from the encoder on the internal source
+and from headers with a persistence rule on the loopback source. Its
+specification was then reviewed on its own, by a reader who had not written
+it and who worked concrete cases through the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 48
+     - A write that set the enable and inject once together armed a frame,
+       but the unit's own hold in reset before its first active cycle dropped
+       the arm, so nothing was injected, while another sentence said the first
+       frame was injected.
+     - medium
+     - The arm is a voted cell that survives the hold in reset and is cleared
+       only by ``rst_ni`` or its frame. The concurrent-request row names the
+       internal source.
+     - top-level ``check_enable``; ``make test TEST=up_check``
+   * - 49
+     - The finder's cycle numbers made it act on a loopback word in the cycle
+       it was sampled, without saying so. A design that registered the word
+       first was one cycle late everywhere, and an upset of that unvoted
+       register could delay the lock and change the frame count.
+     - medium
+     - Header classes are formed from the source word in its sampling cycle,
+       within the input delay of the constraints, and held in voted cells.
+     - ``make test TEST=up_check``; ``make formal`` (lock bound)
+   * - 50
+     - The text gave two cases where a damaged header costs more than a count.
+       A burst that turns the header two frames before a change into the new
+       header is a third, decoding two frames in the new code.
+     - low
+     - The third case is stated. Moving the rule only moves the cost.
+     - ``make test TEST=up_check``; model tests
+   * - 51
+     - The finder was said to unlock after four frames on a slip, but a data
+       word near a header restarts the miss count in about 2% of frames.
+     - low
+     - The text says four frames or more and gives the reason.
+     - top-level ``check_loop``
+   * - 52
+     - The cycle from which a read sees a counter addition was given for the
+       status code only.
+     - low
+     - An addition or clear in cycle t is seen by reads from cycle t + 1.
+     - ``make test TEST=control``; top-level ``check_enable``
+   * - 53
+     - "Clears on any write" could be read as every check counter clearing on
+       a write to one of them, and contradicted "only the reset clears".
+     - low
+     - Only ``rst_ni`` and a write to the counter itself clear it, with one
+       clear bit per counter at the interface.
+     - ``make test TEST=control``
+   * - 54
+     - The reset of the unvoted datapath was not given. On one synchronizer
+       copy an upset of that synchronizer would clear every frame in flight.
+     - low
+     - The datapath takes the majority of the three synchronized resets, as
+       the SEC-DED holding registers do.
+     - ``make lint`` (the unit's reset nets); review of the RTL
+   * - 55
+     - The PRBS check relied on a recurrence that the payload mode did not
+       state, and a Galois generator of the same polynomial gives another
+       sequence.
+     - low
+     - Payload modes states that every bit is the XOR of the bits 28 and 31
+       before it, after 31 ones.
+     - top-level ``check_internal`` in PRBS mode

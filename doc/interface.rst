@@ -133,7 +133,8 @@ Reset and cycle numbering
 two-flop synchronizers, one for each copy of every voted register. A single
 upset in one synchronizer therefore resets one copy only, which the vote masks
 and the next edge repairs. The few flops outside voted cells (SEC-DED holding
-registers) take the bitwise majority of the three synchronized resets.
+registers and the datapath of the uplink check unit) take the bitwise majority
+of the three synchronized resets.
 
 Cycle 0 begins at the second rising edge of ``clk_i`` after ``rst_ni`` rises,
 when the synchronized reset has been released. Inputs are first sampled at the
@@ -716,9 +717,9 @@ Payload modes
 and never while a code change is pending (see Code changes).
 In record mode the payload is the record stream. In PRBS mode every payload
 bit (208 a frame in the standard code, 144 in FEC8) comes from a PRBS-31
-generator (x^31 + x^28 + 1), MSB of byte 0 first, whose state is set to all
-ones on entering the mode and runs on from frame to frame and across a code
-change. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
+generator (x^31 + x^28 + 1), MSB of byte 0 first: every bit is the XOR of the
+bits 28 and 31 before it, with 31 ones before the first bit on entering the
+mode. The generator runs on from frame to frame and across a code change. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
 last good downlink frame (user bits first) and the remaining bytes (6 to 25, or
 6 to 17 in FEC8) are zero. Outside record mode the record stream pauses, with
 no record chosen or emitted, and resumes where it stopped.
@@ -982,8 +983,10 @@ sources:
 as on ``up_data_o`` but delayed by an unknown number of cycles. The unit's
 datapath (its word buffer, syndromes, solver, error search, correction,
 descrambler and payload checks) is not triplicated, because it never reaches
-the uplink. It is the only unvoted logic of the block. Its control state and
-its counters are voted cells.
+the uplink. It is the only logic of the block that is neither voted nor held
+as SEC-DED words, and its flops take the majority of the three synchronized
+resets, like the SEC-DED holding registers. Its control state and its
+counters are voted cells.
 
 Activity
 ~~~~~~~~
@@ -996,9 +999,9 @@ are used from cycle 9e + 1.
 The unit is active in cycle c if the active enable (bit 0) is set in cycles
 c - 1 and c and the active source is the same in both. In every other cycle
 it is held in reset: at the edge that ends that cycle every frame in flight
-is dropped, the finder is unlocked without a lock loss, the stream of checked
-bits is broken and any injection arm is dropped. The counters and the code
-field of ``CHECK_STATUS`` keep their values. An enable or a source change
+is dropped, the finder is unlocked without a lock loss and the stream of
+checked bits is broken. The counters, the code field of ``CHECK_STATUS`` and
+an injection arm (see Internal source) keep their values. An enable or a source change
 loaded at enable e therefore makes cycle 9e + 2 the first active cycle, and a
 disable loaded at enable d makes cycle 9d the last one. No port or register
 of the block is affected by the unit's resets, and the unit ignores its
@@ -1028,9 +1031,12 @@ pattern (``CHECK_PATTERN_HI`` in bits 31:16 and ``CHECK_PATTERN_LO`` in bits
 15:0) if bit w of ``CHECK_MASK`` is set, with the active values of cycle t0.
 A write of ``CHECK_CONTROL`` with bit 8 set, whose access is in cycle w, arms
 the frame whose word 0 is in cycle 9(e + 1), where e is the first frame enable
-after w. If that frame is not taken, the arm is dropped and nothing is
-injected. A write that sets bit 0 and bit 8 together therefore injects into the
-first frame taken. The pattern acts after ``up_data_o`` is sampled, so the
+after w. The arm is held in a voted cell until that cycle, also while the unit
+is held in reset, and only ``rst_ni`` clears it earlier. If that frame is not
+taken on the internal source, nothing is injected. A write that sets bit 0 and
+bit 8 together on the internal source therefore injects into the first frame
+taken. A second arming write before the armed cycle moves the arm to the
+frame of its own enable, and two writes before one enable arm one frame. The pattern acts after ``up_data_o`` is sampled, so the
 uplink never sees it.
 
 Frame finder
@@ -1059,13 +1065,17 @@ unlocks the finder. Its frame is not taken, ``CHECK_LOCK_LOSS`` advances in
 the cycle of that header, and the hunt starts in the next cycle with every
 count at zero. The three frames with the earlier misses are taken. A word
 dropped or repeated by the source moves the phase, so the finder unlocks
-after four frames and locks again at the new phase within the bound above.
+after four frames or more and locks again at the new phase within the bound
+above. It takes more than four when a word at the old phase happens to be
+near a header, which restarts the miss count (about 2% of data words).
 
 ``CHECK_STATUS`` bit 0 is high from the cycle after a locking word up to and
 including the cycle of the unlocking header or the next cycle held in reset,
 and bits 7:4 hold the phase while bit 0 is high and zero otherwise. The header
-classes and the finder's state are voted, so an upset of the unit's word
-register never moves the lock.
+classes are formed from the source word in the cycle in which it is taken
+(from ``up_loop_i`` within the input delay that the constraints give every
+input) and, with the finder's state, held in voted cells, so an upset of the
+unit's unvoted word register never moves the lock or the code.
 
 Code of a frame on the loopback source
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1083,11 +1093,18 @@ which case it takes the other code X:
 Headers of frames k + 1 and k + 2 that the finder does not examine while
 locked count as not exact. One damaged header therefore never changes the
 code, and a change is followed from its first frame even when one of the first
-three headers in the new code is damaged. Two cases cost more than a count.
-A damaged header on the last frame before a change makes that frame decoded in
-the new code, as the back end's fallback rule does (see Receiver rules). A
-burst that turns the first header of the new code exactly into the old header
-makes that frame decoded in the old code.
+three headers in the new code is damaged. Three cases cost more than a count:
+
+- A damaged header on the last frame before a change makes that frame decoded
+  in the new code, as the back end's fallback rule does (see Receiver rules).
+- A burst that turns the header two frames before a change exactly into the
+  new header makes both frames before the change decoded in the new code. The
+  back end's fallback decodes both correctly.
+- A burst that turns the first header of the new code exactly into the old
+  header makes that frame decoded in the old code.
+
+A burst must flip the eight bits in which the headers differ, within bits 11
+to 3, for either exact case.
 
 Decoding
 ~~~~~~~~
@@ -1131,9 +1148,11 @@ Counters and status
 ~~~~~~~~~~~~~~~~~~~
 
 In cycle t0 + 54 a counted frame adds to the counters as follows. Every
-counter is 16 bits, saturates at ``0xFFFF`` (an addition that would pass it
-leaves ``0xFFFF``) and clears on any write. A clear and an addition in one
-cycle leave zero. ``rst_ni`` clears the counters and nothing else does.
+counter is 16 bits and saturates at ``0xFFFF`` (an addition that would pass it
+leaves ``0xFFFF``). Only ``rst_ni`` and a write to the counter itself clear
+it. A clear and an addition in one cycle leave zero. An addition or a clear
+in cycle t is seen by a read whose access is in cycle t + 1 or later, and a
+read whose access is in cycle t returns the value before it.
 
 .. list-table::
    :header-rows: 1
@@ -2048,7 +2067,7 @@ Concurrent requests
      - the core reset acts first and the channel reset is then complete
    * - channel clear or core reset and the channel's flags
      - the pending flag clears and the overflow flag stays
-   * - check enable and inject once in one write
+   * - check enable and inject once in one write, internal source
      - the first frame taken is injected
    * - check counter addition and clear in one cycle
      - the counter is zero
@@ -2200,8 +2219,9 @@ disagreement of the three synchronized resets separately.
    * - register file
      - check unit
      - ``kk_chk_reg2hw_t``
-     - active copies from cycle 9e + 1; ``inject_once`` and
-       ``counter_clear`` for one cycle, in the cycle of the write access
+     - active copies from cycle 9e + 1; ``inject_once`` and one
+       ``counter_clear`` bit per counter, for one cycle, in the cycle of the
+       write access
    * - check unit
      - register file
      - ``kk_chk_hw2reg_t``
