@@ -999,8 +999,8 @@ are used from cycle 9e + 1.
 The unit is active in cycle c if the active enable (bit 0) is set in cycles
 c - 1 and c and the active source is the same in both. In every other cycle
 it is held in reset: at the edge that ends that cycle every frame in flight
-is dropped, the finder is unlocked without a lock loss and the stream of
-checked bits is broken. The counters, the code field of ``CHECK_STATUS`` and
+is dropped, the finder is unlocked without a lock loss and with every count
+at zero, and the stream of checked bits is broken. The counters, the code field of ``CHECK_STATUS`` and
 an injection arm (see Internal source) keep their values. An enable or a source change
 loaded at enable e therefore makes cycle 9e + 2 the first active cycle, and a
 disable loaded at enable d makes cycle 9d the last one. No port or register
@@ -1035,8 +1035,9 @@ after w. The arm is held in a voted cell until that cycle, also while the unit
 is held in reset, and only ``rst_ni`` clears it earlier. If that frame is not
 taken on the internal source, nothing is injected. A write that sets bit 0 and
 bit 8 together on the internal source therefore injects into the first frame
-taken. A second arming write before the armed cycle moves the arm to the
-frame of its own enable, and two writes before one enable arm one frame. The pattern acts after ``up_data_o`` is sampled, so the
+taken. Every arming write arms the frame of its own enable, so writes before
+two different enables arm two frames, and two writes before one enable arm
+one frame. The pattern acts after ``up_data_o`` is sampled, so the
 uplink never sees it.
 
 Frame finder
