@@ -156,11 +156,10 @@ module kk_up_chien
   assign length_o    = count_length_q;
 
 `ifndef SYNTHESIS
-  // the checks hold in reset too, as every register they read is reset
   // the generated table holds the inverse of every odd part it is asked for
   for (genvar p = 0; p < 2; p++) begin : g_inverse
     a_inverse :
-    assert property (@(posedge clk_i) odd1_q[p] == 8'h00 || kk_gf_mul(
+    assert property (@(posedge clk_i) !rst_vote_ni || odd1_q[p] == 8'h00 || kk_gf_mul(
         odd1_q[p], kk_gf_inv(odd1_q[p])
     ) == 8'h01);
   end

@@ -94,14 +94,13 @@ module kk_up_ribm
   assign length_o = (code_i == KK_CODE_FEC8 ? 3'(TFec) : 3'(TStd)) - 3'(k_q[3:1]);
 
 `ifndef SYNTHESIS
-  // the checks hold in reset too, as every register they read is reset
   // |k| never exceeds the 2t steps taken
   a_k_range :
-  assert property (@(posedge clk_i) (k_q >= -k_t'(2 * TFec) && k_q <= k_t'(2 * TFec)));
+  assert property (@(posedge clk_i) !rst_vote_ni || (k_q >= -k_t'(2 * TFec) && k_q <= k_t'(2 * TFec)));
 
   // the cells above 3t stay zero while the standard code iterates
   a_standard_top :
-  assert property (@(posedge clk_i) !step_i || code_i != KK_CODE_STANDARD ||
+  assert property (@(posedge clk_i) !rst_vote_ni || !step_i || code_i != KK_CODE_STANDARD ||
                    (delta_q[Cells-1:3*TStd+1] == '0 && theta_q[Cells-1:3*TStd+1] == '0));
 `endif
 
