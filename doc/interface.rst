@@ -1046,8 +1046,8 @@ Frame finder
 On the loopback source the finder hunts for the headers. The phase of a word
 taken in cycle t is t mod 9. While unlocked, the finder keeps for each phase
 the number of consecutive taken words of that phase whose bits 31:16 are
-exactly ``0xF628`` or ``0xF990``. A word that is neither sets the count of its
-phase to zero. The word that brings a count to four locks the finder at its
+exactly ``0xF628`` or ``0xF990``. A word that is not exactly one of the two
+sets the count of its phase to zero. The word that brings a count to four locks the finder at its
 phase. That word is word 0 of the first taken frame, and every count is set to
 zero. If the finder is hunting in an active cycle t1 and the words of cycles
 t1, t1 + 9, t1 + 18 and t1 + 27 are exact headers, it is locked in cycle
@@ -1180,8 +1180,8 @@ read whose access is in cycle t returns the value before it.
        header
 
 ``CHECK_STATUS`` bit 1 takes the code of each counted frame in cycle t0 + 54,
-so it shows the code of the last counted frame from cycle t0 + 55. Bit 2 is
-high in every active cycle.
+so it shows the code of the last counted frame from cycle t0 + 55. Bit 2,
+read in cycle t, is high if the unit is active in cycle t.
 
 Upsets in the check unit
 ~~~~~~~~~~~~~~~~~~~~~~~~

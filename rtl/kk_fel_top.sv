@@ -15,7 +15,8 @@ module kk_fel_top
     output logic   [KK_DL_USER_W-1:0]      dl_user_o,
     output logic                           dl_user_valid_o,
     output logic                           dl_locked_o,
-    output logic                           seu_alarm_o
+    output logic                           seu_alarm_o,
+    input  logic   [KK_UP_WORD_W-1:0]      up_loop_i
 );
 
   localparam int unsigned Channels = CFG.channels;
@@ -53,6 +54,8 @@ module kk_fel_top
   kk_hw2reg_t                       hw2reg;
   kk_ch_hw2reg_t     [Channels-1:0] ch_hw2reg;
   kk_ch_hw2reg_t     [Channels-1:0] sched_ch_hw2reg;
+  kk_chk_reg2hw_t                   chk_reg2hw;
+  kk_chk_hw2reg_t                   chk_hw2reg;
 
   // channel ingest
   kk_ingest_status_t [Channels-1:0] ingest_status;
@@ -247,6 +250,25 @@ module kk_fel_top
       .mismatch_o     (encoder_mismatch)
   );
 
+  // uplink check unit
+  logic check_mismatch;
+
+  kk_up_check u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .rst_vote_ni    (rst_vote_n),
+      .frame_en_i     (frame_en),
+      .reg_i          (chk_reg2hw),
+      .reg_o          (chk_hw2reg),
+      .up_data_i      (up_data_o),
+      .up_frame_i     (up_frame_o),
+      .payload_i      (payload),
+      .payload_valid_i(payload_valid),
+      .payload_code_i (payload_code),
+      .up_loop_i      (up_loop_i),
+      .mismatch_o     (check_mismatch)
+  );
+
   // downlink aligner and decoder
   kk_dl_frame_t                       dl_frame;
   logic                               verdict_valid;
@@ -348,16 +370,18 @@ module kk_fel_top
       .REQ_T(kk_reg_req_t),
       .RSP_T(kk_reg_rsp_t)
   ) u_regs (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .frame_en_i (frame_en),
-      .reg_req_i  (reg_req),
-      .reg_rsp_o  (reg_rsp),
-      .reg2hw_o   (reg2hw),
-      .ch_reg2hw_o(ch_reg2hw),
-      .hw2reg_i   (hw2reg),
-      .ch_hw2reg_i(ch_hw2reg),
-      .mismatch_o (regfile_mismatch)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .frame_en_i  (frame_en),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .reg2hw_o    (reg2hw),
+      .ch_reg2hw_o (ch_reg2hw),
+      .chk_reg2hw_o(chk_reg2hw),
+      .hw2reg_i    (hw2reg),
+      .ch_hw2reg_i (ch_hw2reg),
+      .chk_hw2reg_i(chk_hw2reg),
+      .mismatch_o  (regfile_mismatch)
   );
 
   // upset monitor
@@ -380,6 +404,7 @@ module kk_fel_top
     unit_mismatch[KK_UNIT_SC] = sc_mismatch;
     unit_mismatch[KK_UNIT_REGFILE] = regfile_mismatch;
     unit_mismatch[KK_UNIT_MONITOR] = monitor_mismatch;
+    unit_mismatch[KK_UNIT_CHECK] = check_mismatch;
   end
 
   kk_seu_monitor #(

@@ -5,23 +5,25 @@ module kk_regfile
     parameter type     REQ_T = kk_pkg::kk_reg_req_t,
     parameter type     RSP_T = kk_pkg::kk_reg_rsp_t
 ) (
-    input  logic                             clk_i,
-    input  kk_rst_t                          rst_ni,
-    input  logic                             frame_en_i,
-    input  REQ_T                             reg_req_i,
-    output RSP_T                             reg_rsp_o,
-    output kk_reg2hw_t                       reg2hw_o,
-    output kk_ch_reg2hw_t [CFG.channels-1:0] ch_reg2hw_o,
-    input  kk_hw2reg_t                       hw2reg_i,
-    input  kk_ch_hw2reg_t [CFG.channels-1:0] ch_hw2reg_i,
-    output logic                             mismatch_o
+    input  logic                              clk_i,
+    input  kk_rst_t                           rst_ni,
+    input  logic                              frame_en_i,
+    input  REQ_T                              reg_req_i,
+    output RSP_T                              reg_rsp_o,
+    output kk_reg2hw_t                        reg2hw_o,
+    output kk_ch_reg2hw_t  [CFG.channels-1:0] ch_reg2hw_o,
+    output kk_chk_reg2hw_t                    chk_reg2hw_o,
+    input  kk_hw2reg_t                        hw2reg_i,
+    input  kk_ch_hw2reg_t  [CFG.channels-1:0] ch_hw2reg_i,
+    input  kk_chk_hw2reg_t                    chk_hw2reg_i,
+    output logic                              mismatch_o
 );
 
   localparam int unsigned Channels = CFG.channels;
   localparam int unsigned DataWidth = KK_REG_DATA_W;
   localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
   localparam int unsigned ChannelCounters = 3;
-  localparam int unsigned CellsGlobal = 4;
+  localparam int unsigned CellsGlobal = 6;
   localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
   localparam int unsigned NumCells =
       CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS + Channels * CellsPerChannel;
@@ -44,6 +46,15 @@ module kk_regfile
     logic prio_reset;
     logic alarm_clear;
   } pulse_t;
+
+  typedef struct packed {
+    logic                    enable;
+    logic                    source;
+    logic                    inject_every;
+    logic                    prbs_check;
+    logic [KK_UP_WORD_W-1:0] pattern;
+    logic [KK_UP_WORDS-1:0]  mask;
+  } check_config_t;
 
   typedef struct packed {
     logic       enable;
@@ -88,6 +99,10 @@ module kk_regfile
   active_t                                                     active_q;
   pulse_t                                                      pulse_d;
   pulse_t                                                      pulse_q;
+  check_config_t                                               check_shadow_d;
+  check_config_t                                               check_shadow_q;
+  check_config_t                                               check_active_d;
+  check_config_t                                               check_active_q;
   RSP_T                                                        rsp_d;
 
   logic           [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
@@ -200,6 +215,64 @@ module kk_regfile
     reg2hw_o.status_interval = active_q.status_interval;
     reg2hw_o.prbs_check = config_q.prbs_check;
     reg2hw_o.up_code = kk_up_code_e'(config_q.up_code);
+  end
+
+  // uplink check configuration
+  always_comb begin
+    check_shadow_d = check_shadow_q;
+    if (write_to(write, addr, KK_ADDR_CHECK_CONTROL)) begin
+      check_shadow_d.enable = wdata[KK_CHK_CTRL_ENABLE];
+      check_shadow_d.source = wdata[KK_CHK_CTRL_SOURCE];
+      check_shadow_d.inject_every = wdata[KK_CHK_CTRL_INJECT_EVERY];
+      check_shadow_d.prbs_check = wdata[KK_CHK_CTRL_PRBS_CHECK];
+    end
+    if (write_to(write, addr, KK_ADDR_CHECK_PATTERN_HI)) begin
+      check_shadow_d.pattern[KK_UP_WORD_W-1:DataWidth] = wdata;
+    end
+    if (write_to(write, addr, KK_ADDR_CHECK_PATTERN_LO)) begin
+      check_shadow_d.pattern[DataWidth-1:0] = wdata;
+    end
+    if (write_to(write, addr, KK_ADDR_CHECK_MASK)) begin
+      check_shadow_d.mask = wdata[KK_UP_WORDS-1:0];
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(check_config_t)
+  ) u_check_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (check_shadow_d),
+      .q_o       (check_shadow_q),
+      .mismatch_o(cell_mismatch[4])
+  );
+
+  assign check_active_d = frame_en_i ? check_shadow_q : check_active_q;
+
+  kk_tmr_reg #(
+      .T(check_config_t)
+  ) u_check_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (check_active_d),
+      .q_o       (check_active_q),
+      .mismatch_o(cell_mismatch[5])
+  );
+
+  // the check unit counts in its own cells, so its pulses leave in the cycle of the access
+  always_comb begin
+    chk_reg2hw_o = '0;
+    chk_reg2hw_o.enable = check_active_q.enable;
+    chk_reg2hw_o.source = check_active_q.source;
+    chk_reg2hw_o.inject_every = check_active_q.inject_every;
+    chk_reg2hw_o.prbs_check = check_active_q.prbs_check;
+    chk_reg2hw_o.pattern = check_active_q.pattern;
+    chk_reg2hw_o.mask = check_active_q.mask;
+    chk_reg2hw_o.inject_once = write_to(write, addr, KK_ADDR_CHECK_CONTROL) &&
+        wdata[KK_CHK_CTRL_INJECT_ONCE];
+    for (int j = 0; j < KK_CHK_COUNTERS; j++) begin
+      chk_reg2hw_o.counter_clear[j] = write_to(write, addr, KK_ADDR_CHECK_COUNTER_BASE + 16'(j));
+    end
   end
 
   // global counters
@@ -402,6 +475,27 @@ module kk_regfile
           });
         end
         KK_ADDR_UP_SWITCH[7:0]: read_value = switch_frame;
+        KK_ADDR_CHECK_CONTROL[7:0]: begin
+          read_value = data_t'({
+            check_shadow_q.prbs_check,
+            check_shadow_q.inject_every,
+            check_shadow_q.source,
+            check_shadow_q.enable
+          });
+        end
+        KK_ADDR_CHECK_PATTERN_HI[7:0]:
+        read_value = check_shadow_q.pattern[KK_UP_WORD_W-1:DataWidth];
+        KK_ADDR_CHECK_PATTERN_LO[7:0]: read_value = check_shadow_q.pattern[DataWidth-1:0];
+        KK_ADDR_CHECK_MASK[7:0]: read_value = data_t'(check_shadow_q.mask);
+        KK_ADDR_CHECK_STATUS[7:0]: begin
+          read_value = data_t'({
+            chk_hw2reg_i.phase,
+            1'b0,
+            chk_hw2reg_i.active,
+            chk_hw2reg_i.code == KK_CODE_FEC8,
+            chk_hw2reg_i.locked
+          });
+        end
         default: begin
           if (global_offset >= KK_ADDR_COUNTER_BASE[7:0] &&
               global_offset < KK_ADDR_COUNTER_BASE[7:0] + 8'(KK_NUM_COUNTERS)) begin
@@ -409,6 +503,9 @@ module kk_regfile
           end else if (global_offset >= KK_ADDR_SEU_BASE[7:0] &&
               global_offset < KK_ADDR_SEU_BASE[7:0] + 8'(KK_NUM_UNITS)) begin
             read_value = seu_table[global_offset[3:0]];
+          end else if (global_offset >= KK_ADDR_CHECK_COUNTER_BASE[7:0] &&
+              global_offset < KK_ADDR_CHECK_COUNTER_BASE[7:0] + 8'(KK_CHK_COUNTERS)) begin
+            read_value = chk_hw2reg_i.counter[global_offset[2:0]];
           end else begin
             hit = 1'b0;
           end
@@ -456,6 +553,18 @@ module kk_regfile
   a_error_reads_zero :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       reg_rsp_o.error |-> reg_rsp_o.rdata == '0);
+
+  a_check_active_at_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) !frame_en_i |=> $stable(
+      check_active_q
+  ));
+
+  a_check_one_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) $onehot0(chk_reg2hw_o.counter_clear));
+
+  a_check_pulses_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      chk_reg2hw_o.inject_once || chk_reg2hw_o.counter_clear != '0 |-> write);
 
   a_interval_floor :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

@@ -18,6 +18,12 @@
 #define KK_FEL_UP_SWITCH             0x000Cu
 #define KK_FEL_COUNTER_BASE          0x0010u
 #define KK_FEL_SEU_BASE              0x0020u
+#define KK_FEL_CHECK_CONTROL         0x0030u
+#define KK_FEL_CHECK_PATTERN_HI      0x0031u
+#define KK_FEL_CHECK_PATTERN_LO      0x0032u
+#define KK_FEL_CHECK_MASK            0x0033u
+#define KK_FEL_CHECK_STATUS          0x0034u
+#define KK_FEL_CHECK_COUNTER_BASE    0x0038u
 #define KK_FEL_CHANNEL_BASE          0x0100u
 #define KK_FEL_CHANNEL_STRIDE        0x0010u
 
@@ -33,6 +39,10 @@
 #define KK_FEL_SEU_STATUS_RESET      0x0000u
 #define KK_FEL_UP_CODE_RESET         0x0000u
 #define KK_FEL_UP_SWITCH_RESET       0x0000u
+#define KK_FEL_CHECK_CONTROL_RESET   0x0000u
+#define KK_FEL_CHECK_PATTERN_RESET   0x0000u
+#define KK_FEL_CHECK_MASK_RESET      0x0000u
+#define KK_FEL_CHECK_STATUS_RESET    0x0000u
 #define KK_FEL_COUNTER_RESET         0x0000u
 #define KK_FEL_COUNTER_MAX           0xFFFFu
 
@@ -132,7 +142,48 @@
 #define KK_FEL_UNIT_SC      9u
 #define KK_FEL_UNIT_REGFILE 10u
 #define KK_FEL_UNIT_MONITOR 11u
-#define KK_FEL_NUM_UNITS    12u
+#define KK_FEL_UNIT_CHECK   12u
+#define KK_FEL_NUM_UNITS    13u
+
+/* CHECK_CONTROL, shadow except the write-one bit 8 */
+#define KK_FEL_CHECK_CONTROL_ENABLE_SHIFT       0u
+#define KK_FEL_CHECK_CONTROL_ENABLE             0x0001u
+#define KK_FEL_CHECK_CONTROL_SOURCE_SHIFT       1u
+#define KK_FEL_CHECK_CONTROL_SOURCE_LOOPBACK    0x0002u
+#define KK_FEL_CHECK_CONTROL_INJECT_EVERY_SHIFT 2u
+#define KK_FEL_CHECK_CONTROL_INJECT_EVERY       0x0004u
+#define KK_FEL_CHECK_CONTROL_PRBS_CHECK_SHIFT   3u
+#define KK_FEL_CHECK_CONTROL_PRBS_CHECK         0x0008u
+#define KK_FEL_CHECK_CONTROL_INJECT_ONCE_SHIFT  8u
+#define KK_FEL_CHECK_CONTROL_INJECT_ONCE        0x0100u
+
+/* CHECK_PATTERN_HI and CHECK_PATTERN_LO, bits 31:16 and 15:0 of the pattern */
+#define KK_FEL_CHECK_PATTERN_HI_SHIFT 16u
+#define KK_FEL_CHECK_PATTERN_MASK     0xFFFFu
+
+/* CHECK_MASK, bit w selects word w of the frame */
+#define KK_FEL_CHECK_MASK_WORDS 0x01FFu
+
+/* CHECK_STATUS */
+#define KK_FEL_CHECK_STATUS_LOCKED_SHIFT 0u
+#define KK_FEL_CHECK_STATUS_LOCKED       0x0001u
+#define KK_FEL_CHECK_STATUS_FEC8_SHIFT   1u
+#define KK_FEL_CHECK_STATUS_FEC8         0x0002u
+#define KK_FEL_CHECK_STATUS_ACTIVE_SHIFT 2u
+#define KK_FEL_CHECK_STATUS_ACTIVE       0x0004u
+#define KK_FEL_CHECK_STATUS_PHASE_SHIFT  4u
+#define KK_FEL_CHECK_STATUS_PHASE_MASK   0x00F0u
+
+/* check counters, offsets from KK_FEL_CHECK_COUNTER_BASE */
+#define KK_FEL_CHECK_CNT_FRAMES        0u
+#define KK_FEL_CHECK_CNT_HEADER        1u
+#define KK_FEL_CHECK_CNT_CORRECTED     2u
+#define KK_FEL_CHECK_CNT_SYMBOLS       3u
+#define KK_FEL_CHECK_CNT_UNCORRECTABLE 4u
+#define KK_FEL_CHECK_CNT_COMPARE       5u
+#define KK_FEL_CHECK_CNT_PRBS          6u
+#define KK_FEL_CHECK_CNT_LOCK_LOSS     7u
+#define KK_FEL_CHECK_NUM_COUNTERS      8u
 
 /* channel registers, offsets from the channel's base */
 #define KK_FEL_CH_CONTROL        0x0u
@@ -263,6 +314,11 @@ static inline uint16_t kk_fel_counter_addr(unsigned index)
 static inline uint16_t kk_fel_seu_addr(unsigned unit)
 {
     return (uint16_t)(KK_FEL_SEU_BASE + unit);
+}
+
+static inline uint16_t kk_fel_check_counter_addr(unsigned index)
+{
+    return (uint16_t)(KK_FEL_CHECK_COUNTER_BASE + index);
 }
 
 static inline uint8_t kk_fel_crc8(uint8_t crc, uint8_t data)

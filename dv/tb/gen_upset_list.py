@@ -38,6 +38,7 @@ UNITS = (
     ("u_regs", 10),
     ("u_monitor", 11),
     ("u_reset", 11),
+    ("u_check", 12),
 )
 
 

@@ -59,6 +59,7 @@ module tb_top;
   logic [Channels-1:0][7:0]  fe_data_i;
   logic [KK_UP_WORD_W-1:0]   up_data_o;
   logic                      up_frame_o;
+  logic [KK_UP_WORD_W-1:0]   up_loop_i;
   logic [7:0]                dl_data_i;
   kk_fc_t                    fc_o;
   logic [11:0]               bcnt_o;
@@ -82,6 +83,7 @@ module tb_top;
       .fe_data_i(fe_data_i),
       .up_data_o(up_data_o),
       .up_frame_o(up_frame_o),
+      .up_loop_i(up_loop_i),
       .dl_data_i(dl_data_i),
       .fc_o(fc_o),
       .bcnt_o(bcnt_o),
@@ -99,6 +101,8 @@ module tb_top;
   );
 
   tb_dl_source u_dl (.dl_data(dl_data_i));
+
+  tb_loop_source u_loop (.loop_data(up_loop_i));
 
   tb_up_sink u_up (
       .clk(clk_i),
@@ -359,6 +363,7 @@ module tb_top;
       u_fe.quiet();
       u_dl.quiet();
     end
+    u_loop.quiet();
     for (int i = 0; i < ResetCycles; i++) begin
       @(negedge clk_i);
       if (traffic_from >= 0) begin
@@ -388,6 +393,7 @@ module tb_top;
     u_lock.restart();
     u_bcnt.restart();
     u_upsets.restart();
+    u_loop.restart();
     next_action = 0;
     alarm_last = 1'b0;
     alarm_changes.delete();
@@ -405,6 +411,7 @@ module tb_top;
       end
       u_fe.drive(cycle);
       u_dl.drive(cycle);
+      u_loop.drive(cycle, up_data_o);
       if (u_upsets.injected > 0 && seu_alarm_o) alarm_seen = 1'b1;
       if (seu_alarm_o !== alarm_last) begin
         alarm_changes.push_back(cycle);
@@ -548,6 +555,7 @@ module tb_top;
     match_build(MetaOrbit, CFG.orbit_length, "orbit length");
     u_fe.load(vec_dir, cycles);
     u_dl.load(vec_dir, cycles);
+    u_loop.load(vec_dir);
     u_up.load(vec_dir, int'(meta[MetaFrames]));
     u_fc.load(vec_dir, int'(meta[MetaFcEvents]));
     u_lock.load(vec_dir, int'(meta[MetaLockEvents]));

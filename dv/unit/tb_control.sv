@@ -62,8 +62,15 @@ module tb_control;
   localparam logic [15:0] AddrCounters = 16'h0010;
   localparam logic [15:0] AddrSeu = 16'h0020;
   localparam logic [15:0] AddrChannels = 16'h0100;
+  localparam logic [15:0] AddrCheckControl = 16'h0030;
+  localparam logic [15:0] AddrCheckPatternHi = 16'h0031;
+  localparam logic [15:0] AddrCheckPatternLo = 16'h0032;
+  localparam logic [15:0] AddrCheckMask = 16'h0033;
+  localparam logic [15:0] AddrCheckStatus = 16'h0034;
+  localparam logic [15:0] AddrCheckCounters = 16'h0038;
   localparam int unsigned NumCounters = 13;
-  localparam int unsigned NumUnits = 12;
+  localparam int unsigned NumUnits = 13;
+  localparam int unsigned CheckCounters = 8;
   localparam int unsigned CntDlCorrected = 0;
   localparam int unsigned CntScCrc = 2;
   localparam int unsigned CntScAbort = 3;
@@ -73,6 +80,7 @@ module tb_control;
   localparam int unsigned UnitSc = 9;
   localparam int unsigned UnitRegfile = 10;
   localparam int unsigned UnitMonitor = 11;
+  localparam int unsigned UnitCheck = 12;
 
   typedef struct packed {
     logic [15:0] word;
@@ -99,6 +107,18 @@ module tb_control;
     logic        user_valid;
     logic        locked;
   } fc_out_t;
+
+  // CHECK_CONTROL bits 3:0, the pattern and the word mask
+  typedef struct packed {
+    logic [3:0]  control;
+    logic [31:0] pattern;
+    logic [8:0]  mask;
+  } check_config_t;
+
+  typedef struct packed {
+    longint unsigned cycle;
+    logic [7:0]      clear;
+  } clear_log_t;
 
   typedef enum int {
     M_WAIT,
@@ -184,6 +204,8 @@ module tb_control;
   logic [NumUnits-1:0] seu_event_in;
   kk_hw2reg_t hw_status = '0;
   kk_code_state_t code_state = '0;
+  kk_chk_reg2hw_t chk_reg2hw;
+  kk_chk_hw2reg_t chk_status = '0;
 
   kk_sc_agent #(
       .CFG  (Cfg),
@@ -229,16 +251,18 @@ module tb_control;
       .REQ_T(kk_reg_req_t),
       .RSP_T(kk_reg_rsp_t)
   ) u_regs (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .frame_en_i (frame_en),
-      .reg_req_i  (reg_req),
-      .reg_rsp_o  (reg_rsp),
-      .reg2hw_o   (reg2hw),
-      .ch_reg2hw_o(ch_reg2hw),
-      .hw2reg_i   (hw2reg),
-      .ch_hw2reg_i(ch_hw2reg),
-      .mismatch_o (regfile_mismatch)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .frame_en_i  (frame_en),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .reg2hw_o    (reg2hw),
+      .ch_reg2hw_o (ch_reg2hw),
+      .chk_reg2hw_o(chk_reg2hw),
+      .hw2reg_i    (hw2reg),
+      .ch_hw2reg_i (ch_hw2reg),
+      .chk_hw2reg_i(chk_status),
+      .mismatch_o  (regfile_mismatch)
   );
 
   logic [NumUnits-1:0] mon_mismatch = '0;
@@ -258,7 +282,9 @@ module tb_control;
   assign mon_reset_mismatch = rst_n[0] != rst_n[1] || rst_n[1] != rst_n[2];
 
   // in loop mode the monitor watches the units here and feeds their counters, as at the top
+  // the check unit is not built here, so its disagreement is driven directly
   bit seu_loop = 1'b0;
+  logic check_mismatch = 1'b0;
 
   always_comb begin
     loop_mismatch = '0;
@@ -266,6 +292,7 @@ module tb_control;
     loop_mismatch[UnitSc] = sc_mismatch;
     loop_mismatch[UnitRegfile] = regfile_mismatch;
     loop_mismatch[UnitMonitor] = monitor_mismatch;
+    loop_mismatch[UnitCheck] = check_mismatch;
   end
 
   assign mon_mismatch_in = seu_loop ? loop_mismatch : mon_mismatch;
@@ -406,6 +433,7 @@ module tb_control;
   bit clear_request = 1'b0;
   int glitch_recent = 0;
   bit upset_active = 1'b0;
+  bit check_mismatch_at[longint unsigned];
 
   msg_t popped[$];
   longint unsigned popped_cycle[$];
@@ -414,6 +442,8 @@ module tb_control;
   longint unsigned reset_split_cycle[$];
   int unsigned sc_mismatch_cycles = 0;
   msg_t none[$];
+  longint unsigned inject_once_cycle[$];
+  clear_log_t counter_clear_log[$];
 
   // reference model of the agent, queue, register file, fast commands and monitor
   model_state_e m_state;
@@ -449,6 +479,9 @@ module tb_control;
   int unsigned m_counter[NumCounters];
   int unsigned m_seu[NumUnits];
   int unsigned m_ch_counter[Channels][3];
+  check_config_t m_check_shadow;
+  check_config_t m_check_active;
+  check_config_t m_check_shadow_before;
 
   fc_out_t m_fc_pending[longint unsigned];
   fc_out_t m_fc_out;
@@ -535,6 +568,8 @@ module tb_control;
     m_interval_active = 16'd1024;
     m_prbs = 1'b0;
     m_pulse = '0;
+    m_check_shadow = '0;
+    m_check_active = '0;
     for (int c = 0; c < Channels; c++) begin
       m_ch_enable[c] = 1'b1;
       m_ch_burst[c]  = 8'd128;
@@ -592,6 +627,21 @@ module tb_control;
     return s.pending ? s.switch_frame : 16'h0000;
   endfunction
 
+  // CHECK_STATUS: 0 locked, 1 code, 2 active, 7:4 phase
+  function automatic logic [15:0] check_status_value(kk_chk_hw2reg_t s);
+    return 16'(s.locked) | (16'(s.code == KK_CODE_FEC8) << 1) | (16'(s.active) << 2) |
+        (16'(s.phase) << 4);
+  endfunction
+
+  function automatic check_config_t check_active_view();
+    check_config_t view;
+    view.control = {chk_reg2hw.prbs_check, chk_reg2hw.inject_every, chk_reg2hw.source,
+                    chk_reg2hw.enable};
+    view.pattern = chk_reg2hw.pattern;
+    view.mask = chk_reg2hw.mask;
+    return view;
+  endfunction
+
   function automatic bit model_read(logic [15:0] addr, output logic [15:0] value);
     int channel;
     int offset;
@@ -626,6 +676,18 @@ module tb_control;
       value = 16'(m_counter[addr-AddrCounters]);
     end else if (addr >= AddrSeu && addr < AddrSeu + 16'(NumUnits)) begin
       value = 16'(m_seu[addr-AddrSeu]);
+    end else if (addr == AddrCheckControl) begin
+      value = 16'(m_check_shadow.control);
+    end else if (addr == AddrCheckPatternHi) begin
+      value = m_check_shadow.pattern[31:16];
+    end else if (addr == AddrCheckPatternLo) begin
+      value = m_check_shadow.pattern[15:0];
+    end else if (addr == AddrCheckMask) begin
+      value = 16'(m_check_shadow.mask);
+    end else if (addr == AddrCheckStatus) begin
+      value = check_status_value(chk_status);
+    end else if (addr >= AddrCheckCounters && addr < AddrCheckCounters + 16'(CheckCounters)) begin
+      value = chk_status.counter[addr-AddrCheckCounters];
     end else if (channel_address(addr, channel, offset)) begin
       case (offset)
         0: value = 16'(m_ch_enable[channel]);
@@ -658,6 +720,9 @@ module tb_control;
     bit executing;
     fc_out_t expected_fc;
     logic [2:0] pulse;
+    bit check_write;
+    logic expected_once;
+    logic [CheckCounters-1:0] expected_clear;
 
     // fast commands
     expected_fc = m_fc_out;
@@ -712,6 +777,21 @@ module tb_control;
     `TB_CHECK(reg2hw.prbs_check == m_prbs, "prbs_check differs")
     `TB_CHECK(reg2hw.up_code == kk_up_code_e'(m_up_code), $sformatf(
               "requested code %0d, expected %0d", reg2hw.up_code, m_up_code))
+
+    // check unit outputs, pulses in the access cycle itself
+    check_write = executing && !duplicate && m_exec_req.cmd == 4'h1;
+    expected_once = check_write && m_exec_req.addr == AddrCheckControl && m_exec_req.data[8];
+    expected_clear = '0;
+    if (check_write && m_exec_req.addr >= AddrCheckCounters &&
+        m_exec_req.addr < AddrCheckCounters + 16'(CheckCounters)) begin
+      expected_clear[m_exec_req.addr-AddrCheckCounters] = 1'b1;
+    end
+    `TB_CHECK(check_active_view() == m_check_active, $sformatf(
+              "check active copies %p, expected %p", check_active_view(), m_check_active))
+    `TB_CHECK(chk_reg2hw.inject_once == expected_once, $sformatf(
+              "inject_once %b, expected %b", chk_reg2hw.inject_once, expected_once))
+    `TB_CHECK(chk_reg2hw.counter_clear == expected_clear, $sformatf(
+              "check counter clears %b, expected %b", chk_reg2hw.counter_clear, expected_clear))
     for (int c = 0; c < Channels; c++) begin
       `TB_CHECK(
           ch_reg2hw[c].enable == m_ch_enable[c] &&
@@ -888,6 +968,14 @@ module tb_control;
             m_up_code = r.data[0];
           end else if (r.addr == AddrControl) begin
             next_pulse = {r.data[2], r.data[1], r.data[0]};
+          end else if (r.addr == AddrCheckControl) begin
+            m_check_shadow.control = r.data[3:0];
+          end else if (r.addr == AddrCheckPatternHi) begin
+            m_check_shadow.pattern[31:16] = r.data;
+          end else if (r.addr == AddrCheckPatternLo) begin
+            m_check_shadow.pattern[15:0] = r.data;
+          end else if (r.addr == AddrCheckMask) begin
+            m_check_shadow.mask = r.data[8:0];
           end else if (r.addr >= AddrCounters && r.addr < AddrCounters + 16'(NumCounters)) begin
             counter_clear[r.addr-AddrCounters] = 1'b1;
           end else if (r.addr >= AddrSeu && r.addr < AddrSeu + 16'(NumUnits)) begin
@@ -1030,6 +1118,7 @@ module tb_control;
     // active copies take the shadow as it was before this cycle's write
     if (frame_en) begin
       m_interval_active = m_interval_shadow_before;
+      m_check_active = m_check_shadow_before;
     end
 
     for (int e = 0; e < 4; e++) begin
@@ -1088,7 +1177,7 @@ module tb_control;
     m_mon_alarm = (m_mon_alarm && !mon_clear_in) || (|m_mon_event) || m_mon_watchdog;
     seu_now = mon_mismatch_in;
     if (mon_reset_mismatch || m_mon_reset_after) begin
-      seu_now = NumUnits'(1) << (NumUnits - 1);
+      seu_now = NumUnits'(1) << UnitMonitor;
     end
     m_mon_event = seu_now;
     m_mon_reset_after = mon_reset_mismatch;
@@ -1119,6 +1208,12 @@ module tb_control;
     end
     if (reg_req.valid) begin
       access_cycle.push_back(cycle);
+    end
+    if (chk_reg2hw.inject_once) begin
+      inject_once_cycle.push_back(cycle);
+    end
+    if (chk_reg2hw.counter_clear != '0) begin
+      counter_clear_log.push_back('{cycle: cycle, clear: chk_reg2hw.counter_clear});
     end
     if (mon_watchdog) begin
       dut_watchdogs++;
@@ -1218,6 +1313,11 @@ module tb_control;
         status_locked = chance(1, 2);
         status_alarm = chance(1, 2);
       end
+      if (chance(1, 40)) begin
+        chk_status = kk_chk_hw2reg_t'($bits(kk_chk_hw2reg_t)'({
+          rand32(), rand32(), rand32(), rand32(), rand32()
+        }));
+      end
       for (int c = 0; c < Channels; c++) begin
         kk_ch_hw2reg_t value;
         value = ch_hw2reg[c];
@@ -1242,6 +1342,7 @@ module tb_control;
     if (event_on_exec && m_exec_valid && m_exec_cycle == cycle) begin
       hw_counter_event[CntDlCorrected] = 1'b1;
     end
+    check_mismatch = check_mismatch_at.exists(cycle);
 
     // priority pops at frame enables, as the frame builder takes them
     prio_pop = (pop_enable && (frame_en || pop_anytime && chance(1, 6)) ||
@@ -1306,6 +1407,7 @@ module tb_control;
       log_outputs();
       m_mode_shadow_before = m_mode_shadow;
       m_interval_shadow_before = m_interval_shadow;
+      m_check_shadow_before = m_check_shadow;
       model_step();
       check_event_totals();
     end
@@ -1497,8 +1599,14 @@ module tb_control;
     expect_true(value == 16'h0000 && status == 8'h01, "read of a gap");
     read_register(AddrCounters + 16'd13, value, status);
     expect_true(status == 8'h01, "read past the counters");
-    read_register(AddrSeu + 16'd12, value, status);
+    read_register(AddrSeu + 16'd13, value, status);
     expect_true(status == 8'h01, "read past the unit counters");
+    for (int a = 16'h0035; a <= 16'h0037; a++) begin
+      read_register(16'(a), value, status);
+      expect_true(value == 16'h0000 && status == 8'h01, $sformatf("read of the gap at %h", a));
+    end
+    read_register(AddrCheckCounters + 16'(CheckCounters), value, status);
+    expect_true(status == 8'h01, "read past the check counters");
     read_register(AddrChannels + 16'(16 * Channels), value, status);
     expect_true(status == 8'h01, "read past the last channel");
     read_register(AddrChannels + 16'h000B, value, status);
@@ -2582,10 +2690,213 @@ module tb_control;
     end_test();
   endtask
 
+  // a shadow write of the check unit and the cycle from which its active copy changes
+  task automatic check_load_timing(logic [15:0] addr, logic [15:0] data, bit on_enable);
+    longint unsigned write_cycle;
+    longint unsigned change_cycle;
+    check_config_t previous;
+    previous = check_active_view();
+    // fields in cycle 8 mod 9 put the access on a frame enable
+    align_phase = on_enable ? 8 : 0;
+    wait_cycles(2 * FrameCycles);
+    mark_log();
+    send_request(4'h1, next_seq, addr, data);
+    next_seq++;
+    write_cycle  = 0;
+    change_cycle = 0;
+    while (tx_q.size() != 0 || change_cycle == 0) begin
+      @(negedge clk);
+      #2;
+      if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
+      if (write_cycle != 0 && change_cycle == 0 && check_active_view() != previous) begin
+        change_cycle = cycle;
+      end
+      if (write_cycle != 0 && cycle > write_cycle + 30) break;
+    end
+    if (on_enable) begin
+      expect_true(write_cycle % FrameCycles == 0, $sformatf("write of %h on an enable", addr));
+      expect_true(change_cycle == write_cycle + FrameCycles + 1, $sformatf(
+                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
+    end else begin
+      expect_true(write_cycle % FrameCycles == 1, $sformatf(
+                  "write of %h one cycle after an enable", addr));
+      expect_true(change_cycle == write_cycle + FrameCycles, $sformatf(
+                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
+    end
+    @(posedge clk);
+    drain();
+  endtask
+
+  task automatic test_check_registers();
+    logic [15:0] value;
+    logic [7:0] status;
+    kk_chk_hw2reg_t driven;
+    begin_test("check_registers");
+    hw_random = 1'b0;
+    chk_status = '0;
+    do_reset(2);
+    tx_q.delete();
+
+    // reset values
+    expect_read(AddrCheckControl, 16'h0000, "CHECK_CONTROL reset value");
+    expect_read(AddrCheckPatternHi, 16'h0000, "CHECK_PATTERN_HI reset value");
+    expect_read(AddrCheckPatternLo, 16'h0000, "CHECK_PATTERN_LO reset value");
+    expect_read(AddrCheckMask, 16'h0000, "CHECK_MASK reset value");
+    expect_read(AddrCheckStatus, 16'h0000, "CHECK_STATUS with the unit idle");
+    expect_true(check_active_view() == '0 && !chk_reg2hw.inject_once &&
+                    chk_reg2hw.counter_clear == '0, "check outputs after reset");
+
+    // shadow values read back, reserved and write-one bits read zero
+    write_register(AddrCheckControl, 16'hFEFA);
+    expect_read(AddrCheckControl, 16'h000A, "CHECK_CONTROL keeps bits 3:0 only");
+    write_register(AddrCheckPatternHi, 16'hDEAD);
+    write_register(AddrCheckPatternLo, 16'hBEEF);
+    write_register(AddrCheckMask, 16'hFE5A);
+    expect_read(AddrCheckPatternHi, 16'hDEAD, "CHECK_PATTERN_HI");
+    expect_read(AddrCheckPatternLo, 16'hBEEF, "CHECK_PATTERN_LO");
+    expect_read(AddrCheckMask, 16'h005A, "CHECK_MASK keeps bits 8:0");
+    expect_true(check_active_view() == '{control: 4'hA, pattern: 32'hDEADBEEF, mask: 9'h05A},
+                "active copies after the frame enable");
+    write_register(AddrCheckMask, 16'h01FF);
+    expect_true(chk_reg2hw.mask == 9'h1FF, "all nine words in the active mask");
+
+    // active copies load at the first enable after the write
+    check_load_timing(AddrCheckControl, 16'h0005, 1'b1);
+    check_load_timing(AddrCheckControl, 16'h0003, 1'b0);
+    check_load_timing(AddrCheckPatternHi, 16'h1234, 1'b1);
+    check_load_timing(AddrCheckPatternHi, 16'h8001, 1'b0);
+    check_load_timing(AddrCheckPatternLo, 16'h5678, 1'b1);
+    check_load_timing(AddrCheckPatternLo, 16'h0001, 1'b0);
+    check_load_timing(AddrCheckMask, 16'h0100, 1'b1);
+    check_load_timing(AddrCheckMask, 16'h0001, 1'b0);
+    expect_true(check_active_view() == '{control: 4'h3, pattern: 32'h80010001, mask: 9'h001},
+                "active copies after the timed writes");
+
+    // inject once, a pulse in the access cycle that reads as zero
+    inject_once_cycle.delete();
+    write_register(AddrCheckControl, 16'h0109);
+    expect_true(inject_once_cycle.size() == 1 && inject_once_cycle[0] == access_cycle[$],
+                $sformatf("%0d inject_once pulses for one write", inject_once_cycle.size()));
+    expect_read(AddrCheckControl, 16'h0009, "inject once reads zero");
+    write_register(AddrCheckControl, 16'h0001);
+    write_register(AddrCheckPatternHi, 16'h0100);
+    expect_true(inject_once_cycle.size() == 1, "no pulse without bit 8 of CHECK_CONTROL");
+    align_phase = 8;
+    wait_cycles(2 * FrameCycles);
+    write_register(AddrCheckControl, 16'h0100);
+    expect_true(inject_once_cycle.size() == 2 && inject_once_cycle[1] == access_cycle[$] &&
+                    access_cycle[$] % FrameCycles == 0, "inject once in an enable cycle");
+
+    // status fields
+    driven = '0;
+    driven.locked = 1'b1;
+    driven.code = KK_CODE_FEC8;
+    driven.active = 1'b1;
+    driven.phase = 4'd8;
+    chk_status = driven;
+    expect_read(AddrCheckStatus, 16'h0087, "CHECK_STATUS locked at phase 8 in FEC8");
+    driven.locked = 1'b0;
+    driven.code = KK_CODE_STANDARD;
+    driven.phase = 4'd0;
+    chk_status = driven;
+    expect_read(AddrCheckStatus, 16'h0004, "CHECK_STATUS active and hunting");
+    driven.locked = 1'b1;
+    driven.active = 1'b0;
+    driven.phase = 4'd5;
+    chk_status = driven;
+    expect_read(AddrCheckStatus, 16'h0051, "CHECK_STATUS locked at phase 5");
+    driven.locked = 1'b0;
+    driven.code = KK_CODE_FEC8;
+    driven.phase = 4'd15;
+    chk_status = driven;
+    expect_read(AddrCheckStatus, 16'h00F2, "CHECK_STATUS code and phase field");
+    write_register(AddrCheckStatus, 16'hFFFF);
+    expect_read(AddrCheckStatus, 16'h00F2, "CHECK_STATUS write has no effect");
+
+    // counters read directly, one clear pulse per counter
+    for (int j = 0; j < CheckCounters; j++) begin
+      driven.counter[j] = 16'(16'h1111 * (j + 1)) ^ 16'h8000;
+    end
+    driven.counter[0] = 16'hFFFF;
+    chk_status = driven;
+    for (int j = 0; j < CheckCounters; j++) begin
+      expect_read(AddrCheckCounters + 16'(j), driven.counter[j], $sformatf("check counter %0d", j));
+    end
+    counter_clear_log.delete();
+    write_register(AddrCheckStatus, 16'h0000);
+    write_register(AddrCheckControl, 16'h0000);
+    expect_true(counter_clear_log.size() == 0, "no clear from other check registers");
+    for (int j = 0; j < CheckCounters; j++) begin
+      write_register(AddrCheckCounters + 16'(j), j % 2 == 0 ? 16'hFFFF : 16'h0000);
+      expect_true(counter_clear_log.size() == j + 1, $sformatf(
+                  "%0d clear pulses after %0d counter writes", counter_clear_log.size(), j + 1));
+      if (counter_clear_log.size() == j + 1) begin
+        expect_true(counter_clear_log[j].cycle == access_cycle[$] &&
+                        counter_clear_log[j].clear == 8'(1) << j, $sformatf(
+                    "clear %b in cycle %0d for counter %0d written in %0d",
+                    counter_clear_log[j].clear, counter_clear_log[j].cycle, j, access_cycle[$]));
+      end
+    end
+    read_register(AddrCheckCounters + 16'd3, value, status);
+    expect_true(value == driven.counter[3] && status == 8'h00,
+                "counters are the unit's values, not cleared here");
+    chk_status = '0;
+    end_test();
+  endtask
+
+  // disagreements of the check unit count for unit 12 like those of any other unit
+  task automatic test_check_seu_counter();
+    longint unsigned t;
+    longint unsigned r;
+    begin_test("check_unit_seu_counter");
+    hw_random = 1'b0;
+    monitor_random = 1'b0;
+    record_mode = 1'b0;
+    drain();
+    seu_loop = 1'b1;
+    write_register(AddrSeu + 16'(UnitCheck), 16'h0000);
+    write_register(AddrSeu + 16'(UnitMonitor), 16'h0000);
+    write_register(AddrControl, 16'h0004);
+    wait_cycles(4);
+    expect_true(!mon_alarm, "alarm cleared");
+    expect_read(AddrSeu + 16'(UnitCheck), 16'd0, "SEU_CHECK cleared");
+
+    // one cycle, then two
+    t = cycle + 3;
+    check_mismatch_at[t] = 1'b1;
+    wait_cycles(6);
+    expect_alarm(t, "0011", "check unit disagreement");
+    expect_read(AddrSeu + 16'(UnitCheck), 16'd1, "SEU_CHECK after one cycle");
+    check_mismatch_at[cycle+3] = 1'b1;
+    check_mismatch_at[cycle+4] = 1'b1;
+    wait_cycles(7);
+    expect_read(AddrSeu + 16'(UnitCheck), 16'd3, "SEU_CHECK after two more cycles");
+
+    // inside the reset window only the monitor counts
+    write_register(AddrControl, 16'h0004);
+    wait_cycles(4);
+    glitch_net = 2;
+    t = cycle + 1;
+    check_mismatch_at[t] = 1'b1;
+    wait_cycles(8);
+    r = reset_split_cycle[$];
+    expect_true(r == t, $sformatf("reset split in %0d, disagreement in %0d", r, t));
+    expect_read(AddrSeu + 16'(UnitCheck), 16'd3, "SEU_CHECK held in the reset window");
+    expect_read(AddrSeu + 16'(UnitMonitor), 16'd2, "SEU_MONITOR counts the reset window");
+
+    // a write clears it
+    write_register(AddrSeu + 16'(UnitCheck), 16'h1234);
+    expect_read(AddrSeu + 16'(UnitCheck), 16'd0, "SEU_CHECK cleared by a write");
+    check_mismatch_at.delete();
+    seu_loop = 1'b0;
+    record_mode = 1'b1;
+    end_test();
+  endtask
+
   // random traffic
   function automatic logic [15:0] random_address();
     int unsigned pick;
-    pick = below(10);
+    pick = below(11);
     case (pick)
       0: return 16'(below(16));
       1, 2: return AddrCounters + 16'(below(16));
@@ -2593,6 +2904,7 @@ module tb_control;
       4, 5, 6: return AddrChannels + 16'(below(16 * (Channels + 2)));
       7: return AddrInterval;
       8: return 16'(rand32());
+      9: return AddrCheckControl + 16'(below(17));
       default: return 16'(below(8));
     endcase
   endfunction
@@ -2703,6 +3015,7 @@ module tb_control;
     test_status_messages(16'd10, 64);
     test_status_messages(16'd100, 100);
     test_shadow_timing();
+    test_check_registers();
     test_enable_cycle_read();
     test_status_code_flags();
     test_counter_saturation();
@@ -2711,6 +3024,7 @@ module tb_control;
     test_monitor();
     test_reset_net_glitch();
     test_upset_counting();
+    test_check_seu_counter();
     test_poisoned_messages();
     test_poisoned_fill();
     test_poisoned_empty_entry();
