@@ -23,7 +23,7 @@ VERILATOR_FILES ?=
 VERILATOR_OPTIMIZE ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # unit testbenches, the longest build first, with their tops
-UNIT_TESTS := ingest_buf prim up_encoder up_framer readout dl_aligner dl_decoder control sram_rows
+UNIT_TESTS := up_check ingest_buf prim up_encoder up_framer readout dl_aligner dl_decoder control sram_rows
 UNIT_TOP_prim        := tb_prim
 UNIT_TOP_up_encoder  := tb_up_encoder
 UNIT_TOP_up_framer   := tb_up_framer
@@ -33,7 +33,9 @@ UNIT_TOP_dl_aligner  := tb_dl_aligner
 UNIT_TOP_dl_decoder  := tb_dl_decoder
 UNIT_TOP_control     := tb_control
 UNIT_TOP_sram_rows   := tb_sram_rows
+UNIT_TOP_up_check    := tb_up_check
 UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_encoder --seed $(SEED)
+UNIT_PRE_up_check    := $(PYTHON) dv/unit/check_ref.py --out $(BUILD_DIR)/unit/up_check --seed $(SEED)
 
 .PHONY: all lint test elab model formal formal-long mutants synth pnr pnr-unit coverage coverage-units coverage-top \
         clean help unit-tests \
