@@ -996,16 +996,16 @@ and ``CHECK_MASK`` are shadow registers. The active copies load at the first
 frame enable e after the write access (9e > w for an access in cycle w) and
 are used from cycle 9e + 1.
 
-The unit is active in cycle c if the active enable (bit 0) is set in cycles
-c - 1 and c and the active source is the same in both. In every other cycle
-it is held in reset: at the edge that ends that cycle every frame in flight
-is dropped, the finder is unlocked without a lock loss and with every count
-at zero, and the stream of checked bits is broken. The counters, the code field of ``CHECK_STATUS`` and
-an injection arm (see Internal source) keep their values. An enable or a source change
-loaded at enable e therefore makes cycle 9e + 2 the first active cycle, and a
-disable loaded at enable d makes cycle 9d the last one. No port or register
-of the block is affected by the unit's resets, and the unit ignores its
-source while it is not active.
+The unit is active in cycle c if the active enable (bit 0) is set in cycles c -
+1 and c and the active source is the same in both. In every other cycle it is
+held in reset: at the edge that ends that cycle every frame in flight is
+dropped, the finder is unlocked without a lock loss and with every count at
+zero, and the stream of checked bits is broken. The counters, the code field of
+``CHECK_STATUS`` and an injection arm (see Internal source) keep their values.
+An enable or a source change loaded at enable e therefore makes cycle 9e + 2
+the first active cycle, and a disable loaded at enable d makes cycle 9d the
+last one. No port or register of the block is affected by the unit's resets,
+and the unit ignores its source while it is not active.
 
 A frame is taken if the finder is locked at its header (the locking word
 counts as locked, the unlocking header does not, see below) and all nine of
@@ -1047,13 +1047,13 @@ On the loopback source the finder hunts for the headers. The phase of a word
 taken in cycle t is t mod 9. While unlocked, the finder keeps for each phase
 the number of consecutive taken words of that phase whose bits 31:16 are
 exactly ``0xF628`` or ``0xF990``. A word that is not exactly one of the two
-sets the count of its phase to zero. The word that brings a count to four locks the finder at its
-phase. That word is word 0 of the first taken frame, and every count is set to
-zero. If the finder is hunting in an active cycle t1 and the words of cycles
-t1, t1 + 9, t1 + 18 and t1 + 27 are exact headers, it is locked in cycle
-t1 + 28, at that phase or another, whatever the other words hold and provided
-the unit stays active. On a clean stream whose first word is taken in cycle s
-it is therefore locked in cycle s + 36 at the latest.
+sets the count of its phase to zero. The word that brings a count to four locks
+the finder at its phase. That word is word 0 of the first taken frame, and
+every count is set to zero. If the finder is hunting in an active cycle t1 and
+the words of cycles t1, t1 + 9, t1 + 18 and t1 + 27 are exact headers, it is
+locked in cycle t1 + 28, at that phase or another, whatever the other words
+hold and provided the unit stays active. On a clean stream whose first word is
+taken in cycle s it is therefore locked in cycle s + 36 at the latest.
 
 While locked at phase p, the word of every cycle t with t mod 9 = p is the
 header of a frame, and the eight words after it are its words 1 to 8. Each

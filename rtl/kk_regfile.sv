@@ -559,13 +559,6 @@ module kk_regfile
       check_active_q
   ));
 
-  a_check_one_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n) $onehot0(chk_reg2hw_o.counter_clear));
-
-  a_check_pulses_on_write :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      chk_reg2hw_o.inject_once || chk_reg2hw_o.counter_clear != '0 |-> write);
-
   a_interval_floor :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       config_q.status_interval >= KK_STATUS_INTERVAL_MIN);

@@ -464,6 +464,23 @@ module kk_up_check
 
   a_internal_phase :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) word0_internal |-> frame_en_i);
+
+  // an inject-once write injects the frame whose word 0 comes one enable after its own
+  a_inject_once :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      reg_i.inject_once ##[1:Words] frame_en_i ##Words word0_internal |-> inject_now);
+
+  a_inject_only_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      inject_now && !reg_i.inject_every |-> arm_hit);
+
+  // the lock and phase clear after an unlock or a cycle held in reset
+  a_status_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      lock_loss || !active |=> !reg_o.locked && reg_o.phase == '0);
+
+  a_lock_loss_active :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) lock_loss |-> active);
 `endif
 
 endmodule

@@ -4,26 +4,26 @@ module kk_up_chien
 (
     input  logic                   clk_i,
     input  logic                   rst_vote_ni,
-    input  logic                   load_i,         // take the solver's result
+    input  logic                   load_i,
     input  kk_up_code_e            load_code_i,
     input  kk_gf_locator_t         locator_i,
     input  kk_gf_evaluator_t       evaluator_i,
     input  logic                   length_ok_i,
     input  logic             [2:0] length_i,
-    input  logic                   step_i,         // a search cycle: advance to the next pair
-    input  kk_up_code_e            code_i,         // code of the codeword being searched
-    input  logic                   skip_first_i,   // search cycle 0: position -1 is no symbol
-    input  logic                   count_first_i,  // stage 1 holds search cycle 0
-    output kk_gf_t           [1:0] error_o,        // stage 3: values of positions 2m - 1, 2m
-    output logic             [4:0] roots_o,        // roots found, final two cycles after the search
-    output logic                   length_ok_o,    // of the codeword being counted
+    input  logic                   step_i,
+    input  kk_up_code_e            code_i,
+    input  logic                   skip_first_i,
+    input  logic                   count_first_i,
+    output kk_gf_t           [1:0] error_o,
+    output logic             [4:0] roots_o,
+    output logic                   length_ok_o,
     output logic             [2:0] length_o
 );
 
   // the riBM error value is X^(-2t) Omega(X^-1) / Lambda_odd(X^-1), with
   // Lambda_odd(x) = x Lambda'(x) and X = alpha^(16-j) for symbol j
   localparam int unsigned T = KK_GF_T_MAX;
-  localparam int unsigned TStd = KK_CHK_T_STANDARD;
+  localparam int unsigned TStandard = KK_CHK_T_STANDARD;
   // the first pair of the search holds position -1, so the terms start at X^-1 = alpha^-17
   localparam int First = -17;
 
@@ -47,12 +47,12 @@ module kk_up_chien
       if (load_code_i == KK_CODE_FEC8) begin
         omega_load[i] = kk_gf_mul_const(evaluator_i[i], First * (2 * int'(T) + i));
       end else begin
-        omega_load[i] = kk_gf_mul_const(evaluator_i[i], First * (2 * int'(TStd) + i));
+        omega_load[i] = kk_gf_mul_const(evaluator_i[i], First * (2 * int'(TStandard) + i));
       end
       if (code_i == KK_CODE_FEC8) begin
         omega_next[i] = kk_gf_mul_const(omega_q[i], 2 * (2 * int'(T) + i));
       end else begin
-        omega_next[i] = kk_gf_mul_const(omega_q[i], 2 * (2 * int'(TStd) + i));
+        omega_next[i] = kk_gf_mul_const(omega_q[i], 2 * (2 * int'(TStandard) + i));
       end
     end
   end
@@ -96,12 +96,12 @@ module kk_up_chien
       if (code_i == KK_CODE_FEC8) begin
         numerator[1] ^= kk_gf_mul_const(omega_q[i], 2 * int'(T) + i);
       end else begin
-        numerator[1] ^= kk_gf_mul_const(omega_q[i], 2 * int'(TStd) + i);
+        numerator[1] ^= kk_gf_mul_const(omega_q[i], 2 * int'(TStandard) + i);
       end
     end
   end
 
-  // stage 1: root flags and the two sums; stage 2: inverse; stage 3: error value
+  // Forney stages: root flags and sums, inverse, error value
   logic   [1:0] root1_q;
   kk_gf_t [1:0] odd1_q;
   kk_gf_t [1:0] numerator1_q;

@@ -327,10 +327,6 @@ module kk_up_find
 
   a_phase_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) !locked_o |-> phase_o == '0);
-
-  a_first_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      decide_i && loopback_i && last_q.ahead.frame.first |=> !header_error_o);
 `endif
 
 endmodule

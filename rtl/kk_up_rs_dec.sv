@@ -18,9 +18,9 @@ module kk_up_rs_dec
   localparam int unsigned Codewords = KK_CHK_CODEWORDS;
   localparam int unsigned Symbols = KK_CHK_SYMBOLS;
   localparam int unsigned Pairs = KK_UP_WORDS;
-  // cycles after word 0: syndromes 0 to 8, solve 19, solver load 20, riBM steps 21 to 28,
-  // search 30 to 38 with its three Forney stages behind it, decision 40, result 42; word m
-  // reaches the collection registers in cycle 33 + m
+  // The solvers load 20 cycles after word 0 and step until cycle 28. The search runs in cycles
+  // 30 to 38 with three Forney stages behind it, so word m of the frame meets its error values
+  // in cycle 33 + m, and the result leaves in cycle 42.
   localparam int unsigned SymbolDelay = KK_CHK_SOLVE_DELAY + 14;
   localparam logic [3:0] StageLast = 4'(Pairs);
   localparam logic [3:0] CollectStart = 4'd3;

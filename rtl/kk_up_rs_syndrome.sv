@@ -17,13 +17,13 @@ module kk_up_rs_syndrome
 );
 
   localparam int unsigned Slots = 3;
-  localparam int unsigned AgeW = 5;
+  localparam int unsigned AgeWidth = 5;
   localparam int unsigned SelectAge = KK_CHK_SOLVE_DELAY + 1;
   // a slot past its solve may be filled again
   localparam int unsigned FreeAge = SelectAge + 1;
-  localparam logic [AgeW-1:0] AgeIdle = '1;
+  localparam logic [AgeWidth-1:0] AgeIdle = '1;
 
-  typedef logic [AgeW-1:0] age_t;
+  typedef logic [AgeWidth-1:0] age_t;
   typedef logic [1:0] slot_t;
 
   // control: the age of each slot in cycles since its word 0, and the slot being filled
@@ -55,7 +55,7 @@ module kk_up_rs_syndrome
 
   for (genvar s = 0; s < Slots; s++) begin : g_age
     kk_tmr_counter #(
-        .WIDTH      (AgeW),
+        .WIDTH      (AgeWidth),
         .MAX_VALUE  (AgeIdle),
         .SATURATE   (1'b1),
         .RESET_VALUE(AgeIdle)
@@ -98,7 +98,7 @@ module kk_up_rs_syndrome
   kk_gf_t [KK_CHK_CODEWORDS-1:0] odd_symbol;
   kk_gf_t [KK_CHK_CODEWORDS-1:0] even_symbol;
 
-  // word 0: header, A0, B0; word w: A(2w-1), B(2w-1), A(2w), B(2w)
+  // symbols of each word, after the header in word 0
   assign first_symbol = {word_i[7:0], word_i[15:8]};
   assign odd_symbol   = {word_i[23:16], word_i[31:24]};
   assign even_symbol  = {word_i[7:0], word_i[15:8]};
