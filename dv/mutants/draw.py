@@ -21,13 +21,15 @@ UNITS = {
     "prim": ["kk_tmr_reg.sv", "kk_tmr_counter.sv", "kk_tmr_fsm.sv", "kk_secded_pkg.sv",
              "kk_secded_dec.sv", "kk_reset_tmr.sv", "kk_sram_1p.sv"],
     "ingest_buf": ["kk_ch_ingest.sv", "kk_buf_mgr.sv"],
-    "readout": ["kk_rd_sched.sv", "kk_rd_stage.sv"],
+    "readout": ["kk_rd_sched.sv", "kk_rd_stage.sv", "kk_rd_head.sv", "kk_readout.sv"],
     "up_framer": ["kk_up_framer.sv", "kk_up_records.sv", "kk_up_code.sv", "kk_frame_timer.sv"],
     "up_encoder": ["kk_up_encoder.sv", "kk_up_scrambler.sv", "kk_up_rs_enc.sv"],
     "dl_aligner": ["kk_dl_align_core.sv", "kk_dl_aligner.sv"],
     "dl_decoder": ["kk_dl_decoder.sv"],
     "control": ["kk_fc_timing.sv", "kk_sc_agent.sv", "kk_prio_queue.sv", "kk_regfile.sv",
                 "kk_seu_monitor.sv"],
+    "up_check": ["kk_up_check.sv", "kk_up_find.sv", "kk_up_pcheck.sv", "kk_up_chk_counters.sv",
+                 "kk_up_rs_dec.sv", "kk_up_rs_syndrome.sv", "kk_up_ribm.sv", "kk_up_chien.sv"],
 }
 
 # fixed operator list, tried in this order
