@@ -94,3 +94,4 @@ report_cell_usage -flat > $build_dir/reports/cells_flat.txt
 report_design_area > $build_dir/reports/area.txt
 report_worst_slack -max -digits 1 > $build_dir/reports/setup_slack.txt
 report_checks -path_count 5 -digits 1 > $build_dir/reports/setup_paths.txt
+report_estimate -path_count 4 > $build_dir/reports/estimate.txt
