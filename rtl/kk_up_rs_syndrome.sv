@@ -114,11 +114,10 @@ module kk_up_rs_syndrome
         always_ff @(posedge clk_i or negedge rst_vote_ni) begin
           if (!rst_vote_ni) begin
             syndrome_q[s][k][i] <= '0;
-          end else if (start) begin
-            syndrome_q[s][k][i] <= first_symbol[k];
-          end else if (step) begin
-            // Horner over two symbols: S <- S alpha^(2i) + a alpha^i + b
-            syndrome_q[s][k][i] <= kk_gf_mul_const(
+          end else if (start || step) begin
+            // Horner over two symbols, S alpha^(2i) + a alpha^i + b, and a two-way select so
+            // that synthesis leaves no unknown default in the reference
+            syndrome_q[s][k][i] <= start ? first_symbol[k] : kk_gf_mul_const(
                 syndrome_q[s][k][i], 2 * i
             ) ^ kk_gf_mul_const(
                 odd_symbol[k], i
