@@ -1019,7 +1019,8 @@ Internal source
 
 Uplink frame m begins in cycle 9m + 9 (see Timing), so on the internal source
 word 0 of frame m is in cycle 9m + 9, and every frame whose nine words are
-taken is taken. The frame's code is the code of the
+taken is taken. Frame 0 is never taken, because the first active cycle is 11
+at the earliest. The frame's code is the code of the
 payload it carries, as chosen under Code changes, so the unit follows every
 code change exactly. The finder is locked at phase 0 from the cycle after the
 first word 0 taken, until the unit is held in reset.

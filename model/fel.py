@@ -75,6 +75,13 @@ def write_vectors(run, out):
         act_rows[index, 5:8] = be_bytes((word << 8) | bit, 3)[0]
     write_rows(os.path.join(out, "act.hex"), act_rows)
 
+    # the loopback source's events, behind their count
+    events = sorted(run.loop_events, key=lambda event: event[0])
+    with open(os.path.join(out, "loop.hex"), "w") as handle:
+        handle.write(f"{len(events):08x}\n")
+        for cycle, kind, argument in events:
+            handle.write(f"{cycle:08x}{kind:02x}{argument & 0xFFFFFFFF:08x}\n")
+
     meta = [run.cycles, build.channels, build.region, len(uplink), len(timeline.fc_events),
             len(timeline.lock_changes), len(actions), build.lock, build.unlock, build.window,
             build.orbit, run.seed]

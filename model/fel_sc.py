@@ -1,8 +1,11 @@
 from collections import deque
 from dataclasses import dataclass
 
-from fel_codes import crc8
+import numpy as np
+
+from fel_codes import crc8, up_scrambler
 from fel_dl import FIELDS_LATENCY, Transmitter
+from fel_fec import ENCODERS, FRAME_BYTES, FRAME_CYCLES, HEADERS, PAYLOAD_SIZES, STANDARD
 from fel_prbs import EVENT_GUARD, DownlinkPrbsCheck
 
 SC_LATENCY = 16
@@ -38,13 +41,40 @@ ADDR_UP_CODE = 0x000B
 ADDR_UP_SWITCH = 0x000C
 ADDR_COUNTER_BASE = 0x0010
 ADDR_SEU_BASE = 0x0020
+ADDR_CHECK_CONTROL = 0x0030
+ADDR_CHECK_PATTERN_HI = 0x0031
+ADDR_CHECK_PATTERN_LO = 0x0032
+ADDR_CHECK_MASK = 0x0033
+ADDR_CHECK_STATUS = 0x0034
+ADDR_CHECK_COUNTER_BASE = 0x0038
 ADDR_CHANNEL_BASE = 0x0100
 CHANNEL_STRIDE = 16
 
 COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLICATE",
             "SC_LOST", "SRAM_SBE", "SRAM_DED", "DL_PRBS", "WATCHDOG",
             "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
-SEU_UNITS = 12
+SEU_UNITS = 13
+
+CHECK_COUNTERS = ["CHECK_FRAMES", "CHECK_HEADER", "CHECK_CORRECTED", "CHECK_SYMBOLS",
+                  "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS", "CHECK_LOCK_LOSS"]
+CHECK_ADDRESSES = frozenset(list(range(ADDR_CHECK_CONTROL, ADDR_CHECK_STATUS + 1))
+                            + list(range(ADDR_CHECK_COUNTER_BASE,
+                                         ADDR_CHECK_COUNTER_BASE + len(CHECK_COUNTERS))))
+CHECK_RANGE = range(ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE + len(CHECK_COUNTERS))
+
+# CHECK_CONTROL bits
+CHECK_ENABLE = 0x001
+CHECK_LOOPBACK = 0x002
+CHECK_INJECT_EVERY = 0x004
+CHECK_PRBS = 0x008
+CHECK_INJECT_ONCE = 0x100
+
+# loopback source events, as written to loop.hex
+LOOP_ON = 1
+LOOP_OFF = 2
+LOOP_ERROR = 3
+LOOP_DROP = 4
+LOOP_LATENCY_MAX = 20
 
 CH_CONTROL = 0
 CH_STATUS = 1
@@ -190,6 +220,100 @@ class PriorityQueue:
         return None
 
 
+# uplink check unit
+
+class LoopSource:
+    """up_loop_i as the testbench drives it: the words of up_data_o L cycles late, one cycle
+    earlier after each word dropped since the source was turned on, XOR the error of the
+    cycle, and zero while off or before the first delayed word."""
+
+    def __init__(self, events=()):
+        self.events = sorted(events, key=lambda event: event[0])
+        self.next = 0
+        self.on = False
+        self.latency = 0
+        self.dropped = 0
+
+    def word(self, cycle, words):
+        error = 0
+        while self.next < len(self.events) and self.events[self.next][0] <= cycle:
+            at, kind, argument = self.events[self.next]
+            self.next += 1
+            if at < cycle:
+                raise ValueError(f"loopback event of cycle {at} reached in cycle {cycle}")
+            if kind == LOOP_ON:
+                if not 0 <= argument <= LOOP_LATENCY_MAX:
+                    raise ValueError(f"loopback latency {argument}")
+                self.on = True
+                self.latency = argument
+                self.dropped = 0
+            elif kind == LOOP_OFF:
+                self.on = False
+            elif kind == LOOP_ERROR:
+                error ^= argument & 0xFFFFFFFF
+            elif kind == LOOP_DROP:
+                self.dropped += 1
+            else:
+                raise ValueError(f"loopback event kind {kind}")
+        if not self.on:
+            return 0
+        index = cycle - self.latency + self.dropped
+        if index > cycle:
+            raise ValueError(f"a dropped word in cycle {cycle} needs a word not yet sent")
+        if index < 0:
+            return 0
+        return words[index] ^ error
+
+
+class CheckTap:
+    """Feeds the check unit, in cycle order, with up_data_o and up_frame_o as the encoder
+    sends them, the payloads and codes of the frame builder, and up_loop_i."""
+
+    def __init__(self, unit, uplink, loop):
+        self.unit = unit
+        self.uplink = uplink
+        self.loop = loop
+        self.cycle = 0
+        self.scrambler = up_scrambler()
+        self.frame = [0] * FRAME_CYCLES
+        self.words = []
+        self.loop_words = []
+
+    def _encode(self, payload, code):
+        size = PAYLOAD_SIZES[code]
+        if len(payload) != size:
+            raise ValueError(f"a payload of {len(payload)} bytes in a {size}-byte code")
+        value = self.scrambler.run(int.from_bytes(payload, "big"), 8 * size)
+        data = np.frombuffer(value.to_bytes(size, "big"), dtype=np.uint8)
+        frame = np.zeros(FRAME_BYTES, dtype=np.uint8)
+        frame[0], frame[1] = HEADERS[code]
+        for column, symbols in ((2, data[0::2]), (3, data[1::2])):
+            frame[column::2] = np.concatenate([symbols, ENCODERS[code].parity(symbols)])
+        return [int.from_bytes(frame[4 * word:4 * word + 4].tobytes(), "big") for word in range(FRAME_CYCLES)]
+
+    def advance(self, last):
+        uplink = self.uplink
+        while self.cycle <= last:
+            cycle = self.cycle
+            start = cycle >= FRAME_CYCLES and cycle % FRAME_CYCLES == 0
+            if start:
+                # frame m carries payload m - 1 and takes payload m into the encoder
+                frame = cycle // FRAME_CYCLES - 1
+                if frame == 0:
+                    self.frame = self._encode(bytes(PAYLOAD_SIZES[STANDARD]), STANDARD)
+                else:
+                    self.frame = self._encode(uplink.payloads[frame - 1], uplink.codes.payload_codes[frame - 1])
+                if frame < len(uplink.payloads):
+                    self.unit.payload(frame, uplink.payloads[frame], uplink.codes.payload_codes[frame])
+            word = self.frame[cycle % FRAME_CYCLES] if cycle >= FRAME_CYCLES else 0
+            self.words.append(word)
+            self.unit.up_word(cycle, word, start)
+            loop_word = self.loop.word(cycle, self.words)
+            self.loop_words.append(loop_word)
+            self.unit.loop_word(cycle, loop_word)
+            self.cycle += 1
+
+
 def _count(events, clear, cycle):
     return min(0xFFFF, sum(1 for event in events if clear < event <= cycle))
 
@@ -214,6 +338,13 @@ class RegisterFile:
         self.last_reply = None
         self.monitor = None
         self.seu_clears = [-1] * SEU_UNITS
+        self.check_tap = None
+
+    def _check(self, cycle):
+        if self.check_tap is None:
+            raise UnmodelledRegister("check register access without the check unit model")
+        self.check_tap.advance(cycle - 1)
+        return self.check_tap.unit
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -287,6 +418,8 @@ class RegisterFile:
                 return 0
             unit = address - ADDR_SEU_BASE
             return self.monitor.count(unit, self.seu_clears[unit], cycle)
+        if address in CHECK_ADDRESSES:
+            return self._check(cycle).read(address, cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             return self.uplink.channel_register(channel, offset, cycle)
@@ -325,6 +458,11 @@ class RegisterFile:
             return True
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
             self.seu_clears[address - ADDR_SEU_BASE] = cycle
+            return True
+        if address == ADDR_CHECK_STATUS:
+            return True
+        if address in CHECK_ADDRESSES:
+            self._check(cycle).write(address, data, cycle)
             return True
         channel, offset = self._channel(address)
         if channel is not None:

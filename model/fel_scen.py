@@ -24,6 +24,10 @@ from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARK
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
+from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_MASK, ADDR_CHECK_PATTERN_HI,
+                    ADDR_CHECK_PATTERN_LO, ADDR_CHECK_STATUS, CHECK_COUNTERS, CHECK_ENABLE, CHECK_INJECT_EVERY,
+                    CHECK_INJECT_ONCE, CHECK_LOOPBACK, CHECK_PRBS, CHECK_RANGE, LOOP_DROP, LOOP_ERROR, LOOP_OFF,
+                    LOOP_ON, CheckTap, LoopSource)
 
 # the request of a run in FEC8 from reset, the first after lock
 FEC8_WRITE_FRAME = 20
@@ -75,8 +79,10 @@ class Run:
         self.bursts = []
         self.flips = []
         self.word_flips = []
+        self.loop_events = []
         self.restarts = {}
         self.delays = {}
+        self.check = None
         self.upsets = list(upsets)
         late = [upset for upset in self.upsets if upset.cycle >= self.cycles]
         if late:
@@ -185,7 +191,15 @@ class Run:
         apply_word_flips(self.uplink, self.monitor, self.word_flips)
         self.uplink.monitor = self.monitor
         self.registers.monitor = self.monitor
+        self.check = None
+        if self.loop_events or any(access.address in CHECK_RANGE for access in self.accesses):
+            from fel_check import CheckUnit
+
+            self.check = CheckUnit()
+            self.registers.check_tap = CheckTap(self.check, self.uplink, LoopSource(self.loop_events))
         self.uplink.run(self.frames)
+        if self.check is not None:
+            self.registers.check_tap.advance(self.cycles - 1)
 
     def execute(self, attempts=40):
         for _ in range(attempts):
@@ -316,6 +330,7 @@ class Run:
             "ded_cuts": [{"enable": n, "channel": c, "cut": cut, "dropped": d}
                          for n, c, cut, d in uplink.ded_cuts],
             "bcnt_samples": [[cycle, timeline.bcnt(cycle)] for cycle in self._bcnt_cycles()],
+            "check_frames": len(list(self.check.frames())) if self.check is not None else None,
         }
         summary.update(self.scenario.summary(self))
         return summary
@@ -346,6 +361,7 @@ class Scenario:
         run.bursts = []
         run.flips = []
         run.word_flips = []
+        run.loop_events = []
         run.restarts = {}
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
         if run.fec == 8:
@@ -1987,3 +2003,394 @@ class Fec8Seu(SeuCampaign):
 SCENARIOS.update({scenario.name: scenario for scenario in (
     Fec8Switch, Fec8SecondWrite, Fec8SwitchResets, Fec8ModeHold, Fec8Prbs, Fec8Loopback, Fec8CoreResetSc,
     Fec8Seu)})
+
+
+# uplink check unit
+
+REQUEST_FRAMES = 5
+CHECK_UNIT = 12
+
+
+def check_counter(name):
+    return ADDR_CHECK_COUNTER_BASE + CHECK_COUNTERS.index(name)
+
+
+def read_values(run):
+    """Values of the reads, by label, as the model predicts them."""
+    replies = {reply[1]: (reply[5] << 8) | reply[6] for _, reply in run.uplink.replies if reply[2] == CMD_READ}
+    return {request.label: replies.get(request.sequence) for request in run.requests
+            if request.words[0] >> 8 & 0xF == CMD_READ}
+
+
+class CheckScenario(Scenario):
+    frames = 800
+
+    def profile(self, run, channel):
+        return ("backlogged", "light", "random", "quiet")[channel % 4]
+
+    def control(self, run, frame, value, label):
+        return run.write(frame, ADDR_CHECK_CONTROL, value, label)
+
+    def counters(self, run, frame, names, tag):
+        for name in names:
+            run.read(frame, check_counter(name), f"{name} {tag}")
+            frame += REQUEST_FRAMES
+        return frame
+
+    def status(self, run, frame, tag):
+        run.read(frame, ADDR_CHECK_STATUS, f"CHECK_STATUS {tag}")
+        return frame + REQUEST_FRAMES
+
+    def enable_of(self, run, frame):
+        """The frame enable that loads a write sent from downlink frame."""
+        return run.access_cycle(frame) // FRAME_CYCLES + 1
+
+    def expect(self, run, rules):
+        # each rule names a read and what the stimulus is meant to make of it
+        values = read_values(run)
+        for label, test, meaning in rules:
+            if values.get(label) is None or not test(values[label]):
+                raise RuntimeError(f"{label} reads {values.get(label)}, not {meaning}")
+
+    def summary(self, run):
+        return {"measured": {"check_reads": read_values(run)}}
+
+
+class CheckInternal(CheckScenario):
+    name = "check_internal"
+    frames = 760
+
+    def setup(self, run):
+        # downlink frames end six cycles before an enable, as in up_mode, for the loopback payloads
+        run.drop = 40 + run.drop % 8
+        frame = self.status(run, 30, "before the enable")
+        self.control(run, frame, CHECK_ENABLE, "enable on the internal source")
+        frame = self.status(run, frame + 25, "records")
+        frame = self.counters(run, frame, ("CHECK_FRAMES", "CHECK_COMPARE", "CHECK_HEADER"), "records")
+
+        # PRBS payloads, checked; the queue does not drain outside record mode, so each
+        # such window holds at most six replies
+        run.write(100, ADDR_UP_MODE, 1, "prbs payloads")
+        self.control(run, 105, CHECK_ENABLE | CHECK_PRBS, "PRBS check on")
+        self.counters(run, 150, ("CHECK_PRBS", "CHECK_COMPARE"), "prbs")
+        run.write(180, ADDR_UP_MODE, 0, "record payloads")
+        run.read(190, ADDR_CHECK_CONTROL, "CHECK_CONTROL with the PRBS check")
+
+        # loopback payloads, still PRBS-checked for a while
+        run.write(200, ADDR_UP_MODE, 2, "loopback payloads")
+        self.counters(run, 240, ("CHECK_PRBS",), "loopback")
+        self.control(run, 245, CHECK_ENABLE, "PRBS check off")
+        self.counters(run, 270, ("CHECK_COMPARE",), "loopback")
+        run.write(300, ADDR_UP_MODE, 0, "record payloads")
+        run.write(320, check_counter("CHECK_PRBS"), 0, "clear CHECK_PRBS")
+        self.counters(run, 325, ("CHECK_PRBS",), "cleared")
+
+        # FEC8, and PRBS in FEC8
+        run.write_code(340, FEC8, "to FEC8")
+        frame = self.status(run, 400, "fec8")
+        self.counters(run, frame, ("CHECK_COMPARE", "CHECK_HEADER"), "fec8")
+        run.write(440, ADDR_UP_MODE, 1, "prbs payloads in FEC8")
+        self.control(run, 445, CHECK_ENABLE | CHECK_PRBS, "PRBS check on in FEC8")
+        self.counters(run, 485, ("CHECK_PRBS",), "prbs in fec8")
+        run.write(490, ADDR_UP_MODE, 2, "loopback payloads in FEC8")
+        self.control(run, 495, CHECK_ENABLE, "PRBS check off in FEC8")
+        run.write(530, ADDR_UP_MODE, 0, "record payloads in FEC8")
+        self.counters(run, 545, ("CHECK_COMPARE",), "loopback in fec8")
+
+        # back to the standard code
+        run.write_code(560, STANDARD, "to the standard code")
+        frame = self.status(run, 620, "end")
+        self.counters(run, frame, CHECK_COUNTERS, "end")
+
+    def retry(self, run):
+        codes = [code for _, code in run.uplink.codes.switches]
+        if codes != [FEC8, STANDARD]:
+            raise RuntimeError(f"code switches {run.uplink.codes.switches}")
+        self.expect(run, (
+            ("CHECK_STATUS before the enable", lambda value: value == 0, "zero"),
+            ("CHECK_STATUS records", lambda value: value & 0x5 == 0x5, "locked and active"),
+            ("CHECK_STATUS fec8", lambda value: value & 0x7 == 0x7, "locked and active in FEC8"),
+            ("CHECK_FRAMES records", lambda value: value > 0, "counting"),
+            ("CHECK_PRBS loopback", lambda value: value > 0, "errors on a payload that is no PRBS"),
+            ("CHECK_FRAMES end", lambda value: value > 500, "over 500 frames"),
+        ))
+        self.expect(run, [(label, lambda value: value == 0, "zero") for label in read_values(run)
+                          if label.startswith("CHECK_COMPARE")])
+        return None
+
+
+class CheckInject(CheckScenario):
+    name = "check_inject"
+    frames = 1240
+    # one symbol of each codeword per masked word, bytes 2 and 3 of the word
+    pattern = 0x0000FFFF
+
+    def setup(self, run):
+        run.write(30, ADDR_CHECK_PATTERN_HI, self.pattern >> 16, "pattern high")
+        run.write(35, ADDR_CHECK_PATTERN_LO, self.pattern & 0xFFFF, "pattern low")
+        run.write(40, ADDR_CHECK_MASK, 0x006, "two words, t symbols")
+        self.control(run, 45, CHECK_ENABLE, "enable")
+        run.read(50, ADDR_CHECK_PATTERN_LO, "CHECK_PATTERN_LO")
+        run.read(55, ADDR_CHECK_MASK, "CHECK_MASK")
+
+        # standard code: t, then t + 1 symbols per codeword in one frame
+        self.control(run, 80, CHECK_ENABLE | CHECK_INJECT_ONCE, "inject t once")
+        self.counters(run, 100, ("CHECK_CORRECTED", "CHECK_SYMBOLS", "CHECK_UNCORRECTABLE", "CHECK_COMPARE"),
+                      "t once")
+        run.write(125, ADDR_CHECK_MASK, 0x00E, "three words, t + 1 symbols")
+        self.control(run, 130, CHECK_ENABLE | CHECK_INJECT_ONCE, "inject t + 1 once")
+        run.read(135, ADDR_CHECK_CONTROL, "CHECK_CONTROL after an inject once")
+        self.counters(run, 150, ("CHECK_CORRECTED", "CHECK_UNCORRECTABLE", "CHECK_COMPARE"), "t + 1 once")
+
+        # every frame, t symbols
+        run.write(170, ADDR_CHECK_MASK, 0x006, "two words, t symbols")
+        self.control(run, 175, CHECK_ENABLE | CHECK_INJECT_EVERY, "inject t every frame")
+        self.control(run, 215, CHECK_ENABLE, "injection off")
+        self.counters(run, 230, ("CHECK_FRAMES", "CHECK_CORRECTED", "CHECK_SYMBOLS", "CHECK_COMPARE"), "t every")
+
+        # the header and word 0
+        run.write(260, ADDR_CHECK_PATTERN_HI, 0x0101, "pattern on the header")
+        run.write(265, ADDR_CHECK_MASK, 0x001, "word 0")
+        self.control(run, 270, CHECK_ENABLE | CHECK_INJECT_ONCE, "inject the header once")
+        self.counters(run, 290, ("CHECK_HEADER", "CHECK_CORRECTED"), "header once")
+
+        # every frame beyond correction, long enough for CHECK_COMPARE to saturate
+        run.write(310, ADDR_CHECK_PATTERN_HI, 0xFFFF, "whole-word pattern")
+        run.write(315, ADDR_CHECK_PATTERN_LO, 0xFFFF, "whole-word pattern")
+        run.write(320, ADDR_CHECK_MASK, 0x1FE, "words 1 to 8")
+        self.control(run, 325, CHECK_ENABLE | CHECK_INJECT_EVERY, "inject beyond t every frame")
+        self.counters(run, 400, ("CHECK_COMPARE", "CHECK_UNCORRECTABLE"), "beyond t every, early")
+        self.control(run, 800, CHECK_ENABLE, "injection off again")
+        self.counters(run, 820, ("CHECK_COMPARE", "CHECK_UNCORRECTABLE", "CHECK_HEADER"), "beyond t every")
+        run.write(835, check_counter("CHECK_COMPARE"), 0, "clear CHECK_COMPARE")
+        self.counters(run, 860, ("CHECK_COMPARE",), "cleared")
+
+        # FEC8: t and t + 1 symbols per codeword, once and every frame
+        run.write_code(880, FEC8, "to FEC8")
+        run.write(885, ADDR_CHECK_PATTERN_HI, self.pattern >> 16, "pattern high")
+        run.write(890, ADDR_CHECK_PATTERN_LO, self.pattern & 0xFFFF, "pattern low")
+        run.write(895, ADDR_CHECK_MASK, 0x01E, "four words, t symbols")
+        self.control(run, 940, CHECK_ENABLE | CHECK_INJECT_ONCE, "inject t once in FEC8")
+        self.counters(run, 960, ("CHECK_CORRECTED", "CHECK_SYMBOLS", "CHECK_UNCORRECTABLE"), "fec8 t once")
+        run.write(975, ADDR_CHECK_MASK, 0x03E, "five words, t + 1 symbols")
+        self.control(run, 980, CHECK_ENABLE | CHECK_INJECT_ONCE, "inject t + 1 once in FEC8")
+        self.counters(run, 1000, ("CHECK_CORRECTED", "CHECK_UNCORRECTABLE", "CHECK_COMPARE"), "fec8 t + 1 once")
+        run.write(1015, ADDR_CHECK_MASK, 0x01E, "four words, t symbols")
+        self.control(run, 1020, CHECK_ENABLE | CHECK_INJECT_EVERY, "inject t every frame in FEC8")
+        self.control(run, 1060, CHECK_ENABLE, "injection off in FEC8")
+        frame = self.status(run, 1080, "fec8 end")
+        self.counters(run, frame, CHECK_COUNTERS, "fec8 end")
+
+    def retry(self, run):
+        if [code for _, code in run.uplink.codes.switches] != [FEC8]:
+            raise RuntimeError(f"code switches {run.uplink.codes.switches}")
+        self.expect(run, (
+            ("CHECK_CORRECTED t once", lambda value: value == 2, "both codewords corrected"),
+            ("CHECK_SYMBOLS t once", lambda value: value == 4, "two symbols in each codeword"),
+            ("CHECK_UNCORRECTABLE t + 1 once", lambda value: value > 0, "an uncorrectable codeword"),
+            ("CHECK_HEADER header once", lambda value: value == 1, "one damaged header"),
+            ("CHECK_COMPARE beyond t every", lambda value: value == 0xFFFF, "saturated"),
+            ("CHECK_CORRECTED fec8 t once", lambda value: value > 0, "corrected codewords"),
+            ("CHECK_UNCORRECTABLE fec8 t + 1 once", lambda value: value > 0, "an uncorrectable codeword"),
+        ))
+        return None
+
+
+class CheckLoop(CheckScenario):
+    name = "check_loop"
+    frames = 1160
+    # loopback latency of each run, in words, and the downlink frame that starts it
+    runs = ((0, 30), (7, 300), (20, 700))
+
+    def _header(self, run, frame, latency, dropped=0):
+        return FRAME_CYCLES * frame + FRAME_CYCLES + latency - dropped
+
+    def _error(self, run, cycle, mask):
+        run.loop_events.append((cycle, LOOP_ERROR, mask))
+
+    def setup(self, run):
+        events = run.loop_events
+        events.append((0, LOOP_ON, self.runs[0][0]))
+
+        # latency 0: corrected symbols, near and missed headers, a lock loss
+        self.control(run, 30, CHECK_ENABLE | CHECK_LOOPBACK, "enable on the loopback source")
+        first = self.enable_of(run, 30) + 10
+        self._error(run, self._header(run, first, 0) + 3, 0x00010000)
+        self._error(run, self._header(run, first + 1, 0) + 2, 0x80000000)
+        self._error(run, self._header(run, first + 1, 0) + 5, 0x00000080)
+        self._error(run, self._header(run, first + 3, 0), 0x00030000)
+        for frame in range(first + 5, first + 8):
+            self._error(run, self._header(run, frame, 0), 0xFF000000)
+        for frame in range(first + 10, first + 14):
+            self._error(run, self._header(run, frame, 0), 0x00FF0000)
+        self.status(run, first - 5, "latency 0")
+        self.counters(run, first + 30, CHECK_COUNTERS, "latency 0")
+
+        # latency 7 from mid-frame, then a dropped word
+        latency, start = self.runs[1]
+        switch = self.enable_of(run, start)
+        events.append((FRAME_CYCLES * switch + 4, LOOP_ON, latency))
+        self.status(run, start + 20, "latency 7")
+        drop = switch + 20
+        events.append((FRAME_CYCLES * drop + 2, LOOP_DROP, 0))
+        self._error(run, self._header(run, drop + 12, latency, 1) + 6, 0x00800000)
+        frame = self.status(run, start + 40, "after the drop")
+        self.counters(run, frame, ("CHECK_LOCK_LOSS", "CHECK_CORRECTED", "CHECK_FRAMES"), "after the drop")
+
+        # PRBS payloads on the loopback source, with one frame beyond correction
+        run.write(420, ADDR_UP_MODE, 1, "prbs payloads")
+        self.control(run, 425, CHECK_ENABLE | CHECK_LOOPBACK | CHECK_PRBS, "PRBS check on the loopback source")
+        damaged = self.enable_of(run, 425) + 15
+        for word in (2, 3, 4):
+            self._error(run, self._header(run, damaged, latency, 1) + word, 0xFFFFFFFF)
+        self.counters(run, 470, ("CHECK_PRBS", "CHECK_UNCORRECTABLE"), "prbs")
+        run.write(500, ADDR_UP_MODE, 0, "record payloads")
+        self.control(run, 505, CHECK_ENABLE | CHECK_LOOPBACK, "PRBS check off")
+
+        # latency 20 after the source was off, then a code switch found from the headers
+        latency, start = self.runs[2]
+        off = self.enable_of(run, start - 40)
+        events.append((FRAME_CYCLES * off, LOOP_OFF, 0))
+        events.append((FRAME_CYCLES * (off + 12), LOOP_ON, latency))
+        self.status(run, start - 30, "off")
+        frame = self.status(run, start, "latency 20")
+        run.write_code(frame, FEC8, "to FEC8")
+        frame = self.status(run, frame + 40, "fec8")
+        self.counters(run, frame, CHECK_COUNTERS, "end")
+
+    def retry(self, run):
+        if [code for _, code in run.uplink.codes.switches] != [FEC8]:
+            raise RuntimeError(f"code switches {run.uplink.codes.switches}")
+        self.expect(run, (
+            ("CHECK_STATUS latency 0", lambda value: value & 0xF5 == 0x05, "locked at phase 0"),
+            ("CHECK_LOCK_LOSS latency 0", lambda value: value == 1, "one lock loss"),
+            ("CHECK_CORRECTED latency 0", lambda value: value >= 2, "corrected codewords"),
+            ("CHECK_HEADER latency 0", lambda value: value >= 4, "the near and missed headers"),
+            ("CHECK_STATUS latency 7", lambda value: value & 0xF5 == 0x75, "locked at phase 7"),
+            ("CHECK_STATUS after the drop", lambda value: value & 0xF5 == 0x65, "locked at phase 6"),
+            ("CHECK_LOCK_LOSS after the drop", lambda value: value >= 3, "lock losses at the switch and the drop"),
+            ("CHECK_PRBS prbs", lambda value: value > 0, "errors after an uncorrectable frame"),
+            ("CHECK_STATUS off", lambda value: value & 1 == 0, "unlocked"),
+            ("CHECK_STATUS latency 20", lambda value: value & 0xF5 == 0x25, "locked at phase 2"),
+            ("CHECK_STATUS fec8", lambda value: value & 0xF7 == 0x27, "locked in FEC8"),
+        ))
+        return None
+
+
+class CheckEnable(CheckScenario):
+    name = "check_enable"
+    frames = 760
+
+    def _reset_cycles(self, run):
+        return sorted(access.cycle for access in run.accesses
+                      if access.address == ADDR_CONTROL and access.data == 0x0001)
+
+    def segments(self, run, channel):
+        # the front ends pause over the core reset, as in the core_reset scenario
+        profile = self.profile(run, channel)
+        out = []
+        start = 0
+        for written in self._reset_cycles(run):
+            enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+            out.append(Segment(start, profile, thin_from=written - FRAME_CYCLES))
+            start = enable + 1
+        return out + [Segment(start, profile)]
+
+    def setup(self, run):
+        # Every access then falls in a cycle 9n, where counted frames add, so the clear
+        # while counting meets an addition.
+        run.drop = 48 + run.drop % 8
+        run.loop_events.append((0, LOOP_ON, 3))
+        run.write(30, ADDR_CHECK_PATTERN_LO, 0x0001, "pattern low")
+        run.write(35, ADDR_CHECK_MASK, 0x004, "word 2")
+        self.control(run, 40, CHECK_ENABLE | CHECK_INJECT_ONCE, "enable and inject once")
+        frame = self.counters(run, 60, ("CHECK_FRAMES", "CHECK_CORRECTED", "CHECK_SYMBOLS"), "first")
+        self.counters(run, frame, ("CHECK_FRAMES",), "while counting")
+
+        # source switches in mid-traffic
+        self.control(run, 100, CHECK_ENABLE | CHECK_LOOPBACK, "to the loopback source")
+        frame = self.status(run, 125, "loopback")
+        self.control(run, frame, CHECK_ENABLE, "back to the internal source")
+        self.status(run, frame + 20, "internal")
+
+        # disable, counters still
+        self.control(run, 200, 0, "disable")
+        frame = self.status(run, 210, "disabled")
+        frame = self.counters(run, frame, ("CHECK_FRAMES",), "after the disable")
+        self.counters(run, frame + 20, ("CHECK_FRAMES",), "later after the disable")
+        run.write(260, check_counter("CHECK_FRAMES"), 0, "clear CHECK_FRAMES")
+        self.counters(run, 265, ("CHECK_FRAMES",), "cleared")
+
+        # a disable with injected frames in flight
+        run.write(280, ADDR_CHECK_PATTERN_HI, 0x0100, "pattern on the header")
+        run.write(285, ADDR_CHECK_MASK, 0x001, "word 0")
+        self.control(run, 290, CHECK_ENABLE | CHECK_INJECT_EVERY, "enable, inject every frame")
+        self.control(run, 320, 0, "disable with frames in flight")
+        self.counters(run, 330, ("CHECK_FRAMES", "CHECK_HEADER", "CHECK_CORRECTED"), "in flight")
+
+        # a clear while counting, and soft resets of the rest of the block
+        self.control(run, 360, CHECK_ENABLE, "enable again")
+        run.write(390, check_counter("CHECK_FRAMES"), 0, "clear CHECK_FRAMES while counting")
+        self.counters(run, 395, ("CHECK_FRAMES",), "after the clear")
+        run.write(420, ADDR_CONTROL, 0x0001, "uplink core reset")
+        run.write(440, ADDR_CONTROL, 0x0002, "priority reset")
+        run.write(450, channel_address(1, CH_CONTROL), 0x0003, "channel reset")
+        frame = self.status(run, 480, "after the resets")
+        frame = self.counters(run, frame, CHECK_COUNTERS, "after the resets")
+        self.control(run, frame, 0, "disable at the end")
+        run.read(frame + 30, ADDR_SEU_BASE + CHECK_UNIT, "SEU_CHECK")
+
+    def retry(self, run):
+        self.expect(run, (
+            ("CHECK_CORRECTED first", lambda value: value == 1, "the first frame injected"),
+            ("CHECK_STATUS loopback", lambda value: value & 0xF5 == 0x35, "locked at phase 3"),
+            ("CHECK_STATUS internal", lambda value: value & 0xF5 == 0x05, "locked at phase 0"),
+            ("CHECK_STATUS disabled", lambda value: value & 0x5 == 0, "inactive"),
+            ("CHECK_FRAMES cleared", lambda value: value == 0, "cleared"),
+            ("CHECK_FRAMES after the disable", lambda value: value > 0, "frames counted"),
+            ("CHECK_HEADER in flight", lambda value: value > 0, "damaged headers"),
+            ("CHECK_COMPARE after the resets", lambda value: value == 0, "no difference"),
+        ))
+        values = read_values(run)
+        if values["CHECK_FRAMES after the disable"] != values["CHECK_FRAMES later after the disable"]:
+            raise RuntimeError("CHECK_FRAMES moves after the disable")
+        if len(run.uplink.core_resets) != 1 or len(run.uplink.priority_resets) != 1:
+            raise RuntimeError("the soft resets did not land")
+        return None
+
+
+class CheckSeu(SeuAlarm):
+    name = "check_seu"
+
+    def free_frame(self, run, frame):
+        while any(request.frame - 5 < frame < request.frame + 5 for request in run.requests):
+            frame += 1
+        return frame
+
+    def setup(self, run):
+        run.write(30, ADDR_CHECK_CONTROL, CHECK_ENABLE, "check on the internal source")
+        super().setup(run)
+        frame = run.frames - 120
+        for address, label in [(ADDR_CHECK_STATUS, "CHECK_STATUS end")] + [
+                (check_counter(name), f"{name} end") for name in CHECK_COUNTERS] + [
+                (ADDR_SEU_BASE + CHECK_UNIT, "SEU_CHECK")]:
+            frame = self.free_frame(run, frame)
+            run.read(frame, address, label)
+            frame += REQUEST_FRAMES
+
+    def retry(self, run):
+        late = super().retry(run)
+        if late is not None:
+            return late
+        values = read_values(run)
+        for name in ("CHECK_HEADER", "CHECK_CORRECTED", "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS",
+                     "CHECK_LOCK_LOSS"):
+            if values[f"{name} end"] != 0:
+                raise RuntimeError(f"{name} is {values[name + ' end']} on a clean uplink")
+        if values["CHECK_FRAMES end"] < run.frames - 200:
+            raise RuntimeError(f"CHECK_FRAMES is {values['CHECK_FRAMES end']}")
+        return None
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (
+    CheckInternal, CheckInject, CheckLoop, CheckEnable, CheckSeu)})

@@ -13,6 +13,8 @@ from fel_codes import rs_generator
 from fel_fec import ENCODERS as FEC_ENCODERS
 from fel_fec import FEC8, PAYLOAD_SIZES, STANDARD, CodeSchedule, ScheduleError, decode_uplink, encode_frames
 from fel_sc import QUEUE_DEPTH, AmbiguousRead, PriorityQueue
+from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_STATUS, LOOP_DROP, LOOP_ERROR,
+                    LOOP_OFF, LOOP_ON, CheckTap, LoopSource)
 from fel_codes import (DL_RS, UP_RS, crc8, crc16, dl_decode, dl_descrambler, dl_scrambler,
                        rs_syndromes, up_descrambler, up_scrambler)
 from fel_decode import decode_frames
@@ -2015,3 +2017,129 @@ def test_poison_scenarios_write_their_flips(tmp_path):
     kinds = [int(line[8:10], 16) for line in actions]
     assert kinds == [ACT_PRIO] * 10
     assert len({line[:8] for line in actions}) == 3
+
+
+# uplink check unit plumbing
+
+
+class RecordingCheck:
+    """Stands in for the check unit and records what it is fed, checking the order."""
+
+    def __init__(self):
+        self.up = []
+        self.loop = []
+        self.payloads = []
+        self.accesses = []
+
+    def up_word(self, cycle, word, frame_start):
+        assert cycle == len(self.up)
+        self.up.append((word, frame_start))
+
+    def payload(self, n, data, code):
+        assert len(self.up) == FRAME_CYCLES * n + FRAME_CYCLES
+        self.payloads.append((n, bytes(data), code))
+
+    def loop_word(self, cycle, word):
+        assert cycle == len(self.loop) == len(self.up) - 1
+        self.loop.append(word)
+
+    def read(self, address, cycle):
+        assert len(self.up) == len(self.loop) == cycle
+        self.accesses.append(("read", address, cycle))
+        return 0x1234
+
+    def write(self, address, data, cycle):
+        assert len(self.up) == len(self.loop) == cycle
+        self.accesses.append(("write", address, data, cycle))
+        return True
+
+
+def test_loop_source_delays_drops_and_errs():
+    words = list(range(100, 200))
+    events = [(2, LOOP_ON, 3), (8, LOOP_ERROR, 0x80000001), (8, LOOP_ERROR, 0x1), (20, LOOP_DROP, 0),
+              (30, LOOP_OFF, 0), (40, LOOP_ON, 0), (50, LOOP_ON, 5), (55, LOOP_DROP, 0), (56, LOOP_DROP, 0)]
+    source = LoopSource(events)
+    out = [source.word(cycle, words) for cycle in range(70)]
+    assert out[:3] == [0, 0, 0] and out[3] == words[0]
+    assert out[5] == words[2] and out[19] == words[16]
+    assert out[8] == words[5] ^ 0x80000000
+    assert out[20] == words[18] and out[29] == words[27]
+    assert out[30:40] == [0] * 10
+    assert out[40:50] == words[40:50]
+    assert out[50:55] == words[45:50]
+    assert out[55] == words[51] and out[56:60] == words[53:57]
+
+
+def test_loop_source_refuses_words_not_yet_sent():
+    source = LoopSource([(0, LOOP_ON, 0), (10, LOOP_DROP, 0)])
+    for cycle in range(10):
+        source.word(cycle, list(range(20)))
+    with pytest.raises(ValueError):
+        source.word(10, list(range(20)))
+    with pytest.raises(ValueError):
+        LoopSource([(0, LOOP_ON, 21)]).word(0, [0])
+
+
+def test_check_tap_sends_the_model_frames():
+    # a run with a code switch, so that both codes and their payload sizes are fed
+    run = small_run("fec8_switch", 560)
+    unit = RecordingCheck()
+    tap = CheckTap(unit, run.uplink, LoopSource([(0, LOOP_ON, 4)]))
+    tap.advance(run.cycles - 1)
+    frames = run.uplink_frames()
+    words = [word for word, _ in unit.up]
+    assert words[:FRAME_CYCLES] == [0] * FRAME_CYCLES
+    for frame in range(len(frames) - 1):
+        start = FRAME_CYCLES * frame + FRAME_CYCLES
+        assert int.from_bytes(frames[frame].tobytes(), "big") == int(
+            "".join(f"{word:08x}" for word in words[start:start + FRAME_CYCLES]), 16)
+    assert [cycle for cycle, (_, start) in enumerate(unit.up) if start] == list(
+        range(FRAME_CYCLES, run.cycles, FRAME_CYCLES))
+    assert [n for n, _, _ in unit.payloads] == list(range(len(unit.payloads)))
+    assert all(data == run.uplink.payloads[n] and code == run.uplink.codes.payload_codes[n]
+               for n, data, code in unit.payloads)
+    assert {code for _, _, code in unit.payloads} == {STANDARD, FEC8}
+    assert unit.loop == [0] * 4 + words[:-4]
+
+
+def test_check_registers_are_routed_at_their_access_cycle():
+    uplink = quiet_uplink()
+    uplink.run(40)
+    registers = RegisterFile(4, 1024, uplink, None, Agent(), [])
+    with pytest.raises(UnmodelledRegister):
+        registers.read(ADDR_CHECK_STATUS, 100)
+    unit = RecordingCheck()
+    registers.check_tap = CheckTap(unit, uplink, LoopSource())
+    assert registers.write(ADDR_CHECK_CONTROL, 0x0101, 120)
+    assert registers.read(ADDR_CHECK_COUNTER_BASE + 7, 200) == 0x1234
+    assert registers.write(ADDR_CHECK_STATUS, 0xFFFF, 210)
+    assert registers.read(0x0035, 220) is None and not registers.write(0x0037, 1, 220)
+    assert registers.read(0x0040, 220) is None
+    assert unit.accesses == [("write", ADDR_CHECK_CONTROL, 0x0101, 120), ("read", ADDR_CHECK_COUNTER_BASE + 7, 200)]
+    assert unit.loop == [0] * 200
+
+
+def test_seu_check_counter_follows_unit_12():
+    upsets = [Upset(0, 100, 12, 0, 0, 0, 0, False, 0), Upset(1, 300, 12, 0, 0, 1, 0, False, 0),
+              Upset(2, 300, 5, 1, 0, 1, 0, False, 0)]
+    registers = RegisterFile(4, 1024, quiet_uplink(), None, Agent(), [])
+    registers.monitor = UpsetMonitor(upsets)
+    assert registers.read(0x002C, 101) == 0
+    assert registers.read(0x002C, 102) == 1
+    assert registers.read(0x002C, 400) == 2
+    assert registers.write(0x002C, 0, 200)
+    assert registers.read(0x002C, 400) == 1
+    assert registers.read(0x002D, 400) is None
+
+
+def test_check_scenario_writes_its_loopback_events(tmp_path):
+    run = Run(Build(), SCENARIOS["check_loop"](), SCENARIOS["check_loop"].frames, 1, 0.0, 0).execute()
+    fel.write_vectors(run, str(tmp_path))
+    lines = (tmp_path / "loop.hex").read_text().split()
+    assert int(lines[0], 16) == len(run.loop_events) == len(lines) - 1
+    events = [(int(line[:8], 16), int(line[8:10], 16), int(line[10:], 16)) for line in lines[1:]]
+    assert events == sorted(run.loop_events, key=lambda event: event[0])
+    source = LoopSource(events)
+    tap = run.registers.check_tap
+    assert [source.word(cycle, tap.words) for cycle in range(run.cycles)] == tap.loop_words
+    assert {kind for _, kind, _ in events} == {LOOP_ON, LOOP_OFF, LOOP_ERROR, LOOP_DROP}
