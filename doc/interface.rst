@@ -1506,8 +1506,8 @@ Global registers
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x0101``
-     - 15:8 major, 7:0 minor (release 1.1)
+     - ``0x0102``
+     - 15:8 major, 7:0 minor (release 1.2)
    * - ``0x0002``
      - ``BUILD``
      - RO
