@@ -21,6 +21,12 @@ PROOFS = [
       for j in range(8)}, False),
     ("dl_aligner", "formal/dl_aligner/kk_dl_aligner.sby", {}, True),
     ("readout", "formal/readout/kk_readout.sby", {}, True),
+    ("up_find", "formal/up_check/kk_up_find.sby", {}, True),
+    ("up_rs_dec", "formal/up_check/kk_up_rs_dec.sby",
+     {task: f"result step {step} of {step + 1} cycles" for task, step in
+      [("standard", 43), ("fec8", 43), ("standard_two", 43), ("fec8_four", 43), ("cover", 43),
+       ("standard_after", 52), ("fec8_after", 52)]
+      + [(f"free_root{j}", 43) for j in range(4)]}, False),
 ]
 
 FRAME_CYCLES = 9
@@ -45,6 +51,16 @@ LONG = {
                                  "minutes",
     "readout:records_cover_wide": "2 channels and 64-byte regions, no verdict within an hour on "
                                   "eight cores",
+    "up_rs_dec:standard": "the frame of standard_after checked from reset instead, left out to "
+                          "save CI time, 87 s on a loaded eight-core machine",
+    "up_rs_dec:fec8": "the frame of fec8_after checked from reset instead, left out to save CI "
+                      "time, 176 s on a loaded eight-core machine",
+    "up_rs_dec:standard_two": "t errors in one codeword, no verdict after 30 minutes on a loaded "
+                              "eight-core machine",
+    "up_rs_dec:fec8_four": "t errors in one codeword, no verdict after 30 minutes on a loaded "
+                           "eight-core machine",
+    **{f"up_rs_dec:free_root{j}": "free received bytes, no verdict for alpha^0 after 26 minutes "
+                                  "on a loaded eight-core machine" for j in range(4)},
 }
 
 # sby stops a task at its own time-out; the runner kills it this much later if it hangs there

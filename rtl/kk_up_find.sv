@@ -327,6 +327,33 @@ module kk_up_find
 
   a_phase_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) !locked_o |-> phase_o == '0);
+
+  // headers at the finder's own phase, entry i for the word taken i cycles ago
+  localparam int unsigned History = (KK_CHK_LOCK_HEADERS - 1) * KK_FRAME_CYCLES;
+
+  logic [History:1] hunt_exact_q;
+  logic [History:1] miss_q;
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      hunt_exact_q <= '0;
+      miss_q <= '0;
+    end else begin
+      hunt_exact_q <= {hunt_exact_q[History-1:1], hunting && exact};
+      miss_q <= {miss_q[History-1:1], active_i && at_phase && header_class_now == KK_HDR_NEITHER};
+    end
+  end
+
+  // a lock follows exact headers at its phase in the three frames before, each taken hunting
+  a_lock_headers :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      hunting && lock |-> hunt_exact_q[KK_FRAME_CYCLES] && hunt_exact_q[2*KK_FRAME_CYCLES] &&
+      hunt_exact_q[History]);
+
+  // an unlock follows three headers near neither at the locked phase in the frames before
+  a_unlock_headers :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      lock_loss_o |-> miss_q[KK_FRAME_CYCLES] && miss_q[2*KK_FRAME_CYCLES] && miss_q[History]);
 `endif
 
 endmodule
