@@ -1,3 +1,4 @@
+dv/coverage/cover_check.sv
 dv/coverage/cover_fc.sv
 dv/coverage/cover_ingest.sv
 dv/coverage/cover_prio_queue.sv

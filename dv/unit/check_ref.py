@@ -47,7 +47,7 @@ FRAMES, HEADER, CORRECTED, SYMBOLS_FIXED, UNCORRECTABLE, COMPARE, PRBS, LOCK_LOS
 # test names, in the order of their identifiers in the testbench
 TESTS = ("single_symbol", "random_within_t", "random_beyond_t", "header",
          "injection", "loop_lock", "loop_unlock", "loop_code", "internal_code",
-         "activity", "saturation", "copy_reset")
+         "activity", "saturation", "copy_reset", "outside_root", "clear_add", "chip_reset")
 
 
 def popcount(value):
@@ -514,11 +514,29 @@ class Program:
         if segment.clean is None:
             segment.build()
         model = Model()
-        shadow = {"enable": 0, "source": 0, "every": 0, "prbs": 0, "pattern": 0, "mask": 0}
+        reset_state = {"enable": 0, "source": 0, "every": 0, "prbs": 0, "pattern": 0, "mask": 0}
+        shadow = dict(reset_state)
         active = dict(shadow)
         pending = None
         quiet_until = -1
+        counted = 0
+        locks = 0
+        trace = []
         for cycle in range(segment.cycles):
+            # rst_ni in mid-traffic, which also resets the register file
+            if segment.copy_resets.get(cycle, 0) == 0xF:
+                assert cycle not in segment.writes
+                counted += model.counted
+                locks += len(model.locks)
+                trace += model.trace
+                model = Model()
+                shadow = dict(reset_state)
+                active = dict(shadow)
+                pending = None
+                self.expect(model.outputs(active))
+                self.line(test, resets=0xF)
+                continue
+
             # register file: shadow writes, loads at enables and pulses
             if cycle % FRAME == 1 and pending is not None:
                 active = pending
@@ -563,10 +581,10 @@ class Program:
                       payload_valid=valid, data=data, loop=loop, regs=regs, payload_code=code)
             model.step(cycle, regs, inputs)
         self.trace.append(f"segment {test} from line {len(self.lines) - segment.cycles}")
-        self.trace += model.trace
+        self.trace += trace + model.trace
         stats = self.stats.setdefault(test, [0, 0, 0])
-        stats[0] += model.counted
-        stats[1] += len(model.locks)
+        stats[0] += counted + model.counted
+        stats[1] += locks + len(model.locks)
         stats[2] += segment.cycles + RESET_CYCLES
         return model
 
@@ -975,6 +993,119 @@ def copy_reset(rng, program):
     program.add(segment)
 
 
+def poly_multiply(a, b):
+    product = [0] * (len(a) + len(b) - 1)
+    for i, x in enumerate(a):
+        for j, y in enumerate(b):
+            product[i + j] ^= gf_multiply(x, y)
+    return product
+
+
+def outside_pattern(rng, code):
+    """Symbols 0 to 16 of a full-length codeword of degree 17, whose syndromes are those of one
+    error at degree 17, the position just ahead of the shortened codeword."""
+    parity = CODES[code].parity_bytes
+    message = [rng.randrange(1, 256)] + [rng.randrange(256) for _ in range(SYMBOLS - parity)]
+    full = poly_multiply(message, GENERATORS[code])
+    assert len(full) == SYMBOLS + 1 and full[0] != 0
+    return full[1:]
+
+
+def outside_root(rng, program):
+    # locators with a root at degree 17, alone and beside t - 1 errors in the codeword
+    cases = []
+    for code in (STANDARD, FEC8):
+        for extra in range(CODES[code].t):
+            cases += [(code, extra)] * 6
+    rng.shuffle(cases)
+    lead = 3
+    segment = Segment("outside_root", len(cases) + lead + 2)
+    segment.fill(rng, [STANDARD] * (lead + 1) + [case[0] for case in cases])
+    segment.write(0, "control", CONTROL_ENABLE)
+    for index, (code, extra) in enumerate(cases):
+        frame = lead + 2 + index
+        half = rng.randrange(2)
+        pattern = outside_pattern(rng, code)
+        for symbol in rng.sample(range(SYMBOLS), extra):
+            pattern[symbol] ^= rng.randrange(1, 256)
+        zero = CODES[code].encode([0] * CODES[code].data_bytes)
+        assert CODES[code].decode([a ^ b for a, b in zip(zero, pattern)])[1] is None
+        for symbol, value in enumerate(pattern):
+            if value:
+                word, mask = symbol_error(half, symbol, value)
+                segment.error(frame, word, mask)
+        # the other codeword corrected at t in half of the frames
+        if rng.random() < 0.5:
+            for symbol in rng.sample(range(SYMBOLS), CODES[code].t):
+                word, mask = symbol_error(1 - half, symbol, rng.randrange(1, 256))
+                segment.error(frame, word, mask)
+    program.add(segment)
+
+
+def clear_add(rng, program):
+    # every counter cleared one cycle before, in and one cycle after a cycle that adds to it
+    segment = Segment("clear_add", 40)
+    segment.fill(rng, code_runs(rng, segment.payload_count(), FEC8, (3, 5)), PrbsSource(rng))
+    segment.write(0, "control", CONTROL_ENABLE | CONTROL_PRBS)
+    for frame in range(3, 38):
+        code = segment.frame_code(frame)
+        segment.error(frame, 0, (1 << rng.randrange(16)) << 16)
+        for symbol in rng.sample(range(SYMBOLS), CODES[code].t):
+            word, mask = symbol_error(0, symbol, rng.randrange(1, 256))
+            segment.error(frame, word, mask)
+        for symbol in rng.sample(range(SYMBOLS), 8):
+            word, mask = symbol_error(1, symbol, rng.randrange(1, 256))
+            segment.error(frame, word, mask)
+    frame = 5
+    for counter in range(LOCK_LOSS):
+        for offset in (-1, 0, 1):
+            segment.write(FRAME * frame + FRAME + LATENCY + offset, counter)
+            frame += 1
+    for counter in range(8):
+        segment.write(FRAME * 34 + FRAME + LATENCY, counter)
+    program.add(segment)
+
+    # the lock loss count, cleared around each unlock
+    segment = Segment("clear_add", 70)
+    segment.fill(rng, [STANDARD] * segment.payload_count())
+    delay = 5
+    loop = delayed(segment.build(), delay)
+    segment.write(0, "control", CONTROL_ENABLE | CONTROL_LOOP)
+    for first, offset in ((12, -1), (32, 0), (52, 1)):
+        for frame in range(first, first + 4):
+            damage(loop, FRAME * frame + FRAME + delay, far_header(rng))
+        segment.write(FRAME * (first + 3) + FRAME + delay + offset, LOCK_LOSS)
+    segment.loop = loop
+    program.add(segment)
+
+
+def chip_reset(rng, program):
+    # rst_ni in mid-traffic on each source, with accesses in the first cycle after it
+    segment = Segment("chip_reset", 150)
+    segment.fill(rng, code_runs(rng, segment.payload_count(), FEC8, (4, 11)), PrbsSource(rng))
+    delay = 4
+    segment.loop = delayed(segment.build(), delay)
+    segment.write(0, "control", CONTROL_ENABLE | CONTROL_PRBS)
+    for frame in range(3, 140):
+        if rng.random() < 0.5:
+            word, mask = symbol_error(rng.randrange(2), rng.randrange(SYMBOLS), rng.randrange(1, 256))
+            segment.error(frame, word, mask)
+    # internal source, the reset beginning in mid-frame
+    for cycle in range(FRAME * 40 - 7, FRAME * 40):
+        segment.copy_resets[cycle] = 0xF
+    segment.write(FRAME * 40, "control", CONTROL_ENABLE | CONTROL_ONCE)
+    segment.write(FRAME * 40 + 1, "pattern_lo", 0x00A5)
+    segment.write(FRAME * 40 + 2, "mask", 0x1FE)
+    segment.write(FRAME * 40 + 3, "pattern_hi", 0x3C00)
+    segment.write(FRAME * 60, "control", CONTROL_ENABLE | CONTROL_LOOP | CONTROL_PRBS)
+    # loopback source, locked, then a counter clear in the first cycle
+    for cycle in range(FRAME * 100 - RESET_CYCLES, FRAME * 100):
+        segment.copy_resets[cycle] = 0xF
+    segment.write(FRAME * 100, FRAMES)
+    segment.write(FRAME * 100 + 1, "control", CONTROL_ENABLE | CONTROL_LOOP)
+    program.add(segment)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=pathlib.Path)
@@ -997,6 +1128,9 @@ def main():
     activity(rng, program)
     saturation(rng, program)
     copy_reset(rng, program)
+    outside_root(rng, program)
+    clear_add(rng, program)
+    chip_reset(rng, program)
     program.write(args.out)
     if args.trace:
         args.trace.write_text("\n".join(program.trace) + "\n")

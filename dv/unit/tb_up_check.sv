@@ -6,7 +6,7 @@ module tb_up_check;
   localparam int unsigned MAX_LINES = 400000;
   localparam int unsigned MAX_PAYLOADS = 48000;
   localparam int unsigned MAX_EVENTS = 120000;
-  localparam int unsigned NUM_TESTS = 12;
+  localparam int unsigned NUM_TESTS = 15;
   localparam int unsigned LINE_W = 144;
   localparam int unsigned EVENT_W = 176;
   localparam int unsigned STATE_W = $bits(kk_chk_hw2reg_t);
@@ -49,7 +49,10 @@ module tb_up_check;
       "internal_code",
       "activity",
       "saturation",
-      "copy_reset"
+      "copy_reset",
+      "outside_root",
+      "clear_add",
+      "chip_reset"
   };
 
   string counter_names[KK_CHK_COUNTERS] = '{
