@@ -47,7 +47,11 @@ FRAMES, HEADER, CORRECTED, SYMBOLS_FIXED, UNCORRECTABLE, COMPARE, PRBS, LOCK_LOS
 # test names, in the order of their identifiers in the testbench
 TESTS = ("single_symbol", "random_within_t", "random_beyond_t", "header",
          "injection", "loop_lock", "loop_unlock", "loop_code", "internal_code",
-         "activity", "saturation", "copy_reset", "outside_root", "clear_add", "chip_reset")
+         "activity", "saturation", "copy_reset", "outside_root", "clear_add", "chip_reset",
+         "copy_upsets")
+
+# voted cells of the unit that the testbench upsets, in the order of its site numbers 1 up
+UPSET_SITES = 30
 
 
 def popcount(value):
@@ -202,6 +206,7 @@ class Segment:
         self.writes = {}
         self.loop = None
         self.copy_resets = {}
+        self.upsets = {}
         self.clean = None
 
     def payload_count(self):
@@ -490,7 +495,7 @@ class Program:
             self.expected = value
 
     def line(self, test, resets=0, quiet=0, frame_en=0, strobe=0, payload_valid=0, data=0, loop=0,
-             regs=None, payload_code=0):
+             regs=None, payload_code=0, upset=0):
         regs = regs or {}
         value = (TESTS.index(test) << 136) | (resets << 132) | (quiet << 131)
         value |= (frame_en << 130) | (strobe << 129) | (payload_valid << 128)
@@ -504,6 +509,7 @@ class Program:
         value |= regs.get("source", 0) << 11
         value |= regs.get("enable", 0) << 10
         value |= payload_code << 9
+        value |= upset
         self.lines.append(f"{value:036x}")
 
     def add(self, segment):
@@ -574,11 +580,13 @@ class Program:
             resets = segment.copy_resets.get(cycle, 0)
             if resets:
                 quiet_until = cycle + 4
+            upset = segment.upsets.get(cycle, 0)
             inputs = {"data": data, "loop": loop, "frame": segment.strobe[cycle],
                       "payload_valid": valid, "payload": payload, "payload_code": code}
-            self.line(test, resets=resets, quiet=int(cycle <= quiet_until),
+            self.line(test, resets=resets, quiet=int(cycle <= quiet_until or upset != 0),
                       frame_en=int(cycle % FRAME == 0), strobe=segment.strobe[cycle],
-                      payload_valid=valid, data=data, loop=loop, regs=regs, payload_code=code)
+                      payload_valid=valid, data=data, loop=loop, regs=regs, payload_code=code,
+                      upset=upset)
             model.step(cycle, regs, inputs)
         self.trace.append(f"segment {test} from line {len(self.lines) - segment.cycles}")
         self.trace += trace + model.trace
@@ -993,6 +1001,30 @@ def copy_reset(rng, program):
     program.add(segment)
 
 
+def copy_upsets(rng, program):
+    # one copy of every voted cell flipped for a cycle under traffic, once per copy, on the
+    # internal source and then on the loopback source; the vote must hide every one
+    segment = Segment("copy_upsets", 2 * 3 * UPSET_SITES + 40)
+    segment.fill(rng, code_runs(rng, segment.payload_count(), STANDARD, (4, 9)), PrbsSource(rng))
+    segment.loop = delayed(segment.build(), 4)
+    segment.write(0, "control", CONTROL_ENABLE | CONTROL_PRBS)
+    segment.write(1, "mask", 0x002)
+    segment.write(2, "pattern_lo", 0x0100)
+    half = 3 * UPSET_SITES + 12
+    segment.write(FRAME * 20 + 4, "control", CONTROL_ENABLE | CONTROL_PRBS | CONTROL_EVERY)
+    segment.write(FRAME * half, "control", CONTROL_ENABLE | CONTROL_LOOP | CONTROL_PRBS)
+    for frame in range(3, 2 * half - 4):
+        if rng.random() < 0.4:
+            word, mask = symbol_error(rng.randrange(2), rng.randrange(SYMBOLS), rng.randrange(1, 256))
+            segment.error(frame, word, mask)
+    for start in (6, half + 8):
+        for copy in range(3):
+            for site in range(1, UPSET_SITES + 1):
+                frame = start + copy * UPSET_SITES + site - 1
+                segment.upsets[FRAME * frame + rng.randrange(1, FRAME)] = site + 32 * copy
+    program.add(segment)
+
+
 def poly_multiply(a, b):
     product = [0] * (len(a) + len(b) - 1)
     for i, x in enumerate(a):
@@ -1131,6 +1163,7 @@ def main():
     outside_root(rng, program)
     clear_add(rng, program)
     chip_reset(rng, program)
+    copy_upsets(rng, program)
     program.write(args.out)
     if args.trace:
         args.trace.write_text("\n".join(program.trace) + "\n")
