@@ -62,9 +62,25 @@ Missing features and unfinished checks
        time in the first equivalence pass, with 10,229 of 15,860 cells proved
        and none failed.
    * - Later work of the requirements
-     - The on-chip uplink decoder, zero suppression, the configuration
-       broadcast and clock-phase monitoring are later work in the
-       requirements and are not built. The run-time FEC mode is built.
+     - Zero suppression, the configuration broadcast and clock-phase
+       monitoring are later work in the requirements and are not built. The
+       run-time FEC mode and the on-chip uplink decoder (the check unit) are
+       built.
+   * - Decoder proofs beyond one error per codeword
+     - ``make formal`` proves that the check unit's decoding core corrects one
+       error symbol in each codeword back to the codeword, in either code and
+       behind a frame in the other code (``up_rs_dec:standard_after`` and
+       ``up_rs_dec:fec8_after``, bounded at the result step, 53 cycles). The
+       same frame from reset (``up_rs_dec:standard`` and ``up_rs_dec:fec8``)
+       passes in 87 s and 176 s and runs only in ``make formal-long``. Two
+       forms had no verdict: t errors in one codeword (``standard_two`` and
+       ``fec8_four``, 30 minutes each) and the zero-syndrome property on free
+       received bytes (``free_root0``, 26 minutes). The step from the zero
+       codeword to any codeword rests on the linearity of the syndromes and is
+       not proved. Received words beyond t, where a wrong correctable flag
+       would matter, a third frame in flight and clears are checked only by
+       the core's own assertions (``a_codeword``, ``a_corrected``,
+       ``a_latency``) in the unit test and the top-level tests.
 
 Missed targets
 --------------
@@ -166,6 +182,19 @@ Weaknesses
        its read, and a flip of a priority entry near a push or pop. The
        top-level tests place their flips away from those cycles, and the unit
        testbenches cover the cycles in between.
+   * - Unvoted datapath of the check unit
+     - The check unit's word register, syndromes, solvers, error search,
+       symbol and payload buffers, descrambler and PRBS history are plain
+       flops, as the specification allows, because they never reach the
+       uplink. An upset there can change the counts of at most two frames.
+       The upset campaign forces only voted flops, so this bound is argued
+       from the structure and not measured.
+   * - Check unit input path
+     - The loopback words are classed against both headers in the cycle in
+       which they are sampled, so ``up_loop_i`` drives a 16-bit compare, a
+       popcount and the finder's next state within one cycle after the input
+       delay of the constraints. It met timing with margin when the unit was
+       laid out alone, but it is the unit's tightest input path.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the

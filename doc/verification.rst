@@ -298,6 +298,53 @@ channel-data share of 97.57% over 2,499 FEC8 frames, and those of
 ``fec8_core_reset_sc`` and ``fec8_core_reset_sc_large`` hold all 13 replies,
 with ``SC_LOST`` read as zero.
 
+Top-level tests of the check unit
+--------------------------------
+
+The check unit's counters and status are read back through slow control, so
+the model predicts every read from its own model of the unit
+(``model/fel_check.py``), fed with the uplink words, payloads and codes that
+it predicts and with the loopback words. The testbench drives ``up_loop_i``
+from ``dv/tb/tb_loop_source.sv``, which delays ``up_data_o`` by a latency of 0
+to 20 words, XORs error masks into chosen cycles, drops a word, and drives zero
+while the source is off or before its first delayed word. Its events come from
+the model in ``loop.hex``, and the model builds the same stream. Every uplink
+frame is compared as in every other test, so the unit changes none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``check_internal``
+     - Internal source in record, PRBS and loopback payload modes, in the
+       standard code and in FEC8, across two scheduled code switches, with
+       the PRBS check on and off. ``CHECK_COMPARE`` stays zero, ``CHECK_PRBS``
+       is zero on PRBS payloads and counts on loopback payloads, and a clear
+       of ``CHECK_PRBS`` is read back.
+   * - ``check_inject``
+     - Injection of t and t + 1 symbols per codeword once and in every frame,
+       in both codes, a header injected once, and about 470 frames beyond
+       correction, in which ``CHECK_COMPARE`` saturates, then a clear.
+   * - ``check_loop``
+     - Loopback source at latencies of 0, 7 and 20 words: bit errors in data
+       and headers (near and missed headers), a lock loss from four missed
+       headers, a latency change and a dropped word with their lock losses and
+       relocks at the new phases, PRBS payloads with one frame beyond
+       correction, the source off and on again, and a code switch found from
+       the headers.
+   * - ``check_enable``
+     - Enable with inject once in one write (the first frame taken is
+       injected), source switches in mid-traffic, a disable with the counters
+       still afterwards, a disable with injected frames in flight, clears
+       while counting in the cycle of an addition, and an uplink core reset, a
+       priority reset and a channel reset that leave the unit decoding.
+   * - ``check_seu``
+     - ``seu_alarm`` with the unit enabled on the internal source and 600
+       upsets, including the unit's voted cells, with ``SEU_CHECK`` and every
+       counter read at the end. No counter but ``CHECK_FRAMES`` moves.
+
 Unit testbenches
 ----------------
 
@@ -374,6 +421,19 @@ Unit testbenches
      - every single-byte error, random double-byte errors against an
        independent decoder, descrambler, user-valid rule and the restart of
        the PRBS check after a gap
+   * - ``up_check``
+     - uplink check unit with its decoding core
+     - every register output in every cycle against ``dv/unit/check_ref.py``,
+       an independent reference that decodes with reedsolo and keeps a result
+       only if it is a codeword within t symbols: every single-symbol error
+       (17 positions, 255 values, both codewords, both codes), random patterns
+       of 1 to t and of t + 1 to 8 symbols with directed miscorrections,
+       headers near both and neither on both sources, injection once and in
+       every frame at every write phase, lock at every phase and the lock
+       bound, unlock after four misses and not three, dropped and repeated
+       words, the loopback code rule at every damaged-header case, code
+       changes on the internal source, activity windows at every write phase,
+       counter saturation and clears, and each reset net alone
    * - ``control``
      - fast-command unit, agent, register file, monitor
      - request round trips, duplicates and replay, aborts, CRC errors, six
@@ -723,9 +783,11 @@ points on procedural code only, so continuous assignments and the conditional
 operator are not measured. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
 constant functions used only for parameters, and the top's property
-declaration), and the report also gives the figures before them. The five
-lines left uncovered are the cut cases of the function in ``kk_rd_head`` that
-decides which ring reads carry record bytes.
+declaration), and the report also gives the figures before them. Ten lines are
+left uncovered although the tests reach them: the branches of the function in
+``kk_rd_head`` that decides which ring reads carry record bytes, and those of
+the check unit's header-class function. Verilator 5.052 counts no branch whose
+body ends in a ``return``, as a 20-line module with the same function shows.
 
 The cover points, in ``dv/coverage/cover_points.tsv``, are a packet spanning a
 frame boundary while a priority message preempts, a bad frame from a slip in
@@ -733,12 +795,19 @@ the middle of a slow-control request, a shadow write during a transfer, upsets
 of two units in one cycle, a double-bit cut followed by its marker, each reset
 alone under traffic followed by an access in the first cycle after it, a full
 buffer region, a full priority queue, a duplicate and a replay, and an
-uncorrectable downlink frame with a nonzero fast command.
+uncorrectable downlink frame with a nonzero fast command. The check unit adds
+eighteen, in ``dv/coverage/cover_check.sv``: a correction at t and an
+uncorrectable codeword in each code, a locator root just ahead of the
+shortened codeword, a lock at each of the nine word phases on the loopback
+source, a relock after a lock loss, a code change on the loopback source
+decoded from its first frame, an inject-once landing in the first frame after
+an enable, and a saturated counter. A miscorrection cannot be told from a
+correction inside the unit, so the t + 1 points count uncorrectable codewords.
 
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, one-line faults drawn
+``dv/mutants/mutants.tsv`` holds 46 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
 (``--sim verilator`` selects Verilator), as many at once as there are cores.
@@ -822,6 +891,64 @@ their final version was merged. One of the nine replaces m17.
      - active flag of a starting record cleared
      - up_framer
      - proved equivalent
+
+Rows m45 to m52 cover the uplink check unit, drawn with ``draw.py --units
+up_check --add-control 4 --add-data 4`` once its unit test passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m45
+     - ``kk_up_check.sv`` 265
+     - ``&&`` to ``||`` in the compare flag of a new frame
+     - up_check
+     - killed
+   * - m46
+     - ``kk_up_check.sv`` 187
+     - the injection capture cleared while the unit is active instead of while
+       it is held in reset
+     - up_check
+     - killed
+   * - m47
+     - ``kk_up_rs_dec.sv`` 86
+     - ``==`` to ``!=`` in the valid of the decoder result
+     - up_check
+     - killed
+   * - m48
+     - ``kk_up_ribm.sv`` 41
+     - ``+`` to ``-`` in the bound test of the solver's shifted cells
+     - up_check
+     - killed
+   * - m49
+     - ``kk_up_rs_syndrome.sv`` 110
+     - ``==`` to ``!=`` in the syndrome slot that a word steps
+     - up_check
+     - killed
+   * - m50
+     - ``kk_up_pcheck.sv`` 139
+     - ``&`` to ``|`` in the mask of PRBS-checked bits
+     - up_check
+     - killed
+   * - m51
+     - ``kk_up_find.sv`` 294
+     - ``||`` to ``&&`` between the finder's phase and state disagreements
+     - up_check
+     - killed by ``copy_upsets``
+   * - m52
+     - ``kk_up_rs_syndrome.sv`` 136
+     - a solve never finding the syndromes of its frame
+     - up_check
+     - killed
+
+m51 first survived the unit test, because no test upset the finder's cells.
+The case ``copy_upsets`` now flips one copy of each of the unit's 30 voted
+cells for a cycle under traffic, on both sources and in every copy, and
+requires the disagreement in that cycle with every output unchanged.
 
 The readout case ``damage_flag_edge`` damages a record of channel 2 whose next
 record ends exactly at a length byte (``pkt_left`` equal to its length of 32).

@@ -5,14 +5,16 @@ to 32 front-end byte streams into an uplink of 288-bit frames, each carrying 26
 scrambled payload bytes under two byte-interleaved RS(17,13) codes, or 18 under
 two RS(17,9) codes in the run-time FEC8 mode, and it terminates a 72-bit downlink that carries fast commands, slow control and user
 bits. The whole block runs on one 360 MHz clock, with the 40 MHz frame rate as a
-one-in-nine enable. Every flop is triplicated in a voted cell with write-back
-or held as a (72,64) SEC-DED codeword, so a single upset never changes a frame
-or a fast command, and a double-bit error in any SEC-DED word is marked to the
-back end instead of being passed on.
+one-in-nine enable. Every flop on the data path is triplicated in a voted cell
+with write-back or held as a (72,64) SEC-DED codeword, so a single upset never
+changes a frame or a fast command, and a double-bit error in any SEC-DED word is
+marked to the back end instead of being passed on. The only other flops are the
+datapath of the uplink check unit, a self-test receiver off the data path,
+whose control and counters are voted.
 
-This is release 1.1 of the block, which adds the run-time FEC8 mode to release
-1.0. Its version is the value of the `VERSION` register given in the
-specification (`0x0101`).
+This is release 1.2 of the block, which adds the uplink check unit to release
+1.1 (the run-time FEC8 mode). Its version is the value of the `VERSION` register
+given in the specification (`0x0102`).
 
 ```
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
@@ -26,6 +28,10 @@ specification (`0x0101`).
     |  kk_regfile (voted, shadow and active)                  v
     |                                                    kk_up_encoder (scrambler, 2 x RS(17,13) or
     |                                                      RS(17,9), interleave, header, gearbox) --> up_data_o
+    |                                                         | words, payload            up_loop_i
+    |                                                         v                               |
+    |                                                    kk_up_check (frame finder, RS decoder, <-+
+    |                                                      descrambler, compare, PRBS, counters)
  dl_data_i --> kk_dl_aligner (3 voted cores) --> kk_dl_decoder (RS(8,6), descrambler)
                                                    |--> slow-control word --> kk_sc_agent
                                                    |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
@@ -69,6 +75,16 @@ specification (`0x0101`).
   decoder, self-synchronizing descrambler, fixed fast-command latency, voted
   bunch counter, and slow control with sequence numbers, CRC-8, duplicate
   suppression and replay.
+- An uplink check unit that decodes either the block's own uplink words or the
+  serializer's loopback on `up_loop_i`: a frame finder over the nine word
+  phases, the code taken from the encoder or from the headers with a
+  persistence rule, bounded-distance decoding of both codewords of every frame
+  in either code (t = 2 or 4) with an inversionless Berlekamp-Massey solver, a
+  Chien search and Forney's formula, its own descrambler, a compare with the
+  frame builder's payload, a PRBS-31 check, error injection on the internal
+  source, and eight saturating counters, all at a fixed latency of 54 cycles.
+  Its datapath is not triplicated, because it never reaches the uplink, and an
+  upset there changes the counts of at most two frames.
 - PRBS and loopback payloads, a downlink PRBS check that restarts after every
   unchecked frame, per-unit upset counters that also count every corrected
   SEC-DED register word, an alarm with specified timing, and a watchdog.
