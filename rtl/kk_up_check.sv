@@ -465,10 +465,22 @@ module kk_up_check
   a_internal_phase :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) word0_internal |-> frame_en_i);
 
-  // an inject-once write injects the frame whose word 0 comes one enable after its own
+  // an inject-once write injects the frame whose word 0 comes one enable after its own, so
+  // 10 to 18 cycles after the write; a history stands in for a delay range, which the team
+  // simulator checked at a far higher cost
+  logic [2*Words:1] once_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      once_history_q <= '0;
+    end else begin
+      once_history_q <= {once_history_q[2*Words-1:1], reg_i.inject_once};
+    end
+  end
+
   a_inject_once :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      reg_i.inject_once ##[1:Words] frame_en_i ##Words word0_internal |-> inject_now);
+      word0_internal && |once_history_q[2*Words:Words+1] |-> inject_now);
 
   a_inject_only_armed :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
