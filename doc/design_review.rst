@@ -548,7 +548,8 @@ it and who worked concrete cases through the text.
      - low
      - The datapath takes the majority of the three synchronized resets, as
        the SEC-DED holding registers do.
-     - ``make lint`` (the unit's reset nets); review of the RTL
+     - ``make test TEST=up_check`` (``copy_reset``, each reset net alone in
+       mid-traffic with every count as predicted)
    * - 55
      - The PRBS check relied on a recurrence that the payload mode did not
        state, and a Galois generator of the same polynomial gives another

@@ -549,6 +549,32 @@ formal-long``. A frame is nine cycles.
        by a marker whose count reaches the commit pointer seen at the grant
      - ``kk_readout`` (small size, no resets, no ring word upset)
      - bounded, depth 60 cycles (6.7 frames), in ``make formal-long`` only
+   * - four exact headers at one phase from a hunting cycle t1 lock the
+       finder in cycle t1 + 28, whatever the other words hold
+     - ``kk_up_find`` (header words and activity free)
+     - unbounded (abc pdr)
+   * - a hunting word that is not an exact header never locks, and every
+       lock follows exact headers 9, 18 and 27 cycles before at its phase,
+       all taken while hunting
+     - ``kk_up_find`` (same)
+     - unbounded (abc pdr)
+   * - every unlock follows headers near neither header in the unlocking cycle
+       and 9, 18 and 27 cycles before at the locked phase
+     - ``kk_up_find`` (same)
+     - unbounded (abc pdr)
+   * - the zero codeword with one free error symbol in each codeword and a
+       free header, behind a frame in the other code with free bytes, is
+       corrected back to the zero codeword, flagged correctable, with the
+       count of changed symbols, at exactly its result cycle
+     - ``kk_up_rs_dec`` (both codes)
+     - bounded, the result step 52 of 53 cycles
+
+The decoding core's proof checks only its result step (the skip option), with
+smtbmc and bitwuzla, which was far faster there than abc bmc3. The step from
+the zero codeword to any codeword rests on the linearity of the syndromes, as
+the solver and the search see the syndromes alone. The same frame checked from
+reset, t errors in one codeword and free received bytes are in ``make
+formal-long`` or unfinished (see the known issues).
 
 The readout proofs in CI run at the smallest size at which requests collide:
 two channels, 32-byte regions, bursts of at most 16 bytes, a staging queue of
@@ -744,8 +770,41 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - 3600
      - 341
      - 198
+   * - ``up_find:lock``, ``exact``, ``unlock``
+     - prove, abc pdr
+     - unbounded
+     - 300
+     - 38, 75, 63
+     - 37, 74, 62
+   * - ``up_find:cover``
+     - cover, smtbmc yices
+     - 72 cycles (8 frames)
+     - 300
+     - 48
+     - 47
+   * - ``up_rs_dec:standard_after``
+     - bmc, smtbmc bitwuzla
+     - result step 52 of 53 cycles
+     - 600
+     - 129
+     - 128
+   * - ``up_rs_dec:fec8_after``
+     - bmc, smtbmc bitwuzla
+     - result step 52 of 53 cycles
+     - 600
+     - 174
+     - 173
+   * - ``up_rs_dec:cover``
+     - cover, smtbmc bitwuzla
+     - result step 43 of 44 cycles
+     - 600
+     - 65
+     - 66
 
-The times were measured with ``make formal JOBS=2`` on two cores
+The times of the ``up_find`` and ``up_rs_dec`` tasks were measured in a whole
+run of ``python3 formal/run.py --jobs 4`` on the eight-core machine at a load
+of 9 to 20, which passed its 63 tasks in 814 s with 3144 s of processor time.
+``up_rs_dec:fec8_after`` took 29% of its limit there. The other times were measured with ``make formal JOBS=2`` on two cores
 (``taskset``), with two busy loops on the same two cores as load and other
 work on the machine. The run passed its 29 tasks in 908 s with 1101 s of
 processor time, and every task finished within a quarter of its limit.

@@ -149,31 +149,35 @@ each step and how the two-core figure was put together.
 | Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits in captured FEC8 frames corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` |
 | Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, the check unit's voted cells among the sites, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
-| Line and branch coverage | 90% | 99.7% of lines, 99.8% of branches, 14 of 14 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 38 faults: 32 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
+| Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
+| Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` |
+| Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) |
+| Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
+| Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 46 faults: 40 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 64 minutes on two cores, 19.5 minutes on eight | `.ci/run` on clean clones |
-| Clock at the slow corner, full size before layout | 360 MHz | +43.4 ps worst setup slack (ideal clock), +9 ps with the estimated clock tree and wires | `make pnr` (its full-size synthesis, as in `make synth`) |
-| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.6 ps hold (see below) | `make pnr` |
+| Clock at the slow corner, full size before layout | 360 MHz | +73.4 ps worst setup slack (ideal clock), +3 ps with the estimated clock tree and wires, neither path in the check unit | `make pnr` (its full-size synthesis, as in `make synth`) |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
-`make pnr` synthesizes the full default build (255,887 cells, 51,915
-registers, 568 voted cells with every copy kept), proves the netlist equal to
+`make pnr` synthesizes the full default build (284,804 cells, 57,584
+registers, 601 voted cells with every copy kept), proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
 (`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
 at the default size: the frame timer, one channel ingest, the buffer manager
 with its eight bank macros, the readout, the code schedule, the frame builder,
-the encoder, the aligner, the decoder, the fast-command unit, the slow-control
+the encoder, the check unit, the aligner, the decoder, the fast-command unit, the slow-control
 agent, the register file and the monitor. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. The whole run passed in 440
-s on six cores of a shared eight-core machine.
+the full-size synthesis and its equivalence proof. The whole run passed in 1,388
+s with four layout cores on a shared eight-core machine.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
 corners). Cells exclude fill, decap and tap cells, and area includes macros.
@@ -188,12 +192,13 @@ Every unit has every net routed and no router violation.
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
 | kk_up_framer | 8373 | 1227 | 564.8 | 822.1 | 18.7 | 13.2 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
+| kk_up_check | 31472 | 4630 | 729.6 | 897.9 | 36.1 | 6.5 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
 | kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
-| kk_regfile | 33807 | 4944 | 757.0 | 1341.5 | 61.6 | 23.3 |
-| kk_seu_monitor | 300 | 43 | 952.0 | 1007.9 | 3.6 | 4.3 |
+| kk_regfile | 35537 | 5173 | 507.0 | 787.7 | 56.8 | 24.5 |
+| kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
