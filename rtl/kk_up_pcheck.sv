@@ -118,16 +118,13 @@ module kk_up_pcheck
   // descrambler, bit 0 of the history being the last stream bit of the previous frame
   assign scrambled = {stream_history_q, stream};
 
-  for (genvar p = 0; p < Bits; p++) begin : g_descramble
-    assign descrambled[p] = scrambled[p] ^ scrambled[p+Tap] ^ scrambled[p+Span];
-  end
+  assign descrambled = scrambled[Bits-1:0] ^ scrambled[Tap+:Bits] ^ scrambled[Span+:Bits];
 
   // prbs-31 rule on the descrambled stream
   assign checked = {prbs_history_q, descrambled};
 
-  for (genvar p = 0; p < Bits; p++) begin : g_prbs
-    assign prbs_bits[p] = prbs_mask[p] && (checked[p] ^ checked[p+PrbsTap] ^ checked[p+PrbsSpan]);
-  end
+  assign prbs_bits = prbs_mask & (checked[Bits-1:0] ^ checked[PrbsTap+:Bits] ^
+      checked[PrbsSpan+:Bits]);
 
   // bits that are compared and checked
   always_comb begin
