@@ -85,9 +85,29 @@ Missing features and unfinished checks
 Missed targets
 --------------
 
-No target of the requirements is missed. The two-core CI time is put together
-from one run that stopped at its coverage check and a separate run of
-``make mutants``, as the verification document explains.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Best figure and reason
+   * - CI time on two cores, at most 75 minutes
+     - On two cores (``taskset -c 0,1``) a clean clone of the design one step
+       before its last two simulation changes passed in 6405 s (107 minutes).
+       The check unit added about 3,400 s of processor time to a run of about
+       8,000 s. About 2,200 s of it are in ``make test`` and ``make coverage``,
+       because every top-level test simulates the unit even while it is idle,
+       and the rest in its proofs and planted faults. Two changes to the unit's
+       checking code cut the team simulator's time on a top-level test from
+       about twice that without the unit to about 1.3 times, after that run.
+       The CI time of the final design on two cores was not measured. That
+       run stayed inside the two-hour limit of CI. What else in the idle unit
+       costs simulation time was not found, and the proofs that CI runs were
+       not trimmed.
+   * - CI time on eight cores, about half an hour
+     - Not measured on eight cores. Six cores of the loaded machine took 40
+       minutes (the design one step earlier) and 50 minutes (the final
+       design), with a two-core run or layouts beside them.
 
 Weaknesses
 ----------

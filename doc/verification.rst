@@ -48,6 +48,21 @@ damaged-record marker it skips the channel's data up to its next start flag.
 It reports per channel the packets delivered, the packets discarded and the
 bytes skipped.
 
+The check unit's model, ``model/fel_check.py``, takes the uplink words, the
+payloads with their codes, the loopback words and the register writes in cycle
+order, and answers a read of a check register in any cycle from the rules of
+the specification. It decodes each frame with reedsolo and keeps a result only
+if it is a codeword within t symbols of the received word, and otherwise
+searches every set of up to t positions, so a library that miscorrects beyond
+t cannot lead it astray. Its tests (``model/test_fel_check.py``) work every
+rule of the unit through by hand: the activity window, injection once and in
+every frame, descrambler and PRBS validity after a gap, the lock at each phase
+and its bound, the near and neither classes, the unlock and its lock loss, the
+code rule at every damaged-header case, saturation and clears, and the status
+fields. A fuzz run of the decoder against an oracle that solves the syndrome
+equations directly agreed on every word, and nineteen planted faults in the
+model were each caught by these tests. Neither was kept as a test.
+
 ``fel.py losses`` compares the packets lost in captured frames with a
 prediction that the model writes with the vectors (``losses.json``). The
 prediction is made from the committed packet streams alone. A packet is lost
@@ -142,7 +157,7 @@ messages dropped on a full queue. Payloads hold 26 or 18 bytes by the code of
 their enable, in record, PRBS and loopback modes alike, and the PRBS generator
 and the scrambler run on across a change. The status message carries the code
 flags and the switch frame (seven bytes), the priority queue holds six
-messages, and ``VERSION`` reads ``0x0101``. An uplink core reset, a channel
+messages, and ``VERSION`` read ``0x0101`` in release 1.1. An uplink core reset, a channel
 reset and a priority reset leave the schedule as it is. A read of ``UP_CODE``
 or ``UP_SWITCH`` whose register access is in the cycle of enable n returns the
 state after enable n - 1.
@@ -1079,32 +1094,43 @@ commands.
      - ``make test TEST=ded_ring``, ``make test TEST=ded_ring_burst32``
    * - Upsets without a changed frame or fast command
      - 5,000
-     - 5,500 upsets in 5,000 events drawn over 1,701 sites at seeds 1 to 3
-       (5,499 at seed 2), every frame, fast command and alarm change as
-       predicted
+     - 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809
+       sites of release 1.2 with the check unit's voted cells, every frame,
+       fast command and alarm change as predicted
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 99.6% (1333 of 1338; 99.0% before exclusions), branches 99.8%
-       (441 of 442), 14 of 14 cover points hit, over the unit tests and the
+     - lines 99.5% (1994 of 2004; 98.6% before exclusions), branches 99.7%
+       (672 of 674), 32 of 32 cover points hit, over the unit tests and the
        whole CI list of top-level tests
      - ``make coverage``
+   * - Check unit decoding, latency and counters
+     - bounded distance in both codes, fixed latency
+     - every single-symbol error, 2,000 frames a code within t and beyond,
+       every counter and status field in every cycle against an independent
+       reference, counts at 54 cycles after word 0, 2,699,605 checks
+     - ``make test TEST=up_check``
+   * - Check unit lock bound
+     - as specified
+     - locked in cycle t1 + 28 after four exact headers from t1, unbounded
+     - ``make formal`` (``up_find:lock``)
    * - Planted faults
      - 30, at most two waived
-     - 38 faults: 32 killed, 2 waived (``m09``, ``m13``), 3 proved equivalent
-       (``m33``, ``m43``, ``m44``), 1 known survivor (``m39``), in 290 s of
-       wall time and 972 s of processor time on 4 jobs
+     - 46 faults: 40 killed, 2 waived (``m09``, ``m13``), 3 proved equivalent
+       (``m33``, ``m43``, ``m44``), 1 known survivor (``m39``), in 222 s of
+       wall time and 873 s of processor time on 6 jobs
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +145.8 ps with an ideal clock, +22 ps with the
-       estimated clock tree and wires (252,244 cells)
-     - ``make synth``
+     - worst setup slack +87.2 ps with an ideal clock, +15 ps with the
+       estimated clock tree and wires (285,075 cells), neither path in the
+       check unit
+     - ``make pnr`` (its full-size synthesis, as in ``make synth``)
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL
      - 360 MHz
-     - all twelve units at the default size, worst setup +72.0 ps
-       (``kk_buf_mgr``, slow corner), worst hold +3.6 ps (``kk_seu_monitor``,
+     - all fourteen units at the default size, worst setup +72.0 ps
+       (``kk_buf_mgr``, slow corner), worst hold +3.4 ps (``kk_seu_monitor``,
        slow corner)
      - ``make pnr``
    * - Netlist from unknown state
@@ -1173,8 +1199,8 @@ Verilator itself took 36 s. At ``-O0`` the simulation takes four to five
 times as long, so only the force files, which run once per upset, are compiled
 so. The build as chosen then takes about 400 s of processor time (the ``-O1``
 times with the two force files at ``-O0``), against about 850 s with the force
-files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run below
-it took about 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
+files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run of
+release 1.1 it took about 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
 the ingest and buffer unit has two generated files of 11 and 14 MB, which took
 69 s and 73 s of processor time at ``-Os``.
 
@@ -1187,105 +1213,100 @@ time on one core in the team simulator, most of it in the six faults of the
 ingest and buffer unit, whose testbench reports every failing cycle. Each
 fault's run now ends at its first error.
 
-On a clean clone of the final design with an empty home folder, ``.ci/run``
-passed on eight cores in 1170 s (19.5 minutes) with 8007 s of processor time.
+The runs below were made on clean clones with an empty home folder, two at a
+time on the shared eight-core machine: one restricted to cores 0 and 1 with
+``taskset -c 0,1`` and one to cores 2 to 7, while layouts and simulations of
+this release ran on cores 2 to 7 as well. The clock times are therefore
+longer than on a quiet machine, and the processor times somewhat longer too.
+Both runs are of the design before its last two changes, which replaced a
+delay range in one check-unit assertion by a history and the check unit's
+one-bit descrambler and PRBS blocks by whole vectors, without changing its
+logic. In the team simulator those changes took a top-level test of 10,800
+cycles (``all_channels``) from about 12 s to about 8 s on a quiet machine,
+against about 6 s without the check unit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step, eight cores
-     - Clock
-     - Processor time
-   * - ``make formal`` (56 tasks, beside the steps below)
-     - 449 s
-     - 1731 s
+   * - Step
+     - Six cores, clock
+     - Six cores, processor time
+     - Two cores, clock
+   * - ``make formal`` (63 tasks, beside the steps below)
+     - 924 s
+     - 2428 s
+     - 1406 s
    * - ``make lint``
-     - 26 s
-     - 90 s
+     - 52 s
+     - 143 s
+     - 774 s
    * - model tests
-     - 41 s
-     - 43 s
+     - 83 s
+     - 83 s
+     - 358 s
    * - ``make test``
-     - 236 s
-     - 880 s
+     - 668 s
+     - 1728 s
+     - 1235 s
    * - ``make elab``
-     - 1 s
-     - 1 s
-   * - ``make coverage`` (lines 99.7%, branches 99.8%, 14 of 14 cover points)
-     - 730 s
-     - 4768 s
-   * - ``make mutants`` (38 faults)
-     - 134 s
-     - 492 s
-
-The two-core run was made on a clean clone of the design one step earlier,
-without the records cover in ``make formal`` (198 s of processor time) and
-with the 30 planted faults of release 1.0 in its table, restricted to two
-cores with ``taskset -c 0,1``, with
-an empty home folder and every other process of the machine kept off those
-two cores, ``.ci/run`` ran as in the table below. Its coverage step failed
-its last check, because two lines of the coverage exclusions still named the
-lines that the top's frame-period assertion had before the run-time code
-moved it. The exclusions were corrected, the report of that run's merged data
-then passed (lines 99.7%, branches 99.8%, 14 of 14 cover points), and ``make
-mutants``, which the failed run did not reach, was measured alone on the same
-two cores with the final table of 38 faults. The lint step was slowed by a
-coverage run of an earlier, abandoned measurement that still held the two
-cores for its first minutes. The records cover would add about 100 s on two
-cores, where the proofs share the cores with the other steps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step, two cores
-     - Clock
-     - Processor time
-   * - ``make formal`` (beside the steps below)
-     - 872 s
-     - 1373 s
-   * - ``make lint``
-     - 548 s
-     - 105 s
-   * - model tests
-     - 165 s
-     - 37 s
-   * - ``make test``
-     - 542 s
-     - 848 s
-   * - ``make elab``
-     - 1 s
      - 2 s
-   * - ``make coverage``
-     - about 2300 s
-     - 4562 s
-   * - ``make mutants`` (measured alone)
-     - 264 s
-     - 477 s
-   * - whole run, to the end of coverage
-     - 3555 s
-     - 6929 s
-   * - whole run with ``make mutants``
-     - 3819 s (64 minutes)
-     - 7406 s
+     - 2 s
+     - 2 s
+   * - ``make coverage`` (lines 99.5%, branches 99.7%, 32 of 32 cover
+       points)
+     - 1389 s
+     - 6141 s
+     - 3528 s
+   * - ``make mutants`` (46 faults)
+     - 222 s
+     - 873 s
+     - 506 s
+   * - whole run
+     - 2419 s (40 minutes)
+     - 11,398 s
+     - 6405 s (107 minutes)
+
+Both runs passed, the two-core one inside the two-hour limit of CI. On two
+cores the proofs took most of both cores for
+the first 23 minutes, which is why lint and the model tests took far longer
+than their processor time. The check unit raised the processor time of the run
+from 8007 s to about 11,400 s: the proofs by about 700 s, the planted faults by
+about 380 s, and ``make test`` and ``make coverage`` by about 2,200 s, most of
+it because every top-level test simulates the unit even while it is idle. The
+two-core time misses the aim of 75 minutes, which the known issues list.
+
+The final design was run once more on six cores (``taskset -c 2-7``), beside
+a ``make pnr`` on the same cores, and passed in 2991 s: lint 58 s, the model
+tests 57 s, ``make test`` 756 s, ``make elab`` 5 s, ``make coverage`` 1825 s
+(lines 99.5%, branches 99.7%, 32 of 32 cover points) and ``make mutants``
+287 s, with ``make formal`` (992 s) beside them. Its processor times (13,147 s
+in all) were inflated by the layouts on the same cores and are not compared
+with the run above. No run of the final design was made on two cores or on
+eight.
 
 What was run
 ------------
 
-On the final design, with the start flag after a damaged record and the
-run-time FEC8 mode:
+On the final design of release 1.2, with the uplink check unit:
 
-* ``.ci/run`` on clean clones with an empty home folder, on eight cores and on
-  two (see CI time);
-* ``make test TEST=seu_campaign UPSETS=5000`` at seeds 1 to 3 (5,500 upsets in
-  5,000 events each), every frame, fast command and alarm change as predicted;
+* ``.ci/run`` on a clean clone with an empty home folder, on six cores of the
+  shared machine (see CI time);
 * ``make pnr``: the full-size synthesis with its voted-group check and
-  equivalence proof, every unit laid out alone, each routed netlist proved
-  equal to its RTL, and ``ded_short`` on the netlist. Its full-size
-  synthesis is the one that ``make synth`` runs.
+  equivalence proof, every unit laid out alone (the check unit among them),
+  each routed netlist proved equal to its RTL, and ``ded_short`` on the
+  netlist. Its full-size synthesis is the one that ``make synth`` runs;
+* ``make test TEST=up_check`` in both simulators, and the five top-level
+  check tests in both simulators.
 
-Not run on the final design: ``make formal-long`` (``readout:records`` passed
-alone at the small size, see Formal proofs), ``make model`` (the protocols it
-checks are unchanged), the full ``ber`` test (the downlink receiver is
-unchanged), and the top-level tests at seeds other than 1, except the loss
-checks of ``ded_ring`` and ``ded_ring_burst32``, which were run at seeds 1
-to 3 on the design with the start flag after damage.
+On the design one step earlier, before the two changes that made the unit
+cheaper to simulate and left its logic as it was: ``.ci/run`` on clean clones
+on six cores and on two (see CI time). On the design before the ``VERSION``
+value, the unit's later assertions and those two changes, none of which
+touches a voted cell: ``make test TEST=seu_campaign UPSETS=5000`` at seeds 1
+to 3 (5,500 upsets in 5,000 events each), every frame, fast command and alarm
+change as predicted.
+
+Not run on the final design: ``make formal-long`` (its check-unit tasks are
+described under Formal proofs and in the known issues), ``make model`` (the
+protocols it checks are unchanged), the full ``ber`` test (the downlink
+receiver is unchanged), and the top-level tests at seeds other than 1.

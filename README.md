@@ -123,14 +123,17 @@ uses the team simulator by default (`SIM=verilator` selects Verilator). CI
 (`.ci/run`) runs `make formal` beside `make lint`, the model's own tests, `make
 test`, `make elab`, `make coverage` and `make mutants`, with parallelism taken
 from the cores found, and prints the time and processor time of each step. On
-a clean clone of this release with an empty home folder, `.ci/run` passed in
-1170 s (19.5 minutes) on eight cores, with 8007 s of processor time: lint 26 s,
-the model's tests 41 s, `make test` 236 s, `make elab` 1 s, `make coverage`
-730 s and `make mutants` 134 s, with `make formal` (449 s, 56 tasks) beside
-them. On two cores (`taskset -c 0,1`) the run took 3555 s to the end of `make
-coverage` and `make mutants` 264 s more, measured alone, 64 minutes in all
-against a limit of 75. [doc/verification.rst](doc/verification.rst) gives
-each step and how the two-core figure was put together.
+a clean clone of this release, one step before its last two simulation
+changes, with an empty home folder and on six cores of the shared machine
+(`taskset -c 2-7`), `.ci/run` passed in 2419 s (40 minutes) with 11,398 s of
+processor time: lint 52 s, the model's tests 83 s, `make test` 668 s, `make
+elab` 2 s, `make coverage` 1389 s and `make mutants` 222 s, with `make formal`
+(924 s, 63 tasks) beside them. On two cores (`taskset -c 0,1`) the same design passed in 6405 s (107
+minutes), inside the two-hour limit of CI. The check unit adds about
+3,400 s of processor time to a run, most of it because every top-level test
+simulates the unit even while it is idle, and the two-core aim of 75 minutes is
+missed (see the known issues). [doc/verification.rst](doc/verification.rst)
+gives each step.
 
 ## Measured results
 
@@ -158,12 +161,12 @@ each step and how the two-core figure was put together.
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 46 faults: 40 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
-| CI time | 75 minutes on two cores, about half an hour on eight | 64 minutes on two cores, 19.5 minutes on eight | `.ci/run` on clean clones |
-| Clock at the slow corner, full size before layout | 360 MHz | +73.4 ps worst setup slack (ideal clock), +3 ps with the estimated clock tree and wires, neither path in the check unit | `make pnr` (its full-size synthesis, as in `make synth`) |
+| CI time | 75 minutes on two cores, about half an hour on eight | 107 minutes on two cores, 40 minutes on six cores of a loaded machine (missed, see the known issues) | `.ci/run` on clean clones |
+| Clock at the slow corner, full size before layout | 360 MHz | +87.2 ps worst setup slack (ideal clock), +15 ps with the estimated clock tree and wires, neither path in the check unit | `make pnr` (its full-size synthesis, as in `make synth`) |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
-`make pnr` synthesizes the full default build (284,804 cells, 57,584
+`make pnr` synthesizes the full default build (285,075 cells, 57,584
 registers, 601 voted cells with every copy kept), proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. The block is
@@ -176,8 +179,8 @@ agent, the register file and the monitor. Each routed netlist is proved equal to
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. The whole run passed in 1,388
-s with four layout cores on a shared eight-core machine.
+the full-size synthesis and its equivalence proof. The whole run passed in 2,213
+s with four layout cores on six cores of the shared machine, beside a CI run.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
 corners). Cells exclude fill, decap and tap cells, and area includes macros.
@@ -192,7 +195,7 @@ Every unit has every net routed and no router violation.
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
 | kk_up_framer | 8373 | 1227 | 564.8 | 822.1 | 18.7 | 13.2 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
-| kk_up_check | 31472 | 4630 | 729.6 | 897.9 | 36.1 | 6.5 |
+| kk_up_check | 31349 | 4623 | 756.1 | 910.0 | 35.3 | 5.5 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
