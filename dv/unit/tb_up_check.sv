@@ -1,3 +1,5 @@
+`include "tb_common.svh"
+
 module tb_up_check;
 
   import kk_pkg::*;
@@ -199,76 +201,42 @@ module tb_up_check;
 
   // one copy of a voted cell of the unit, flipped in its lowest bit from mid-cycle to just
   // before the edge, which then repairs it from the vote
-  logic [63:0] upset_value;
-
-`define KK_CHECK_SITE(number, cell) \
-      number: begin \
-        case (copy) \
-          2'd0: begin \
-            upset_value = 64'(u_dut.cell.u_copy0.q) ^ 64'd1; \
-            force u_dut.cell.u_copy0.q = upset_value[$bits(u_dut.cell.u_copy0.q)-1:0]; \
-          end \
-          2'd1: begin \
-            upset_value = 64'(u_dut.cell.u_copy1.q) ^ 64'd1; \
-            force u_dut.cell.u_copy1.q = upset_value[$bits(u_dut.cell.u_copy1.q)-1:0]; \
-          end \
-          default: begin \
-            upset_value = 64'(u_dut.cell.u_copy2.q) ^ 64'd1; \
-            force u_dut.cell.u_copy2.q = upset_value[$bits(u_dut.cell.u_copy2.q)-1:0]; \
-          end \
-        endcase \
-      end
-
-`define KK_CHECK_RELEASE(number, cell) \
-      number: begin \
-        release u_dut.cell.u_copy0.q; \
-        release u_dut.cell.u_copy1.q; \
-        release u_dut.cell.u_copy2.q; \
-      end
-
-`define KK_CHECK_SITES(SITE) \
-      `SITE(5'd1, u_ages) \
-      `SITE(5'd2, u_arm) \
-      `SITE(5'd3, u_core.u_collect_stage) \
-      `SITE(5'd4, u_core.u_out) \
-      `SITE(5'd5, u_core.u_search_stage) \
-      `SITE(5'd6, u_core.u_solve) \
-      `SITE(5'd7, u_core.u_solver_stage) \
-      `SITE(5'd8, u_core.u_syndrome.g_age[0].u_age.u_reg) \
-      `SITE(5'd9, u_core.u_syndrome.g_age[1].u_age.u_reg) \
-      `SITE(5'd10, u_core.u_syndrome.g_age[2].u_age.u_reg) \
-      `SITE(5'd11, u_core.u_syndrome.u_current) \
-      `SITE(5'd12, u_counters.g_counter[0].u_count) \
-      `SITE(5'd13, u_counters.g_counter[1].u_count) \
-      `SITE(5'd14, u_counters.g_counter[2].u_count) \
-      `SITE(5'd15, u_counters.g_counter[3].u_count) \
-      `SITE(5'd16, u_counters.g_counter[4].u_count) \
-      `SITE(5'd17, u_counters.g_counter[5].u_count) \
-      `SITE(5'd18, u_counters.g_counter[6].u_count) \
-      `SITE(5'd19, u_counters.g_counter[7].u_count) \
-      `SITE(5'd20, u_find.u_ahead) \
-      `SITE(5'd21, u_find.u_decision) \
-      `SITE(5'd22, u_find.u_finder) \
-      `SITE(5'd23, u_find.u_frame) \
-      `SITE(5'd24, u_find.u_last) \
-      `SITE(5'd25, u_find.u_phase.u_reg) \
-      `SITE(5'd26, u_injection) \
-      `SITE(5'd27, u_previous) \
-      `SITE(5'd28, u_slot) \
-      `SITE(5'd29, u_status_code) \
-      `SITE(5'd30, u_tag)
+  localparam int unsigned UpsetBits = 64;
+  logic [UpsetBits-1:0] upset_value;
 
   task automatic upset(input logic [4:0] site, input logic [1:0] copy);
     case (site)
-      `KK_CHECK_SITES(KK_CHECK_SITE)
+      5'd1: `TB_COPY_UPSET(u_dut.u_ages, copy, 0, #(HALF_PERIOD - 2))
+      5'd2: `TB_COPY_UPSET(u_dut.u_arm, copy, 0, #(HALF_PERIOD - 2))
+      5'd3: `TB_COPY_UPSET(u_dut.u_core.u_collect_stage, copy, 0, #(HALF_PERIOD - 2))
+      5'd4: `TB_COPY_UPSET(u_dut.u_core.u_out, copy, 0, #(HALF_PERIOD - 2))
+      5'd5: `TB_COPY_UPSET(u_dut.u_core.u_search_stage, copy, 0, #(HALF_PERIOD - 2))
+      5'd6: `TB_COPY_UPSET(u_dut.u_core.u_solve, copy, 0, #(HALF_PERIOD - 2))
+      5'd7: `TB_COPY_UPSET(u_dut.u_core.u_solver_stage, copy, 0, #(HALF_PERIOD - 2))
+      5'd8: `TB_COPY_UPSET(u_dut.u_core.u_syndrome.g_age[0].u_age.u_reg, copy, 0, #(HALF_PERIOD - 2))
+      5'd9: `TB_COPY_UPSET(u_dut.u_core.u_syndrome.g_age[1].u_age.u_reg, copy, 0, #(HALF_PERIOD - 2))
+      5'd10: `TB_COPY_UPSET(u_dut.u_core.u_syndrome.g_age[2].u_age.u_reg, copy, 0, #(HALF_PERIOD - 2))
+      5'd11: `TB_COPY_UPSET(u_dut.u_core.u_syndrome.u_current, copy, 0, #(HALF_PERIOD - 2))
+      5'd12: `TB_COPY_UPSET(u_dut.u_counters.g_counter[0].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd13: `TB_COPY_UPSET(u_dut.u_counters.g_counter[1].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd14: `TB_COPY_UPSET(u_dut.u_counters.g_counter[2].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd15: `TB_COPY_UPSET(u_dut.u_counters.g_counter[3].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd16: `TB_COPY_UPSET(u_dut.u_counters.g_counter[4].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd17: `TB_COPY_UPSET(u_dut.u_counters.g_counter[5].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd18: `TB_COPY_UPSET(u_dut.u_counters.g_counter[6].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd19: `TB_COPY_UPSET(u_dut.u_counters.g_counter[7].u_count, copy, 0, #(HALF_PERIOD - 2))
+      5'd20: `TB_COPY_UPSET(u_dut.u_find.u_ahead, copy, 0, #(HALF_PERIOD - 2))
+      5'd21: `TB_COPY_UPSET(u_dut.u_find.u_decision, copy, 0, #(HALF_PERIOD - 2))
+      5'd22: `TB_COPY_UPSET(u_dut.u_find.u_finder, copy, 0, #(HALF_PERIOD - 2))
+      5'd23: `TB_COPY_UPSET(u_dut.u_find.u_frame, copy, 0, #(HALF_PERIOD - 2))
+      5'd24: `TB_COPY_UPSET(u_dut.u_find.u_last, copy, 0, #(HALF_PERIOD - 2))
+      5'd25: `TB_COPY_UPSET(u_dut.u_find.u_phase.u_reg, copy, 0, #(HALF_PERIOD - 2))
+      5'd26: `TB_COPY_UPSET(u_dut.u_injection, copy, 0, #(HALF_PERIOD - 2))
+      5'd27: `TB_COPY_UPSET(u_dut.u_previous, copy, 0, #(HALF_PERIOD - 2))
+      5'd28: `TB_COPY_UPSET(u_dut.u_slot, copy, 0, #(HALF_PERIOD - 2))
+      5'd29: `TB_COPY_UPSET(u_dut.u_status_code, copy, 0, #(HALF_PERIOD - 2))
+      5'd30: `TB_COPY_UPSET(u_dut.u_tag, copy, 0, #(HALF_PERIOD - 2))
       default: $fatal(1, "upset of unknown site %0d", site);
-    endcase
-  endtask
-
-  task automatic upset_release(input logic [4:0] site, input logic [1:0] copy);
-    case (site)
-      `KK_CHECK_SITES(KK_CHECK_RELEASE)
-      default: $fatal(1, "release of unknown site %0d at copy %0d", site, copy);
     endcase
   endtask
 
@@ -361,7 +329,9 @@ module tb_up_check;
       // register copies and a reset acts at once
       drive(line, payload_index);
       if (line.upset_site != '0) begin
-        upset(line.upset_site, line.upset_copy);
+        fork
+          upset(line.upset_site, line.upset_copy);
+        join_none
       end
       #1;
       if (line.upset_site != '0) begin
@@ -371,12 +341,6 @@ module tb_up_check;
           fail(1'b0, $sformatf("no disagreement for an upset of copy %0d of site %0d",
                                line.upset_copy, line.upset_site));
         end
-        fork
-          begin
-            #(HALF_PERIOD - 2);
-            upset_release(line.upset_site, line.upset_copy);
-          end
-        join_none
       end
       if (in_reset) begin
         for (int j = 0; j < KK_CHK_COUNTERS; j++) offset[j] = '0;
