@@ -51,4 +51,30 @@
     if (cycle_errors <= 20) $display("ERROR: cycle %0d: %s", cycle, what); \
   endfunction
 
+// hex files of a unit's reference script, found by +hex_dir, in the run folder or under
+// build/unit/UNIT
+`define TB_FIND_FILE(UNIT, SCRIPT) \
+  function automatic string find_file(string name); \
+    int    handle; \
+    string directory; \
+    string path; \
+    if ($value$plusargs("hex_dir=%s", directory)) begin \
+      path = {directory, "/", name}; \
+    end else begin \
+      path   = name; \
+      handle = $fopen(path, "r"); \
+      if (handle == 0) begin \
+        path = {"build/unit/", UNIT, "/", name}; \
+      end else begin \
+        $fclose(handle); \
+      end \
+    end \
+    handle = $fopen(path, "r"); \
+    if (handle == 0) begin \
+      $fatal(1, "missing %s: run %s first", path, SCRIPT); \
+    end \
+    $fclose(handle); \
+    return path; \
+  endfunction
+
 `endif

@@ -138,29 +138,7 @@ module tb_up_check;
     end
   endfunction
 
-  // hex files from check_ref.py, found by +hex_dir, in the run folder or under build/
-  function automatic string find_file(string name);
-    int    handle;
-    string directory;
-    string path;
-    if ($value$plusargs("hex_dir=%s", directory)) begin
-      path = {directory, "/", name};
-    end else begin
-      path   = name;
-      handle = $fopen(path, "r");
-      if (handle == 0) begin
-        path = {"build/unit/up_check/", name};
-      end else begin
-        $fclose(handle);
-      end
-    end
-    handle = $fopen(path, "r");
-    if (handle == 0) begin
-      $fatal(1, "missing %s: run dv/unit/check_ref.py first", path);
-    end
-    $fclose(handle);
-    return path;
-  endfunction
+  `TB_FIND_FILE("up_check", "dv/unit/check_ref.py")
 
   // counters, each failure counted once: the offset follows the design until a clear
   task automatic check_counters(input kk_chk_hw2reg_t expected);

@@ -137,29 +137,7 @@ module tb_up_encoder;
     end
   endtask
 
-  // hex files from the reference script, found by +hex_dir, in the run folder or under build/
-  function automatic string find_file(string name);
-    int    handle;
-    string directory;
-    string path;
-    if ($value$plusargs("hex_dir=%s", directory)) begin
-      path = {directory, "/", name};
-    end else begin
-      path   = name;
-      handle = $fopen(path, "r");
-      if (handle == 0) begin
-        path = {"build/unit/up_encoder/", name};
-      end else begin
-        $fclose(handle);
-      end
-    end
-    handle = $fopen(path, "r");
-    if (handle == 0) begin
-      $fatal(1, "missing %s: run dv/unit/rs_ref.py first", path);
-    end
-    $fclose(handle);
-    return path;
-  endfunction
+  `TB_FIND_FILE("up_encoder", "dv/unit/rs_ref.py")
 
   // one upset in a random cell, copy and bit
   task automatic inject_upset();
