@@ -558,3 +558,78 @@ it and who worked concrete cases through the text.
      - Payload modes states that every bit is the XOR of the bits 28 and 31
        before it, after 31 ones.
      - top-level ``check_internal`` in PRBS mode
+
+Zero suppression
+----------------
+
+The plan of zero suppression carried one finding of the review of the later
+work (row 56). Its specification was then reviewed on its own, by a reader who
+had not written it, with concrete cases worked through the text and the write
+wait bound recomputed. Rows 57 to 61 are the findings of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 56
+     - The keep count was a global shadow register that could load in
+       mid-packet. A packet with an event header seen under KEEP = 3 was
+       removed whole under KEEP = 0, and a two-byte packet was stored as three
+       bytes with one undefined byte when KEEP rose.
+     - medium
+     - The suppress bit and KEEP are latched per channel at the length byte
+       and decide that packet alone.
+     - ``make test TEST=ingest_buf`` (writes of KEEP and of the suppress bit
+       at every byte position of a short packet); top-level ``suppress_mix``
+   * - 57
+     - With KEEP = 3 and the commit pointer at byte 7 of a word, a shortened
+       packet completed that word again with three bytes already held in the
+       next one, so the fifth word came after 29 arrivals (59 cycles), not
+       the 32 arrivals and 67 cycles of the write wait bound. The reason given
+       for roll-back, eight new arrivals for a word completed again, was also
+       false for a bad packet whose length byte completed the word.
+     - low
+     - The write wait bound is recomputed for that case (at most 23 staging
+       reads on one bank in 59 cycles, a wait of at most 56 cycles), and the
+       roll-back reason is restated on the words that follow.
+     - ``make test TEST=ingest_buf`` (four suppressed packets back to back at
+       peak input, queue overflow assertion)
+   * - 58
+     - The cycle of a roll-back was not stated. A read of the word that holds
+       the commit pointer in the cycles after a second CRC byte could come
+       from the bank or from the ingest, which differ when the bank copy has
+       a double-bit error.
+     - low
+     - Roll-back and the write of a shortened packet take effect at the edge
+       that ends cycle t + 1, and a read requested up to t + 1 is looked up
+       before them, with a concurrent-request row.
+     - none directed; the unit test's random reads meet the case by chance
+   * - 59
+     - The discard window of the watchdog's core reset was not given, so a
+       suppressible packet ending near the watchdog event had no defined
+       outcome.
+     - low
+     - The watchdog's core reset acts as one written in cycle e + 1 for an
+       event at enable e, and the new text refers to the reset's discard
+       window rather than to a write.
+     - none; no test fires the watchdog in mid-packet
+   * - 60
+     - The plan said a suppressed packet raises no request. A shortened packet
+       moves the commit pointer, and without a request its bytes would wait
+       for another packet of the channel.
+     - low
+     - A removed packet is no request, and a shortened packet is a request
+       like any committed one, under Commit visibility.
+     - top-level ``suppress_mix`` (every shortened packet delivered)
+   * - 61
+     - The section came after the text that used its terms, put the latch
+       rule ahead of the rule itself, and gave the write timing three times.
+     - low
+     - The section follows Ingest behaviour with the rule first, and each
+       timing rule is given once.
+     - none needed

@@ -197,7 +197,8 @@ Each channel has a receive state that is one of hunt, sync and drop.
   returns to sync.
 * A received packet whose CRC matches is committed: its length byte and
   payload (not the CRC) become part of the channel's byte stream. The hunted
-  flag clears.
+  flag clears. Zero suppression, where it is enabled, may instead remove the
+  packet or commit a shorter one, as given under Zero suppression.
 * A received packet whose CRC fails is removed, counted as a bad packet, and
   the channel enters hunt. If the hunted flag was already set, the channel's
   skip register first advances one step and the skip count is loaded with its
@@ -213,6 +214,63 @@ position of the next byte to store, equal to the commit pointer at a length
 byte) and P is its read pointer. The fit test of a length byte in cycle t sees
 every read-pointer advance made at a frame enable in a cycle no later than
 t - 2.
+
+Zero suppression
+~~~~~~~~~~~~~~~~
+
+Front ends send a packet for every event, and most events leave the payload
+empty but for a short event header. A channel whose ``CH_CONTROL`` bit 2 is set
+removes such packets, or shortens them to their header. The keep count KEEP,
+from 0 to 3, is the number of leading payload bytes that form the header. It is
+held in ``SUPPRESS_KEEP`` and is one value for all channels.
+
+A received packet of length L is suppressed when all of these hold:
+
+* the channel's suppress bit was set at its length byte,
+* L is greater than KEEP as it was at its length byte,
+* payload bytes KEEP to L - 1 (payload byte 0 follows the length byte) are all
+  ``0x00``,
+* its CRC matches.
+
+A suppressed packet with KEEP = 0 leaves no trace in the channel's stream. The
+write pointer returns to the commit pointer as in a roll-back, and the commit
+pointer does not move. A suppressed packet with KEEP of 1 to 3 is committed as
+a packet of length KEEP. Its KEEP + 1 bytes (the length byte KEEP and payload
+bytes 0 to KEEP - 1 of the original packet) follow the previous commit pointer,
+which advances by KEEP + 1. The back end thus sees a well-formed packet of
+length KEEP for every event.
+
+A packet of length KEEP or less is not suppressed, and is committed whole if
+its CRC matches. A packet whose CRC fails is a bad packet as given under Ingest
+behaviour, whatever its payload. The fit test of the length byte is unchanged,
+so a packet is tested at its full size L, and a packet that does not fit is
+dropped.
+
+A channel latches its suppress bit and KEEP when it stores a length byte, that
+is, in sync with a length byte that passes the fit test. The latched pair
+decides that packet alone, and a register write while the packet is received
+applies to later packets only. A write whose register access is in cycle w
+applies to length bytes in cycles w and later.
+
+A suppressed packet is counted in the channel's ``SUPPRESSED`` counter, one
+cycle after its second CRC byte like a bad-packet event, and not in
+``BAD_PACKETS``. The channel returns to sync and its hunted flag clears, as
+after any packet whose CRC matches. The skip register and skip count do not
+change. A byte in the cycle after the second CRC byte is handled in sync
+against the commit pointer after the suppression. A length byte there is thus
+tested for fit with W equal to that pointer and stored after the short packet,
+and no byte is lost.
+
+The suppress bit of every channel and KEEP are zero after ``rst_ni``. A channel
+reset or an uplink core reset discards the channel's input as given under
+Resets, so a packet that loses a byte to the discard is neither committed,
+suppressed nor counted, and the next packet latches its own pair. The
+``SUPPRESSED`` counter keeps its value through both, as the channel's other
+counters do.
+
+The latched suppress bit and KEEP, the count of payload bytes taken, the flag
+that records a non-zero byte and the kept header bytes are voted cells of the
+ingest (unit 0).
 
 Pointers and regions
 ~~~~~~~~~~~~~~~~~~~~
@@ -236,6 +294,10 @@ committed for the scheduler, and its arrival is a request. Every committed byte
 is readable by the staging engine from the enable at which it is visible,
 whether it is still held by the ingest or already in a bank.
 
+The same rule holds for a packet shortened by zero suppression, with t the
+cycle of the original packet's second CRC byte. A packet removed by zero
+suppression leaves the commit pointer unchanged and is no request.
+
 Roll-back
 ~~~~~~~~~
 
@@ -246,6 +308,14 @@ completed after the last commit is discarded. The queued words thus always hold
 committed bytes only, in address order, so a word queued at time t0 is the
 oldest of at most four when the fifth is completed, at least 32 byte arrivals
 later.
+
+The roll-back takes effect at the edge that ends cycle t + 1, where t is the
+cycle of the second CRC byte, so a staging read requested in cycle t + 1 or
+earlier is looked up before it. A packet removed by zero suppression rolls back
+in the same way. A shortened packet rolls back and writes its KEEP + 1 bytes
+from the commit pointer at the same edge. If they reach the end of the word
+that holds the commit pointer, that word is completed again and queued, and up
+to three of the bytes are held in the next word.
 
 Buffer banks
 ------------
@@ -298,8 +368,13 @@ n is read in cycles 9n + 5 to 9n + 37, so at most 11 bursts have reads in a
 window of 67 cycles, and their at most 67 words give at most
 ``(67 + 3 * 11) / 4 = 25`` reads on one bank. The total, 58 cycles, is below 67
 at 32 channels, so no queued word is ever overwritten. Roll-back keeps the
-bound because discarded words leave the queue and a word completed again needs
-eight new byte arrivals.
+bound because discarded words leave the queue, and a word completed again by
+new bytes is followed by empty words, so 32 arrivals still separate it from the
+fifth. A word completed again by a shortened packet is followed by up to three
+held bytes. The fifth word then needs at least 29 arrivals, which take at least
+59 cycles, and in 59 cycles at most 11 bursts put at most
+``(59 + 3 * 11) / 4 = 23`` reads on one bank. Its wait of at most
+31 + 23 + 2 = 56 cycles is below 59.
 
 Readout scheduler
 -----------------
@@ -1506,8 +1581,8 @@ Global registers
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x0102``
-     - 15:8 major, 7:0 minor (release 1.2)
+     - ``0x0103``
+     - 15:8 major, 7:0 minor (release 1.3)
    * - ``0x0002``
      - ``BUILD``
      - RO
@@ -1560,6 +1635,11 @@ Global registers
      - RO
      - 0
      - switch frame F of the pending change, zero while none is pending
+   * - ``0x000D``
+     - ``SUPPRESS_KEEP``
+     - RW
+     - 0
+     - 1:0 keep count KEEP of zero suppression
    * - ``0x0010`` + i
      - counters
      - counter
@@ -1850,7 +1930,7 @@ Channel c has its registers at ``0x0100 + 16c``.
      - ``CH_CONTROL``
      - RW, W1
      - 1
-     - 0 enable, 1 channel reset (write one)
+     - 0 enable, 1 channel reset (write one), 2 zero suppression
    * - 1
      - ``CH_STATUS``
      - RO, W1C
@@ -1902,6 +1982,11 @@ Channel c has its registers at ``0x0100 + 16c``.
      - RO
      - 0
      - commit pointer K
+   * - 11
+     - ``SUPPRESSED``
+     - counter
+     - 0
+     - packets removed or shortened by zero suppression
 
 Downlink PRBS check
 ~~~~~~~~~~~~~~~~~~~
@@ -1994,7 +2079,8 @@ Watchdog
 ~~~~~~~~
 
 In record mode, if no record boundary passes for 16 frames, the watchdog counts
-an event, raises the alarm and applies an uplink core reset. The longest
+an event, raises the alarm and applies an uplink core reset. For an event at
+enable e, the core reset acts as one written in cycle e + 1. The longest
 record, 132 bytes, spans at most nine payloads in FEC8, so a working link
 always passes a boundary in time.
 
@@ -2021,6 +2107,17 @@ Concurrent requests
        boundary
    * - counter event and clear in one cycle
      - the clear wins and the event is lost
+   * - write of a channel's suppress bit or of ``SUPPRESS_KEEP`` while the
+       channel receives a packet
+     - the packet keeps the pair latched at its length byte
+   * - second CRC byte of a suppressed packet and a length byte in the next
+       cycle
+     - the length byte is tested for fit and stored after the shortened
+       packet, or at the old commit pointer for KEEP = 0
+   * - roll-back or shortened packet and a staging read of the word that holds
+       the commit pointer
+     - a read requested up to cycle t + 1 is looked up before the roll-back
+       (t is the cycle of the second CRC byte)
    * - overflow event and overflow clear in one cycle
      - the flag stays set
    * - request and grant of one channel at one enable
@@ -2115,6 +2212,15 @@ disagreement of the three synchronized resets separately.
      - ``read_ptr`` changes in cycle T + 1 for an advance at enable T;
        ``discard`` drops input bytes; ``clear`` (one cycle, at T or T') empties
        the channel and starts the hunt
+   * - register file
+     - ingest c
+     - ``kk_suppress_t`` (the channel's suppress bit and KEEP)
+     - the values after the register access of cycle w, from cycle w + 1
+   * - ingest c
+     - register file
+     - suppressed event
+     - one cycle after the second CRC byte of a suppressed packet, like
+       ``bad_packet``
    * - ingest c
      - buffer manager
      - write valid, ready, ``kk_bank_wr_req_t``
