@@ -80,15 +80,19 @@ elab:
 TEST_ENV   = SIM_RUN='$(SIM_RUN)' SIM_RANDOM='$(call SIM_RANDOM,$(TOP))'
 UPSET_ARGS = $(if $(filter command line,$(origin UPSETS)),--upsets $(UPSETS))
 UNIT_RULE  = $(if $(filter team,$(SIM)),unit-team,unit)
+# the model's vectors, kept by their options so that the test and coverage runs share them
+VECTORS    = $(BUILD_DIR)/vectors
 
 test:
 ifeq ($(TEST),)
 	@$(MAKE) --no-print-directory $(UNIT_PARALLEL) unit-tests
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci --jobs $(JOBS)
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --ci --jobs $(JOBS) \
+	  --vectors $(VECTORS)
 else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
 	@$(MAKE) --no-print-directory $(UNIT_RULE)-$(TEST)
 else
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS) --jobs $(JOBS)
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS) --jobs $(JOBS) \
+	  --vectors $(VECTORS)
 endif
 
 unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))
@@ -162,12 +166,12 @@ coverage:
 # the unit and top-level runs overlap and take their slots from one make, the top level
 # first, as its upset build is the longest step
 coverage-units:
-	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator \
-	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' VERILATOR_FILES='-f dv/coverage/cover.f' unit-tests
+	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator VERILATOR_EXTRA='$(COVERAGE_FLAGS)' \
+	  VERILATOR_FILES='-f dv/coverage/cover.f dv/coverage/coverage.vlt' unit-tests
 
 coverage-top:
 	+$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --jobs $(JOBS) \
-	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data
+	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data --vectors $(VECTORS)
 
 clean:
 	rm -rf $(BUILD_DIR)

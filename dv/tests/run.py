@@ -22,6 +22,7 @@ TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.tsv")
 TB_DIR = os.path.join(ROOT, "dv", "tb")
 MODEL = os.path.join(ROOT, "model", "fel.py")
 COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "cover.f")
+COVERAGE_CONFIG = os.path.join(ROOT, "dv", "coverage", "coverage.vlt")
 COLUMNS = ["name", "model", "build", "plusargs", "ci", "known"]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 UP_HEADER = bytes([0xF6, 0x28])
@@ -113,12 +114,12 @@ class JobSlots:
     def release(self, token):
         os.write(self.write_end, token)
 
-    def run(self, priority, command, **options):
-        """Run a command in a slot, adding its time to the calling thread's total."""
+    def run(self, priority, step, command, timeout=None, **options):
+        """Run a command in a slot, adding its time and processor time to the calling thread's."""
         token = self.acquire(priority)
         started = time.time()
         try:
-            return subprocess.run(command, **options)
+            return run_timed(command, step, self.spent, timeout, **options)
         finally:
             self.spent.seconds = getattr(self.spent, "seconds", 0.0) + time.time() - started
             self.release(token)
@@ -131,6 +132,33 @@ class JobSlots:
             flags += " --jobserver-fds=%s" % self.auth
         environment["MAKEFLAGS"] = flags
         return {"env": environment, "pass_fds": self.fds}
+
+
+def run_timed(command, step, spent, timeout=None, **options):
+    """subprocess.run, which also adds the processor time of the command and of the processes
+    it waited for to spent.cpu[step]."""
+    process = subprocess.Popen(command, **options)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout is not None else None
+    if timer is not None:
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer is not None:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = getattr(spent, "cpu", None)
+    if cpu is not None:
+        cpu[step] = cpu.get(step, 0.0) + usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(command, timeout)
+    return subprocess.CompletedProcess(command, process.returncode)
 
 
 class Test:
@@ -267,7 +295,7 @@ def build_locked(folder, build, upsets, coverage, slots, log):
     if os.path.exists(lint_waivers):
         options.insert(options.index("--top-module"), lint_waivers)
     if coverage:
-        options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS]
+        options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS, COVERAGE_CONFIG]
     compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"] + OPTIMIZE
     key = stamp(options + compile_command + [str(LARGE_SOURCE)])
     stamp_file = os.path.join(folder, "stamp")
@@ -282,13 +310,16 @@ def build_locked(folder, build, upsets, coverage, slots, log):
     log("building %s" % os.path.relpath(folder, ROOT))
     if os.path.exists(binary):
         os.remove(binary)
+    spent = threading.local()
+    spent.cpu = {}
+    started = time.time()
     with open(os.path.join(folder, "build.log"), "w") as output:
-        result = subprocess.run(options, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+        result = run_timed(options, "Verilator", spent, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
         if result.returncode == 0:
             compile_command += large_sources(os.path.join(folder, "obj"))
             output.flush()
-            result = subprocess.run(compile_command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                    **slots.make_options())
+            result = run_timed(compile_command, "C++", spent, cwd=ROOT, stdout=output,
+                               stderr=subprocess.STDOUT, **slots.make_options())
     if result.returncode != 0 or not os.path.exists(binary):
         with open(os.path.join(folder, "build.log")) as handle:
             text = handle.read().splitlines()
@@ -302,6 +333,9 @@ def build_locked(folder, build, upsets, coverage, slots, log):
         return None, "testbench warnings:\n" + "".join(own[:20])
     with open(stamp_file, "w") as handle:
         handle.write(key)
+    used = ", ".join("%s %.0f s" % item for item in spent.cpu.items())
+    log("built %s in %.0f s; processor time %s" % (os.path.relpath(folder, ROOT), time.time() - started,
+                                                   used))
     return binary, None
 
 
@@ -539,14 +573,45 @@ def draw_upsets(test, args, binaries, slots, priority, folder, model_options, pl
         return None, problem
     with open(os.path.join(folder, "plan.log"), "w") as output:
         try:
-            result = slots.run(priority, command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
-                               timeout=min(args.timeout, PLAN_TIMEOUT))
+            result = slots.run(priority, "plan", command, cwd=cwd, stdout=output,
+                               stderr=subprocess.STDOUT, timeout=min(args.timeout, PLAN_TIMEOUT))
         except subprocess.TimeoutExpired:
             return None, "upset plan not drawn after %d s" % min(args.timeout, PLAN_TIMEOUT)
     if result.returncode != 0 or not os.path.exists(plan):
         return None, "upset plan not drawn (exit %d), see %s" % (result.returncode,
                                                                os.path.join(folder, "plan.log"))
     return plan, None
+
+
+def model_vectors(options, plan, seed, args, slots, priority):
+    """The model's vectors for these options, made once and kept under a hash of the options, the
+    upset plan and the model's sources, so that the test and coverage runs share them."""
+    digest = hashlib.sha1(("%s\n%d\n" % (sys.version, seed)).encode())
+    digest.update(" ".join("PLAN" if item == plan else item for item in options).encode())
+    sources = sorted(name for name in os.listdir(MODEL_DIR) if name.endswith(".py"))
+    for path in [os.path.join(MODEL_DIR, name) for name in sources] + ([plan] if plan else []):
+        with open(path, "rb") as handle:
+            digest.update(b"\0" + os.path.basename(path).encode() + b"\0" + handle.read())
+    os.makedirs(args.vectors, exist_ok=True)
+    vec = os.path.join(args.vectors, digest.hexdigest())
+    # tests with the same options wait for the first to write the vectors
+    with open(vec + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(os.path.join(vec, "model.log")):
+            return vec, None
+        partial = vec + ".partial"
+        shutil.rmtree(partial, ignore_errors=True)
+        os.makedirs(partial)
+        command = [sys.executable, MODEL, "vectors"] + options + ["--seed", str(seed), "--out", partial]
+        with open(os.path.join(partial, "run.log"), "w") as output:
+            result = slots.run(priority, "model", command, cwd=ROOT, stdout=output,
+                               stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return None, "model failed, see %s" % os.path.join(partial, "run.log")
+        os.rename(os.path.join(partial, "run.log"), os.path.join(partial, "model.log"))
+        shutil.rmtree(vec, ignore_errors=True)
+        os.rename(partial, vec)
+    return vec, None
 
 
 def alarm_changes(path):
@@ -580,18 +645,17 @@ def cycles_of(vec):
 def run_one(test, args, binaries, slots, position):
     seed = args.seed
     folder = os.path.join(args.build_dir, "tests", "%s_%d" % (test.name, seed))
-    vec = os.path.join(folder, "vec")
     out = os.path.join(folder, "out")
     shutil.rmtree(folder, ignore_errors=True)
-    os.makedirs(vec)
     os.makedirs(out)
     lines = []
     slots.spent.seconds = 0.0
+    slots.spent.cpu = {}
 
     # the time of the test's own steps, without the waits for a build or a slot
     def finish(ok, reason=""):
         return {"test": test, "ok": ok, "reason": reason, "lines": lines, "seconds": slots.spent.seconds,
-                "folder": folder}
+                "cpu": dict(slots.spent.cpu), "folder": folder}
 
     if not os.path.exists(MODEL):
         return finish(False, "model/fel.py not found")
@@ -613,11 +677,10 @@ def run_one(test, args, binaries, slots, position):
             return finish(False, problem)
         model_options += ["--upsets", plan]
         plusargs.append("+UPSET_PLAN=" + plan)
-    command = [sys.executable, MODEL, "vectors"] + model_options + ["--seed", str(seed), "--out", vec]
-    with open(os.path.join(folder, "model.log"), "w") as output:
-        result = slots.run((first, position), command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        return finish(False, "model failed, see %s" % os.path.join(folder, "model.log"))
+    vec, problem = model_vectors(model_options, plan, seed, args, slots, (first, position))
+    if problem:
+        return finish(False, problem)
+    os.symlink(vec, os.path.join(folder, "vec"))
 
     plusargs = ["+VEC=" + vec, "+OUT=" + out, "+SEED=%d" % seed] + plusargs
     command, cwd, problem = simulation(test, args, binaries, folder, plusargs)
@@ -629,8 +692,8 @@ def run_one(test, args, binaries, slots, position):
             os.path.abspath(args.coverage), "%s_%d.dat" % (test.name, seed)))
     try:
         with open(os.path.join(folder, "sim.log"), "w") as output:
-            result = slots.run((first - cycles_of(vec), position), command, cwd=cwd, stdout=output,
-                               stderr=subprocess.STDOUT, timeout=args.timeout)
+            result = slots.run((first - cycles_of(vec), position), "simulation", command, cwd=cwd,
+                               stdout=output, stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return finish(False, "no result after %d s" % args.timeout)
     with open(os.path.join(folder, "sim.log")) as handle:
@@ -667,7 +730,9 @@ def run_one(test, args, binaries, slots, position):
         try:
             if kind not in ("clean", "header", "payload"):
                 raise ValueError("no decode check %s" % kind)
+            decoding = time.thread_time()
             decode_problem = decode_check(kind, seed, vec, out, lines)
+            slots.spent.cpu["decode"] = time.thread_time() - decoding
         except Exception as error:
             decode_problem = "decode check did not run: %s: %s" % (type(error).__name__, error)
         if decode_problem:
@@ -678,12 +743,16 @@ def run_one(test, args, binaries, slots, position):
     if test.plusarg("LOSS_CHECK") is not None:
         command = [sys.executable, MODEL, "losses", os.path.join(vec, "losses.json"), os.path.join(out, "up.hex")]
         try:
-            check = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=PLAN_TIMEOUT)
+            with open(os.path.join(folder, "losses.log"), "w") as output:
+                check = run_timed(command, "losses", slots.spent, PLAN_TIMEOUT, cwd=ROOT, stdout=output,
+                                  stderr=subprocess.STDOUT)
+            with open(os.path.join(folder, "losses.log")) as handle:
+                report = handle.read().splitlines()
             loss_ok = check.returncode == 0
-            found = [line for line in check.stdout.splitlines() if line.startswith(("FIGURE ", "FAIL "))]
+            found = [line for line in report if line.startswith(("FIGURE ", "FAIL "))]
             lines += found
             if not loss_ok and not found:
-                reason = (check.stderr.strip().splitlines() or ["no output"])[-1]
+                reason = (report or ["no output"])[-1]
                 lines.append("FAIL lost-packet check did not run: " + reason)
         except subprocess.TimeoutExpired:
             loss_ok = False
@@ -727,11 +796,14 @@ def main():
     parser.add_argument("--upsets", type=int, help="upsets for tests that inject them")
     parser.add_argument("--coverage", help="folder for line and branch coverage data")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--vectors", help="folder of the model's vectors, shared between runs (default: "
+                                          "vectors in the build folder)")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--list", action="store_true", help="print the tests and stop")
     args = parser.parse_args()
     args.build_dir = os.path.abspath(args.build_dir)
+    args.vectors = os.path.abspath(args.vectors or os.path.join(args.build_dir, "vectors"))
 
     tests = load_tests()
     if args.list:
@@ -755,10 +827,8 @@ def main():
     binaries = {}
     keys = sorted({(test.build, test.upsets) for test in chosen},
                   key=lambda key: (not key[1], key[0] != "default", key[0]))
-    # A build with upset sites runs the plain tests of its configuration as well, because the
-    # sites only add tasks that a plain test never calls. One build is then compiled, not two.
-    shared = [key for key in keys if not key[1] and (key[0], True) in keys]
-    keys = [key for key in keys if key not in shared]
+    # Plain tests get a build of their own. In Verilator every flop that an upset can force reads
+    # through its force entries, which doubled the run time of a plain test on the upset build.
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys)))
     if args.sim == "verilator":
         for rank, key in enumerate(keys):
@@ -771,8 +841,6 @@ def main():
                     log("build of %s failed: %s" % (variant_name(key[0], key[1], False), problem))
 
             binaries[key].add_done_callback(report)
-        for key in shared:
-            binaries[key] = binaries[(key[0], True)]
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(chosen))) as pool:
@@ -786,7 +854,9 @@ def main():
                 state = "KNOWN-PASS" if test.known else "PASS"
             else:
                 state = "KNOWN-FAIL" if test.known else "FAIL"
-            log("%-10s %s (seed %d, %.0f s)" % (state, test.name, args.seed, outcome["seconds"]))
+            used = ", ".join("%s %.0f s" % item for item in sorted(outcome["cpu"].items()))
+            log("%-10s %s (seed %d, %.0f s; processor time %s)" % (state, test.name, args.seed,
+                                                                  outcome["seconds"], used or "none"))
             for line in outcome["lines"]:
                 log("    " + line)
             if outcome["reason"]:
