@@ -12,6 +12,7 @@ module kk_ch_ingest
     input  logic                    fe_valid_i,
     input  logic              [7:0] fe_data_i,
     input  kk_ingest_ctrl_t         ctrl_i,
+    input  kk_suppress_t            suppress_i,
     output kk_ingest_status_t       status_o,
     output logic                    wr_valid_o,
     output kk_bank_wr_req_t         wr_req_o,
@@ -21,6 +22,7 @@ module kk_ch_ingest
     output kk_byp_rsp_t             byp_o,
     output logic                    bad_packet_o,
     output logic                    drop_o,
+    output logic                    suppressed_o,
     output logic                    mismatch_o
 );
 
@@ -101,6 +103,7 @@ module kk_ch_ingest
   queue_t             queue_d;
   logic               bad_packet;
   logic               drop;
+  logic               suppressed;
 
   logic         [9:0] mismatch;
   logic               state_illegal;
@@ -140,6 +143,13 @@ module kk_ch_ingest
   assign crc_in  = (state_q == RxSync) ? KK_CRC16_INIT : packet_q.crc;
   assign crc_out = kk_crc16_byte(crc_in, byte_data);
 
+  // The step of a byte leaves zero exactly when the register holds {byte, 0x00}, so the match at
+  // the last crc byte is a compare of registers. It steers the wide word selects, which the
+  // stepped value reaches too late.
+  logic crc_match;
+
+  assign crc_match = byte_data == packet_q.crc[CrcW-1:8] && packet_q.crc[7:0] == '0;
+
   // fit test
   kk_bptr_t               used_bytes;
   logic     [KK_BPTR_W:0] needed_bytes;
@@ -149,20 +159,28 @@ module kk_ch_ingest
   assign needed_bytes = {1'b0, used_bytes} + (KK_BPTR_W + 1)'(byte_data);
   assign packet_fits  = needed_bytes < RegionBytes;
 
+  // zero suppression, decided before the crc
+  logic suppress_hit;
+  logic shorten;
+
   // receive state
   logic store;
+  logic packet_end;
   logic commit;
   logic rollback;
+  logic restore;
 
   always_comb begin
     state_d = state_q;
     packet_d = packet_q;
     skip_d = skip_q;
     store = 1'b0;
+    packet_end = 1'b0;
     commit = 1'b0;
     rollback = 1'b0;
     bad_packet = 1'b0;
     drop = 1'b0;
+    suppressed = 1'b0;
 
     case (state_q)
       RxHunt: begin
@@ -210,9 +228,11 @@ module kk_ch_ingest
 
       RxCrcLow: begin
         if (byte_valid) begin
+          packet_end   = 1'b1;
           packet_d.crc = crc_out;
-          if (crc_out == '0) begin
-            commit = 1'b1;
+          if (crc_match) begin
+            commit = !suppress_hit || shorten;
+            suppressed = suppress_hit;
             skip_d.hunted = 1'b0;
             state_d = RxSync;
           end else begin
@@ -252,6 +272,9 @@ module kk_ch_ingest
     end
   end
 
+  // a suppressed packet restarts from the commit pointer like a roll-back
+  assign restore = rollback || suppressed;
+
   kk_tmr_fsm #(
       .T          (rx_state_e),
       .RESET_STATE(RxHunt),
@@ -287,6 +310,11 @@ module kk_ch_ingest
   );
 
   // write and commit pointers
+  kk_bptr_t short_end;
+  kk_bptr_t restart_ptr;
+
+  assign restart_ptr = crc_match ? short_end : commit_q;
+
   kk_tmr_counter #(
       .WIDTH   (KK_BPTR_W),
       .SATURATE(1'b0)
@@ -294,8 +322,8 @@ module kk_ch_ingest
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (ctrl_i.clear),
-      .load_i      (rollback),
-      .load_value_i(commit_q),
+      .load_i      (restore),
+      .load_value_i(restart_ptr),
       .inc_i       (store),
       .q_o         (write_ptr),
       .mismatch_o  (mismatch[3])
@@ -308,7 +336,7 @@ module kk_ch_ingest
       commit_d   = '0;
       read_ptr_d = '0;
     end else if (commit) begin
-      commit_d = write_ptr;
+      commit_d = suppress_hit ? short_end : write_ptr;
     end
   end
 
@@ -403,6 +431,40 @@ module kk_ch_ingest
   assign open_upset = open_ded && open_syndrome != KK_SECDED_POISON;
   assign rollback_upset = rollback_ded && rollback_syndrome != KK_SECDED_POISON;
 
+  // short packet, built from the roll-back word
+  logic     suppress_mismatch;
+  logic     short_refill;
+  kk_word_t short_word;
+  logic     short_poison;
+  kk_word_t refill_word;
+
+  kk_ch_suppress u_suppress (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .suppress_i     (suppress_i),
+      .length_i       (state_q == RxSync && byte_valid && !byte_idle),
+      .payload_i      (state_q == RxPayload && byte_valid),
+      .data_i         (byte_data),
+      .commit_ptr_i   (commit_q),
+      .rollback_data_i(rollback_data),
+      .rollback_ded_i (rollback_ded),
+      .hit_o          (suppress_hit),
+      .shorten_o      (shorten),
+      .end_ptr_o      (short_end),
+      .word_o         (short_word),
+      .word_poison_o  (short_poison),
+      .refill_o       (short_refill),
+      .refill_word_o  (refill_word),
+      .mismatch_o     (suppress_mismatch)
+  );
+
+  // the word and poison that a good packet leaves, so that the crc is the last select
+  kk_word_t end_word;
+  logic     end_poison;
+
+  assign end_word   = suppress_hit ? short_word : open_data;
+  assign end_poison = suppress_hit ? short_poison : open_ded;
+
   // A completed word stays in the open register as filler for the next one. A word read with a
   // double-bit error is written back poisoned with its data as read, until the first byte of a new
   // word turns the rest into filler. A new upset poisons its word whatever this cycle writes into
@@ -417,15 +479,11 @@ module kk_ch_ingest
       rollback_next = '0;
       open_poison_next = 1'b0;
       rollback_poison_next = 1'b0;
-    end else if (rollback) begin
-      open_next = rollback_data;
-      open_poison_next = rollback_ded;
-    end else if (store) begin
-      open_next = inserted;
-      open_poison_next = open_ded && byte_index != '0;
-    end else if (commit) begin
-      rollback_next = open_data;
-      rollback_poison_next = open_ded;
+    end else if (packet_end) begin
+      open_next = crc_match ? end_word : rollback_data;
+      open_poison_next = crc_match ? end_poison : rollback_ded;
+      rollback_next = open_next;
+      rollback_poison_next = open_poison_next;
     end
     if (open_upset) begin
       open_poison_next = 1'b1;
@@ -434,6 +492,21 @@ module kk_ch_ingest
       rollback_poison_next = 1'b1;
     end
   end
+
+  // A stored byte and a word completed again by a short packet share one encoder, whose code
+  // feeds the queue and the open word, so the fit test selects after the encoder.
+  kk_word_t push_word;
+  logic     push_poison;
+  kk_code_t push_clean;
+  kk_code_t push_code;
+
+  assign push_word   = packet_end ? refill_word : inserted;
+  assign push_poison = packet_end ? rollback_ded : (open_ded && byte_index != '0) || open_upset;
+
+  kk_secded_enc u_push_enc (
+      .data_i(push_word),
+      .code_o(push_clean)
+  );
 
   kk_secded_enc u_open_enc (
       .data_i(open_next),
@@ -446,7 +519,9 @@ module kk_ch_ingest
   );
 
   // the poison goes on after the encoder, off the data path of the loop
-  assign open_code_d = open_poison_next ? open_clean ^ PoisonMask : open_clean;
+  assign push_code = push_poison ? push_clean ^ PoisonMask : push_clean;
+  assign open_code_d = store && !ctrl_i.clear ? push_code :
+      open_poison_next ? open_clean ^ PoisonMask : open_clean;
   assign rollback_code_d = rollback_poison_next ? rollback_clean ^ PoisonMask : rollback_clean;
 
   always_ff @(posedge clk_i or negedge rst_vote_ni) begin
@@ -479,11 +554,13 @@ module kk_ch_ingest
   // queued words
   logic                      push;
   logic                      pop;
+  logic                      refill;
   slot_t                     push_slot;
+  slot_t                     refill_slot;
   count_t                    count_popped;
   logic     [WordIndexW-1:0] uncommitted_words;
-  logic                      trim_all;
-  count_t                    rollback_trim;
+  count_t                    queued_committed;
+  count_t                    kept_words;
   kk_code_t                  slot_code_q       [QueueDepth];
 
   assign push = store && (byte_index == ByteW'(KK_WORD_BYTES - 1));
@@ -491,18 +568,29 @@ module kk_ch_ingest
   assign push_slot = queue_q.head + slot_t'(queue_q.count);
   assign count_popped = queue_q.count - count_t'(pop);
 
-  // words completed since the last commit leave on a roll-back
+  // Words completed since the last commit leave on a roll-back. The committed words are counted
+  // before this cycle's pop, which is the last select, so the bank grant has a short path.
   assign uncommitted_words = write_ptr[KK_BPTR_W-1:ByteW] - commit_q[KK_BPTR_W-1:ByteW];
-  assign trim_all = uncommitted_words >= WordIndexW'(count_popped);
-  assign rollback_trim = trim_all ? count_popped : count_t'(uncommitted_words);
+  assign queued_committed = uncommitted_words >= WordIndexW'(queue_q.count) ? '0 :
+      queue_q.count - count_t'(uncommitted_words);
+  assign kept_words = pop && queued_committed != '0 ? queued_committed - 1'b1 : queued_committed;
+
+  // A short packet that reaches the end of the word at the commit pointer queues that word again
+  // behind the committed words. The packet had completed the same word, so the queue has room.
+  // The head stays when the popped word is the one queued again.
+  assign refill = suppressed && short_refill;
+  assign refill_slot = queue_q.head + slot_t'(queued_committed);
 
   always_comb begin
     queue_d.head  = queue_q.head + slot_t'(pop);
     queue_d.count = queue_q.count + count_t'(push) - count_t'(pop);
     if (ctrl_i.clear) begin
       queue_d = '0;
-    end else if (rollback) begin
-      queue_d.count = count_popped - rollback_trim;
+    end else if (restore) begin
+      queue_d.count = kept_words + count_t'(refill);
+      if (refill && queued_committed == '0) begin
+        queue_d.head = queue_q.head;
+      end
     end
   end
 
@@ -520,8 +608,8 @@ module kk_ch_ingest
     always_ff @(posedge clk_i or negedge rst_vote_ni) begin
       if (!rst_vote_ni) begin
         slot_code_q[s] <= '0;
-      end else if (push && push_slot == slot_t'(s)) begin
-        slot_code_q[s] <= open_code_d;
+      end else if ((push && push_slot == slot_t'(s)) || (refill && refill_slot == slot_t'(s))) begin
+        slot_code_q[s] <= push_code;
       end
     end
   end
@@ -590,8 +678,9 @@ module kk_ch_ingest
   // the input stage stands in for the event register
   assign bad_packet_o = bad_packet;
   assign drop_o = drop;
+  assign suppressed_o = suppressed;
 
-  assign mismatch_o = (|mismatch) || word_error_q;
+  assign mismatch_o = (|mismatch) || suppress_mismatch || word_error_q;
 
 `ifndef SYNTHESIS
   logic check_rst_n;
@@ -609,9 +698,9 @@ module kk_ch_ingest
   a_write_handshake :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) wr_ready_i |-> wr_valid_o);
 
-  // the oldest word only leaves through a write, a roll-back or a clear
+  // the oldest word only leaves through a write, a roll-back, a suppression or a clear
   logic write_waits;
-  assign write_waits = wr_valid_o && !wr_ready_i && !ctrl_i.clear && !rollback;
+  assign write_waits = wr_valid_o && !wr_ready_i && !ctrl_i.clear && !restore;
 
   a_write_kept :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) write_waits |=> wr_valid_o);
@@ -641,7 +730,7 @@ module kk_ch_ingest
 
   a_open_poisoned :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
-      open_ded && !ctrl_i.clear && !rollback && !(store && byte_index == '0)
+      open_ded && !ctrl_i.clear && !restore && !(store && byte_index == '0)
       |-> open_written_syndrome == KK_SECDED_POISON);
 
   a_open_upset_poisoned :
@@ -655,6 +744,83 @@ module kk_ch_ingest
   a_store_in_packet :
   assert property (@(posedge clk_i) disable iff (!check_rst_n)
       store |-> state_q inside {RxSync, RxPayload});
+
+  logic [KK_CHECK_W-1:0] refill_syndrome;
+  assign refill_syndrome = push_code[KK_WORD_W+:KK_CHECK_W] ^ kk_secded_check(
+      push_code[KK_WORD_W-1:0]
+  );
+
+  a_refill_poisoned :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      refill && rollback_ded |-> refill_syndrome == KK_SECDED_POISON);
+
+  // the words that a roll-back trims from the queue after this cycle's pop
+  logic   trim_all;
+  count_t rollback_trim;
+
+  assign trim_all = uncommitted_words >= WordIndexW'(count_popped);
+  assign rollback_trim = trim_all ? count_popped : count_t'(uncommitted_words);
+
+  a_kept_words :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      kept_words == count_popped - rollback_trim);
+
+  a_refill_room :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      refill && !ctrl_i.clear |-> kept_words < count_t'(QueueDepth));
+
+  // the word queued again is the newest one
+  slot_t newest_slot;
+  assign newest_slot = queue_q.head + slot_t'(queue_q.count) - slot_t'(1);
+
+  a_refill_newest :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      refill && !ctrl_i.clear |=> queue_q.count != '0 && newest_slot == $past(
+      refill_slot
+  ));
+
+  a_crc_match :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      packet_end |-> crc_match == (crc_out == '0));
+
+  a_suppressed_event :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      suppressed_o |-> packet_end && crc_match && !bad_packet_o);
+
+  // every packet end leaves the write pointer at the commit pointer
+  a_packet_end_pointers :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      packet_end && !ctrl_i.clear |=> write_ptr == commit_q);
+
+  // length byte and suppression pair of the packet in reception, recorded apart from the ingest
+  logic [7:0] check_length;
+  kk_suppress_t check_pair;
+
+  always_ff @(posedge clk_i) begin
+    if (store && state_q == RxSync) begin
+      check_length <= byte_data;
+      check_pair   <= suppress_i;
+    end
+  end
+
+  logic     check_armed;
+  kk_bptr_t check_step;
+  kk_bptr_t check_commit;
+
+  assign check_armed = check_pair.enable && check_length > 8'(check_pair.keep);
+  assign check_step = !suppressed ? kk_bptr_t'(check_length) + 1'b1 :
+      check_pair.keep == '0 ? '0 : kk_bptr_t'(check_pair.keep) + 1'b1;
+  assign check_commit = commit_q + check_step;
+
+  a_suppressed_pair :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) suppressed |-> check_armed);
+
+  // a good packet commits L + 1 bytes, KEEP + 1 when shortened and none when removed
+  a_commit_step :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      packet_end && crc_match && !ctrl_i.clear |=> commit_q == $past(
+      check_commit
+  ));
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ rtl/kk_sram_1p.sv
 rtl/kk_reset_sync.sv
 rtl/kk_reset_tmr.sv
 rtl/kk_frame_timer.sv
+rtl/kk_ch_suppress.sv
 rtl/kk_ch_ingest.sv
 rtl/kk_buf_mgr.sv
 rtl/kk_rd_scan.sv

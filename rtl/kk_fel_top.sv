@@ -65,13 +65,17 @@ module kk_fel_top
   logic              [Channels-1:0] wr_ready;
   kk_open_word_t     [Channels-1:0] open_word;
   kk_byp_rsp_t       [Channels-1:0] byp_rsp;
+  kk_suppress_t      [Channels-1:0] suppress;
   logic              [Channels-1:0] bad_packet;
   logic              [Channels-1:0] dropped;
+  logic              [Channels-1:0] suppressed;
   logic              [Channels-1:0] ingest_mismatch;
   kk_rd_req_t                       rd_req;
   kk_rd_rsp_t                       rd_rsp;
 
   for (genvar c = 0; c < Channels; c++) begin : g_channel
+    assign suppress[c] = '{enable: ch_reg2hw[c].suppress, keep: reg2hw.suppress_keep};
+
     kk_ch_ingest #(
         .CFG    (CFG),
         .CHANNEL(c)
@@ -83,6 +87,7 @@ module kk_fel_top
         .fe_valid_i  (fe_valid_i[c]),
         .fe_data_i   (fe_data_i[c]),
         .ctrl_i      (ingest_ctrl[c]),
+        .suppress_i  (suppress[c]),
         .status_o    (ingest_status[c]),
         .wr_valid_o  (wr_valid[c]),
         .wr_req_o    (wr_req[c]),
@@ -92,6 +97,7 @@ module kk_fel_top
         .byp_o       (byp_rsp[c]),
         .bad_packet_o(bad_packet[c]),
         .drop_o      (dropped[c]),
+        .suppressed_o(suppressed[c]),
         .mismatch_o  (ingest_mismatch[c])
     );
 
@@ -99,6 +105,7 @@ module kk_fel_top
       ch_hw2reg[c] = sched_ch_hw2reg[c];
       ch_hw2reg[c].bad_packet_event = bad_packet[c];
       ch_hw2reg[c].drop_event = dropped[c];
+      ch_hw2reg[c].suppress_event = suppressed[c];
     end
   end
 

@@ -307,6 +307,7 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_SEU_STATUS = 16'h000A;
   localparam logic [15:0] KK_ADDR_UP_CODE = 16'h000B;
   localparam logic [15:0] KK_ADDR_UP_SWITCH = 16'h000C;
+  localparam logic [15:0] KK_ADDR_SUPPRESS_KEEP = 16'h000D;
   localparam logic [15:0] KK_ADDR_COUNTER_BASE = 16'h0010;
   localparam logic [15:0] KK_ADDR_SEU_BASE = 16'h0020;
   localparam logic [15:0] KK_ADDR_CHECK_CONTROL = 16'h0030;
@@ -319,7 +320,7 @@ package kk_pkg;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
   localparam logic [15:0] KK_ID_VALUE = 16'h4B46;
-  localparam logic [15:0] KK_VERSION_VALUE = 16'h0102;
+  localparam logic [15:0] KK_VERSION_VALUE = 16'h0103;
   localparam logic [15:0] KK_STATUS_INTERVAL_RESET = 16'd1024;
   localparam logic [15:0] KK_STATUS_INTERVAL_MIN = 16'd64;
 
@@ -383,6 +384,7 @@ package kk_pkg;
   localparam logic [3:0] KK_CH_DROPPED = 4'd8;
   localparam logic [3:0] KK_CH_READ_POINTER = 4'd9;
   localparam logic [3:0] KK_CH_COMMIT_POINTER = 4'd10;
+  localparam logic [3:0] KK_CH_SUPPRESSED = 4'd11;
 
   localparam logic [7:0] KK_BURST_RESET = 8'd128;
   localparam logic [7:0] KK_COUNT_RESET = 8'd1;
@@ -392,9 +394,20 @@ package kk_pkg;
     logic       enable;
     logic       reset;
     logic       overflow_clear;
+    logic       suppress;
     logic [7:0] burst_shadow;
     logic [7:0] count_shadow;
   } kk_ch_reg2hw_t;
+
+  // zero suppression of one channel, taken at each length byte
+  localparam int unsigned KK_KEEP_W = 2;
+
+  typedef logic [KK_KEEP_W-1:0] kk_keep_t;
+
+  typedef struct packed {
+    logic     enable;
+    kk_keep_t keep;
+  } kk_suppress_t;
 
   typedef struct packed {
     logic        core_reset;
@@ -404,6 +417,7 @@ package kk_pkg;
     kk_up_code_e up_code;
     logic [15:0] status_interval;
     logic        prbs_check;
+    kk_keep_t    suppress_keep;
   } kk_reg2hw_t;
 
   // units to register file
@@ -415,6 +429,7 @@ package kk_pkg;
     logic     overflow_event;
     logic     bad_packet_event;
     logic     drop_event;
+    logic     suppress_event;
     logic [7:0] burst_active;
     logic [7:0] count_active;
     kk_bptr_t read_ptr;

@@ -480,6 +480,7 @@ module kk_rd_sched
           overflow_event: decision_q.overflow_event[c],
           bad_packet_event: 1'b0,
           drop_event: 1'b0,
+          suppress_event: 1'b0,
           burst_active: config_q[c].burst,
           count_active: config_q[c].count,
           read_ptr: context_q[c].read_ptr,

@@ -22,7 +22,7 @@ module kk_regfile
   localparam int unsigned Channels = CFG.channels;
   localparam int unsigned DataWidth = KK_REG_DATA_W;
   localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
-  localparam int unsigned ChannelCounters = 3;
+  localparam int unsigned ChannelCounters = 4;
   localparam int unsigned CellsGlobal = 6;
   localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
   localparam int unsigned NumCells =
@@ -37,6 +37,7 @@ module kk_regfile
     data_t      status_interval;
     logic       prbs_check;
     logic       up_code;
+    kk_keep_t   suppress_keep;
   } config_t;
 
   typedef struct packed {data_t status_interval;} active_t;
@@ -58,6 +59,7 @@ module kk_regfile
 
   typedef struct packed {
     logic       enable;
+    logic       suppress;
     logic [7:0] burst;
     logic [7:0] count;
   } ch_config_t;
@@ -71,13 +73,15 @@ module kk_regfile
       up_mode: 2'(KK_MODE_RECORDS),
       status_interval: KK_STATUS_INTERVAL_RESET,
       prbs_check: 1'b0,
-      up_code: 1'(KK_CODE_STANDARD)
+      up_code: 1'(KK_CODE_STANDARD),
+      suppress_keep: '0
   };
 
   localparam active_t ActiveReset = '{status_interval: KK_STATUS_INTERVAL_RESET};
 
   localparam ch_config_t ChConfigReset = '{
       enable: 1'b1,
+      suppress: 1'b0,
       burst: KK_BURST_RESET,
       count: KK_COUNT_RESET
   };
@@ -153,6 +157,9 @@ module kk_regfile
     if (write_to(write, addr, KK_ADDR_UP_CODE)) begin
       config_d.up_code = wdata[0];
     end
+    if (write_to(write, addr, KK_ADDR_SUPPRESS_KEEP)) begin
+      config_d.suppress_keep = wdata[KK_KEEP_W-1:0];
+    end
   end
 
   kk_tmr_reg #(
@@ -215,6 +222,7 @@ module kk_regfile
     reg2hw_o.status_interval = active_q.status_interval;
     reg2hw_o.prbs_check = config_q.prbs_check;
     reg2hw_o.up_code = kk_up_code_e'(config_q.up_code);
+    reg2hw_o.suppress_keep = config_q.suppress_keep;
   end
 
   // uplink check configuration
@@ -315,10 +323,10 @@ module kk_regfile
     localparam int unsigned CellBase = CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS +
         c * CellsPerChannel;
 
-    ch_config_t            ch_config_d;
-    ch_pulse_t             ch_pulse_d;
-    logic       [2:0]      counter_event;
-    logic       [2:0][3:0] counter_offset;
+    ch_config_t                            ch_config_d;
+    ch_pulse_t                             ch_pulse_d;
+    logic       [ChannelCounters-1:0]      counter_event;
+    logic       [ChannelCounters-1:0][3:0] counter_offset;
 
     assign channel_write[c] = write && channel_page && channel_index == ChannelIndexWidth'(c);
 
@@ -328,8 +336,9 @@ module kk_regfile
       if (channel_write[c]) begin
         case (register_offset)
           KK_CH_CONTROL: begin
-            ch_config_d.enable = wdata[0];
-            ch_pulse_d.reset   = wdata[1];
+            ch_config_d.enable   = wdata[0];
+            ch_pulse_d.reset     = wdata[1];
+            ch_config_d.suppress = wdata[2];
           end
           KK_CH_STATUS: ch_pulse_d.overflow_clear = wdata[1];
           KK_CH_COUNT_SHADOW: ch_config_d.count = wdata[7:0] == '0 ? 8'd1 : wdata[7:0];
@@ -369,9 +378,12 @@ module kk_regfile
     );
 
     assign counter_event = {
-      ch_hw2reg_i[c].drop_event, ch_hw2reg_i[c].bad_packet_event, ch_hw2reg_i[c].overflow_event
+      ch_hw2reg_i[c].suppress_event,
+      ch_hw2reg_i[c].drop_event,
+      ch_hw2reg_i[c].bad_packet_event,
+      ch_hw2reg_i[c].overflow_event
     };
-    assign counter_offset = {KK_CH_DROPPED, KK_CH_BAD_PACKETS, KK_CH_OVERFLOWS};
+    assign counter_offset = {KK_CH_SUPPRESSED, KK_CH_DROPPED, KK_CH_BAD_PACKETS, KK_CH_OVERFLOWS};
 
     for (genvar k = 0; k < ChannelCounters; k++) begin : g_ch_counter
       kk_tmr_counter #(
@@ -395,6 +407,7 @@ module kk_regfile
       ch_reg2hw_o[c].enable = ch_config_q[c].enable;
       ch_reg2hw_o[c].reset = ch_pulse_q[c].reset;
       ch_reg2hw_o[c].overflow_clear = ch_pulse_q[c].overflow_clear;
+      ch_reg2hw_o[c].suppress = ch_config_q[c].suppress;
       ch_reg2hw_o[c].burst_shadow = ch_config_q[c].burst;
       ch_reg2hw_o[c].count_shadow = ch_config_q[c].count;
     end
@@ -402,7 +415,8 @@ module kk_regfile
     // channel read view
     always_comb begin
       case (register_offset)
-        KK_CH_CONTROL: channel_read[c] = data_t'(ch_config_q[c].enable);
+        KK_CH_CONTROL:
+        channel_read[c] = data_t'({ch_config_q[c].suppress, 1'b0, ch_config_q[c].enable});
         KK_CH_STATUS:
         channel_read[c] = data_t'({
           ch_hw2reg_i[c].reset_pending,
@@ -419,6 +433,7 @@ module kk_regfile
         KK_CH_DROPPED: channel_read[c] = ch_counter_value[c][2];
         KK_CH_READ_POINTER: channel_read[c] = ch_hw2reg_i[c].read_ptr;
         KK_CH_COMMIT_POINTER: channel_read[c] = ch_hw2reg_i[c].commit_ptr;
+        KK_CH_SUPPRESSED: channel_read[c] = ch_counter_value[c][3];
         default: channel_read[c] = '0;
       endcase
     end
@@ -475,6 +490,7 @@ module kk_regfile
           });
         end
         KK_ADDR_UP_SWITCH[7:0]: read_value = switch_frame;
+        KK_ADDR_SUPPRESS_KEEP[7:0]: read_value = data_t'(config_q.suppress_keep);
         KK_ADDR_CHECK_CONTROL[7:0]: begin
           read_value = data_t'({
             check_shadow_q.prbs_check,
@@ -511,7 +527,7 @@ module kk_regfile
           end
         end
       endcase
-    end else if (channel_page && register_offset <= KK_CH_COMMIT_POINTER) begin
+    end else if (channel_page && register_offset <= KK_CH_SUPPRESSED) begin
       hit = 1'b1;
       read_value = channel_table[channel_index[KK_CH_W-1:0]];
     end

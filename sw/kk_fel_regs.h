@@ -16,6 +16,7 @@
 #define KK_FEL_SEU_STATUS            0x000Au
 #define KK_FEL_UP_CODE               0x000Bu
 #define KK_FEL_UP_SWITCH             0x000Cu
+#define KK_FEL_SUPPRESS_KEEP         0x000Du
 #define KK_FEL_COUNTER_BASE          0x0010u
 #define KK_FEL_SEU_BASE              0x0020u
 #define KK_FEL_CHECK_CONTROL         0x0030u
@@ -29,7 +30,7 @@
 
 /* reset values */
 #define KK_FEL_ID_VALUE              0x4B46u
-#define KK_FEL_VERSION_VALUE         0x0102u
+#define KK_FEL_VERSION_VALUE         0x0103u
 #define KK_FEL_CONTROL_RESET         0x0000u
 #define KK_FEL_UP_MODE_RESET         0x0000u
 #define KK_FEL_STATUS_INTERVAL_RESET 1024u
@@ -39,6 +40,7 @@
 #define KK_FEL_SEU_STATUS_RESET      0x0000u
 #define KK_FEL_UP_CODE_RESET         0x0000u
 #define KK_FEL_UP_SWITCH_RESET       0x0000u
+#define KK_FEL_SUPPRESS_KEEP_RESET   0x0000u
 #define KK_FEL_CHECK_CONTROL_RESET   0x0000u
 #define KK_FEL_CHECK_PATTERN_RESET   0x0000u
 #define KK_FEL_CHECK_MASK_RESET      0x0000u
@@ -112,6 +114,11 @@
 
 /* UP_SWITCH, switch frame of the pending change */
 #define KK_FEL_UP_SWITCH_MASK 0xFFFFu
+
+/* SUPPRESS_KEEP, leading payload bytes kept by zero suppression */
+#define KK_FEL_SUPPRESS_KEEP_SHIFT 0u
+#define KK_FEL_SUPPRESS_KEEP_MASK  0x0003u
+#define KK_FEL_SUPPRESS_KEEP_MAX   3u
 
 /* global counters, offsets from KK_FEL_COUNTER_BASE */
 #define KK_FEL_CNT_DL_CORRECTED     0u
@@ -197,6 +204,7 @@
 #define KK_FEL_CH_DROPPED        0x8u
 #define KK_FEL_CH_READ_POINTER   0x9u
 #define KK_FEL_CH_COMMIT_POINTER 0xAu
+#define KK_FEL_CH_SUPPRESSED     0xBu
 
 #define KK_FEL_CH_CONTROL_RESET 0x0001u
 #define KK_FEL_CH_BURST_RESET   128u
@@ -204,10 +212,12 @@
 #define KK_FEL_CH_BURST_MAX     128u
 
 /* CH_CONTROL */
-#define KK_FEL_CH_CONTROL_ENABLE_SHIFT  0u
-#define KK_FEL_CH_CONTROL_ENABLE        0x0001u
-#define KK_FEL_CH_CONTROL_RESET_SHIFT   1u
-#define KK_FEL_CH_CONTROL_CHANNEL_RESET 0x0002u
+#define KK_FEL_CH_CONTROL_ENABLE_SHIFT   0u
+#define KK_FEL_CH_CONTROL_ENABLE         0x0001u
+#define KK_FEL_CH_CONTROL_RESET_SHIFT    1u
+#define KK_FEL_CH_CONTROL_CHANNEL_RESET  0x0002u
+#define KK_FEL_CH_CONTROL_SUPPRESS_SHIFT 2u
+#define KK_FEL_CH_CONTROL_SUPPRESS       0x0004u
 
 /* CH_STATUS */
 #define KK_FEL_CH_STATUS_PENDING_SHIFT       0u

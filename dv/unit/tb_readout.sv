@@ -1056,6 +1056,7 @@ module tb_readout;
           enable: enable[c],
           reset: pulse_reset[c],
           overflow_clear: pulse_overflow_clear[c],
+          suppress: 1'b0,
           burst_shadow: shadow_burst[c],
           count_shadow: shadow_count[c]
       };
