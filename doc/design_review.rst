@@ -565,7 +565,8 @@ Zero suppression
 The plan of zero suppression carried one finding of the review of the later
 work (row 56). Its specification was then reviewed on its own, by a reader who
 had not written it, with concrete cases worked through the text and the write
-wait bound recomputed. Rows 57 to 61 are the findings of that review.
+wait bound recomputed. Rows 57 to 61 are the findings of that review. Row 62
+was found by the top-level tests of the feature.
 
 .. list-table::
    :header-rows: 1
@@ -633,3 +634,16 @@ wait bound recomputed. Rows 57 to 61 are the findings of that review.
      - The section follows Ingest behaviour with the rule first, and each
        timing rule is given once.
      - none needed
+   * - 62
+     - A packet whose second CRC byte came one cycle after the register access
+       of a channel reset or an uplink core reset was counted by the design
+       and discarded by the model, because "written in cycle t_w" was not
+       tied to the register access. The write-one pulse reaches the uplink one
+       cycle after the access, and the model had taken the access cycle.
+     - low
+     - Resets states that a write-one reset whose access is in cycle w is
+       written in cycle t_w = w + 1, and the model follows it. The model's
+       counter events, which it had placed at the byte, now come one cycle
+       after it, as the interfaces state.
+     - top-level ``suppress_resets`` (packets ending at t_w and t_w + 1 for
+       both resets)

@@ -2011,6 +2011,9 @@ whose register access is in cycle w applies to frames with ``t_last + 3 > w``.
 Resets
 ------
 
+A write-one reset whose register access is in cycle w reaches the uplink in
+cycle t_w = w + 1, and is said below to be written in that cycle.
+
 .. list-table::
    :header-rows: 1
 

@@ -25,7 +25,7 @@ STATUS_INTERVAL_RESET = 1024
 STATUS_INTERVAL_MIN = 64
 
 ID_VALUE = 0x4B46
-VERSION_VALUE = 0x0102
+VERSION_VALUE = 0x0103
 
 ADDR_ID = 0x0000
 ADDR_VERSION = 0x0001
@@ -39,6 +39,7 @@ ADDR_DL_STATUS = 0x0009
 ADDR_SEU_STATUS = 0x000A
 ADDR_UP_CODE = 0x000B
 ADDR_UP_SWITCH = 0x000C
+ADDR_SUPPRESS_KEEP = 0x000D
 ADDR_COUNTER_BASE = 0x0010
 ADDR_SEU_BASE = 0x0020
 ADDR_CHECK_CONTROL = 0x0030
@@ -87,7 +88,8 @@ CH_BAD_PACKETS = 7
 CH_DROPPED = 8
 CH_READ_POINTER = 9
 CH_COMMIT_POINTER = 10
-CH_REGISTERS = 11
+CH_SUPPRESSED = 11
+CH_REGISTERS = 12
 
 
 class UnmodelledRegister(Exception):
@@ -411,6 +413,8 @@ class RegisterFile:
             return self.up_code | self.uplink.codes.register(cycle)
         if address == ADDR_UP_SWITCH:
             return self.uplink.codes.switch_register(cycle)
+        if address == ADDR_SUPPRESS_KEEP:
+            return self.uplink.suppress_keep
         if ADDR_COUNTER_BASE <= address < ADDR_COUNTER_BASE + len(COUNTERS):
             return self._counter(COUNTERS[address - ADDR_COUNTER_BASE], cycle)
         if ADDR_SEU_BASE <= address < ADDR_SEU_BASE + SEU_UNITS:
@@ -428,7 +432,7 @@ class RegisterFile:
     def write(self, address, data, cycle):
         if address == ADDR_CONTROL:
             if data & 1:
-                self.uplink.request_core_reset(cycle)
+                self.uplink.request_core_reset(cycle + 1)
             if data & 2:
                 self.uplink.request_priority_reset(cycle)
             if data & 4 and self.monitor is not None:
@@ -449,6 +453,9 @@ class RegisterFile:
         if address == ADDR_DL_CONTROL:
             self.dl_control = data & 1
             self.dl_writes.append((cycle, data & 1))
+            return True
+        if address == ADDR_SUPPRESS_KEEP:
+            self.uplink.write_suppress_keep(data, cycle)
             return True
         if address in (ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_SCHED_STATUS, ADDR_DL_STATUS,
                        ADDR_SEU_STATUS, ADDR_UP_SWITCH):

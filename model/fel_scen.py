@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from fel_codes import DL_CORRECTED
+from fel_codes import DL_CORRECTED, crc16
 from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
                     DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
                     serial_channel)
@@ -24,6 +24,9 @@ from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARK
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
+from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_SUPPRESSED
+from fel_stim import PEAK_BYTES
+from fel_fec import decode_uplink
 from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_MASK, ADDR_CHECK_PATTERN_HI,
                     ADDR_CHECK_PATTERN_LO, ADDR_CHECK_STATUS, CHECK_COUNTERS, CHECK_ENABLE, CHECK_INJECT_EVERY,
                     CHECK_INJECT_ONCE, CHECK_LOOPBACK, CHECK_PRBS, CHECK_RANGE, LOOP_DROP, LOOP_ERROR, LOOP_OFF,
@@ -173,7 +176,7 @@ class Run:
                 restart = self.restarts[channel]
                 segments = [segment for segment in segments if segment.start < restart.start] + [restart]
             phase = self.phases[channel]
-            cycles, data = channel_stimulus(self.seed, channel, self.cycles, phase, segments)
+            cycles, data = self.scenario.channel_stream(self, channel, phase, segments)
             if not check_peak(cycles, phase):
                 raise ValueError(f"channel {channel} exceeds the peak input rate")
             out.append((cycles.tolist(), data.tolist()))
@@ -323,6 +326,7 @@ class Run:
             "bad_packets": [len(channel.bad_events) for channel in uplink.channel_states],
             "dropped_packets": [len(channel.drop_events) for channel in uplink.channel_states],
             "overflows": [len(channel.overflow_events) for channel in uplink.channel_states],
+            "suppressed_packets": [len(channel.suppress_events) for channel in uplink.channel_states],
             "channel_resets": [{"enable": n, "channel": c, "dropped": d}
                                for n, c, d in uplink.channel_resets],
             "core_resets": uplink.core_resets,
@@ -383,6 +387,9 @@ class Scenario:
 
     def segments(self, run, channel):
         return [Segment(0, self.profile(run, channel))]
+
+    def channel_stream(self, run, channel, phase, segments):
+        return channel_stimulus(run.seed, channel, run.cycles, phase, segments)
 
     def fast_commands(self, run, rng, count):
         fc = np.zeros(count, dtype=np.int64)
@@ -2394,3 +2401,587 @@ class CheckSeu(SeuAlarm):
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
     CheckInternal, CheckInject, CheckLoop, CheckEnable, CheckSeu)})
+
+
+# zero suppression
+
+SUPPRESS_ON = 0x0005
+SUPPRESS_OFF = 0x0001
+RESET_SUPPRESS_ON = 0x0007
+# a failed CRC can leave a skip count of up to seven, so nine idles always reach sync
+RESYNC_IDLES = 9
+
+
+@dataclass
+class SentPacket:
+    channel: int
+    payload: bytes
+    good: bool
+    first: int
+    last: int
+
+
+def packet_bytes(payload, good=True):
+    body = bytes([len(payload)]) + bytes(payload)
+    crc = crc16(body) ^ (0 if good else 0x0101)
+    return body + bytes([crc >> 8, crc & 0xFF])
+
+
+class StreamBuilder:
+    """Bytes of one front end, at most one a cycle and four in a frame of its own timing."""
+
+    def __init__(self, channel, phase, cycles, rng):
+        self.channel = channel
+        self.phase = phase
+        self.end = cycles
+        self.rng = rng
+        self.cycles = []
+        self.data = []
+        self.used = {}
+        self.packets = []
+
+    def frame(self, cycle):
+        return (cycle - self.phase) // FRAME_CYCLES
+
+    def frame_start(self, frame):
+        return self.phase + FRAME_CYCLES * frame
+
+    @property
+    def position(self):
+        return self.cycles[-1] + 1 if self.cycles else 0
+
+    def _room(self, cycle, taken=()):
+        frame = self.frame(cycle)
+        return self.used.get(frame, 0) + sum(1 for other in taken if self.frame(other) == frame) < PEAK_BYTES
+
+    def _put(self, cycles, data):
+        for cycle, byte in zip(cycles, data):
+            if cycle < self.position or not self._room(cycle):
+                raise ValueError(f"channel {self.channel}: no room for a byte in cycle {cycle}")
+            if cycle >= self.end:
+                return
+            self.cycles.append(cycle)
+            self.data.append(byte)
+            frame = self.frame(cycle)
+            self.used[frame] = self.used.get(frame, 0) + 1
+
+    def _forward(self, first, count):
+        cycles = []
+        cycle = max(first, self.position)
+        while len(cycles) < count:
+            if self._room(cycle, cycles):
+                cycles.append(cycle)
+            cycle += 1
+        return cycles
+
+    def _backward(self, last, count):
+        cycles = []
+        cycle = last
+        while len(cycles) < count:
+            if cycle < self.position:
+                raise ValueError(f"channel {self.channel}: no room for a packet ending in cycle {last}")
+            if self._room(cycle, cycles):
+                cycles.append(cycle)
+            cycle -= 1
+        return cycles[::-1]
+
+    def idle(self, count=1, first=0):
+        self._put(self._forward(first, count), bytes(count))
+
+    def place(self, payload, good=True, first=None, last=None, cut=None):
+        """One packet from cycle first or up to cycle last; bytes after cut are not sent."""
+        count = len(payload) + 3
+        cycles = self._backward(last, count) if last is not None else self._forward(first, count)
+        sent = SentPacket(self.channel, bytes(payload), good, cycles[0], cycles[-1])
+        self.packets.append(sent)
+        data = packet_bytes(payload, good)
+        if cut is not None:
+            cycles = [cycle for cycle in cycles if cycle <= cut]
+        self._put(cycles, data)
+        if not good and cut is None:
+            self.idle(RESYNC_IDLES)
+        return sent
+
+    def fill(self, until, rate, draw):
+        """Random events at rate bytes a frame before cycle until, whole events only."""
+        start = self.position
+        if until <= start:
+            return
+        slots = []
+        for frame in range(self.frame(start), self.frame(until - 1) + 1):
+            base = self.frame_start(frame)
+            free = [cycle for cycle in range(base, base + FRAME_CYCLES) if start <= cycle < until]
+            if rate >= PEAK_BYTES:
+                count = PEAK_BYTES
+            else:
+                count = int(self.rng.binomial(PEAK_BYTES, rate / PEAK_BYTES))
+            count = min(count, PEAK_BYTES - self.used.get(frame, 0), len(free))
+            if count > 0:
+                slots += sorted(int(cycle) for cycle in self.rng.choice(free, count, replace=False))
+        index = 0
+        while True:
+            payload, good, gap = draw(self.rng)
+            size = gap + len(payload) + 3 + (0 if good else RESYNC_IDLES)
+            if index + size > len(slots):
+                return
+            taken = slots[index:index + size]
+            index += size
+            self._put(taken[:gap], bytes(gap))
+            cycles = taken[gap:gap + len(payload) + 3]
+            self._put(cycles, packet_bytes(payload, good))
+            self._put(taken[gap + len(payload) + 3:], bytes(size))
+            self.packets.append(SentPacket(self.channel, bytes(payload), good, cycles[0], cycles[-1]))
+
+    def arrays(self):
+        return np.array(self.cycles, dtype=np.int64), np.array(self.data, dtype=np.uint8)
+
+
+def event_draw(long_share, giant_share=0.0, bad_share=0.08, data_share=0.22):
+    """Events of a front end: empty ones with a short header, lone bytes, data and bad packets."""
+
+    def draw(rng):
+        if rng.random() < giant_share:
+            length = 255
+        elif rng.random() < long_share:
+            length = int(rng.integers(6, 41))
+        else:
+            length = int(rng.integers(1, 6))
+        payload = np.zeros(length, dtype=np.int64)
+        kind = rng.random()
+        good = True
+        if kind < bad_share:
+            good = False
+            if rng.random() < 0.25:
+                payload[:] = rng.integers(0, 256, length)
+        elif kind < bad_share + data_share:
+            payload[:] = rng.integers(0, 256, length)
+        elif kind < bad_share + data_share + 0.2:
+            payload[int(rng.integers(0, length))] = int(rng.integers(1, 256))
+        else:
+            header = min(length, int(rng.integers(0, 4)))
+            payload[:header] = rng.integers(1, 256, header)
+        return bytes(payload.astype(np.uint8)), good, int(rng.integers(0, 4))
+
+    return draw
+
+
+def register_writes(run, address, decode):
+    """Executed writes to one register, in access order, as (cycle, decoded value)."""
+    return [(access.cycle, decode(access.data)) for access in run.accesses
+            if access.command == CMD_WRITE and access.address == address and not access.duplicate]
+
+
+def value_at(writes, cycle, reset):
+    value = reset
+    for written, data in writes:
+        if written <= cycle:
+            value = data
+    return value
+
+
+def access_of(run, request):
+    return next((access.cycle for access in run.accesses if access.sequence == request.sequence
+                 and access.address == request.words[1]), None)
+
+
+def reset_written(run, request):
+    """Cycle t_w in which a write-one reset reaches the uplink, one after its register access."""
+    access = access_of(run, request)
+    return None if access is None else access + 1
+
+
+def expected_outcome(packet, enable, keep):
+    """Independent statement of the suppression rule: the outcome and the payload delivered."""
+    if not packet.good:
+        return "bad", None
+    payload = packet.payload
+    if enable and len(payload) > keep and not any(payload[keep:]):
+        return ("removed", None) if keep == 0 else ("shortened", payload[:keep])
+    return "whole", payload
+
+
+class SuppressScenario(Scenario):
+    traffic_end = 700
+
+    def setup(self, run):
+        self.sent = {}
+        self.restart = {}
+        self.first_after = {}
+
+    def suppression_writes(self, run):
+        keep = register_writes(run, ADDR_SUPPRESS_KEEP, lambda data: data & 3)
+        enables = {channel: register_writes(run, channel_address(channel, CH_CONTROL), lambda data: bool(data & 4))
+                   for channel in range(run.build.channels)}
+        return keep, enables
+
+    def outcomes(self, run, channel, lost=()):
+        """Each sent packet with its latched pair and outcome; packets cut by a reset are lost."""
+        keep_writes, enables = self.suppression_writes(run)
+        out = []
+        for packet in self.sent.get(channel, []):
+            enable = value_at(enables[channel], packet.first, False)
+            keep = value_at(keep_writes, packet.first, 0)
+            if any(packet.last > start and packet.first <= end for start, end in lost):
+                out.append((packet, enable, keep, "lost", None))
+                continue
+            out.append((packet, enable, keep) + expected_outcome(packet, enable, keep))
+        return out
+
+    def counts(self, outcomes):
+        return {kind: sum(1 for outcome in outcomes if outcome[3] == kind)
+                for kind in ("bad", "removed", "shortened", "whole", "lost")}
+
+    def check_counters(self, run, channels, lost=lambda channel: ()):
+        values = read_values(run)
+        for channel in channels:
+            counts = self.counts(self.outcomes(run, channel, lost(channel)))
+            wanted = {f"SUPPRESSED {channel}": counts["removed"] + counts["shortened"],
+                      f"BAD_PACKETS {channel}": counts["bad"]}
+            for label, value in wanted.items():
+                if values.get(label) != value:
+                    raise RuntimeError(f"{label} reads {values.get(label)} in the model, "
+                                       f"{value} by the suppression rule")
+
+    def read_counters(self, run, frame, channels):
+        for channel in channels:
+            run.read(frame, channel_address(channel, CH_SUPPRESSED), f"SUPPRESSED {channel}")
+            run.read(frame + 5, channel_address(channel, CH_BAD_PACKETS), f"BAD_PACKETS {channel}")
+            frame += 10
+        return frame
+
+    def no_drops(self, run):
+        dropped = [channel.index for channel in run.uplink.channel_states if channel.drop_events]
+        if dropped:
+            raise RuntimeError(f"channels {dropped} dropped packets, so the traffic is too heavy")
+
+
+class SuppressMix(SuppressScenario):
+    name = "suppress_mix"
+    frames = 1360
+    traffic_end = 1000
+    keep_frames = (280, 520, 760)
+    toggle_frames = (400, 640)
+    fast_channels = (0, 8, 19)
+    pair_frame = 200
+
+    def suppressing(self, channel):
+        return channel % 4 != 3
+
+    def rate(self, run, channel):
+        scale = 0.7 if run.fec == 8 else 1.0
+        if channel in self.fast_channels:
+            return 4.0 if self.suppressing(channel) else 1.5 * scale
+        return 0.5 * scale
+
+    def draw(self, channel):
+        if channel in self.fast_channels:
+            return event_draw(0.7, 0.03, bad_share=0.05, data_share=0.1)
+        return event_draw(0.4)
+
+    def setup(self, run):
+        super().setup(run)
+        if run.build.channels <= max(self.fast_channels):
+            raise ValueError("suppress_mix needs at least 20 channels")
+        frame = 30
+        for channel in range(run.build.channels):
+            if self.suppressing(channel):
+                run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+                frame += 6
+        self.keep_requests = [run.write(start, ADDR_SUPPRESS_KEEP, keep, f"KEEP {keep}")
+                              for keep, start in enumerate(self.keep_frames, 1)]
+        run.read(self.keep_frames[0] + 10, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP 1")
+        self.toggles = [run.write(self.toggle_frames[0], channel_address(1, CH_CONTROL), SUPPRESS_OFF,
+                                  "suppression off in flight"),
+                        run.write(self.toggle_frames[1], channel_address(1, CH_CONTROL), SUPPRESS_ON,
+                                  "suppression on at a length byte")]
+        run.read(self.toggle_frames[0] + 10, channel_address(1, CH_CONTROL), "CH_CONTROL 1 off")
+        run.read(self.toggle_frames[1] + 10, channel_address(1, CH_CONTROL), "CH_CONTROL 1 on")
+
+        frame = self.traffic_end + 40
+        run.read(frame, ADDR_VERSION, "VERSION")
+        frame = self.read_counters(run, frame + 5, range(run.build.channels))
+        run.write(frame, channel_address(0, CH_SUPPRESSED), 0, "clear SUPPRESSED 0")
+        run.read(frame + 5, channel_address(0, CH_SUPPRESSED), "SUPPRESSED 0 cleared")
+        run.write(frame + 10, ADDR_SUPPRESS_KEEP, 0, "KEEP 0")
+        run.read(frame + 15, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP 0")
+        if frame + 25 > run.frames:
+            raise ValueError(f"suppress_mix needs {frame + 25} frames")
+
+    def anchors(self, run, channel):
+        """Packets placed at the cycles of register writes, as (earliest cycle, action)."""
+        out = []
+        for keep, request in enumerate(self.keep_requests, 1):
+            written = access_of(run, request)
+            if written is None:
+                continue
+            # payload byte KEEP - 1 is non-zero, so the old KEEP keeps the packet and the new one shortens it
+            payload = bytes([0x3C] * (keep - 1) + [0x5A] + [0] * 3)
+            if channel == 2:
+                out.append((written - 40, lambda builder, w=written, p=payload: self.spanning(builder, w, p)))
+            elif channel == 5:
+                out.append((written - 40, lambda builder, w=written, p=payload: self.exact(builder, w, p)))
+            elif channel == 6:
+                out.append((written - 40, lambda builder, w=written, p=payload: self.exact(builder, w - 1, p)))
+            elif channel == 0:
+                out.append((written + 40 * FRAME_CYCLES, lambda builder, k=keep: self.pair(builder, k)))
+        if channel == 0:
+            out.append((self.pair_frame * FRAME_CYCLES, lambda builder: self.pair(builder, 0)))
+        if channel == 1:
+            off, on = (access_of(run, request) for request in self.toggles)
+            if off is not None:
+                out.append((off - 40, lambda builder: self.spanning(builder, off, bytes(12))))
+            if on is not None:
+                out.append((on - 40, lambda builder: self.exact(builder, on, bytes(12))))
+        return sorted(out, key=lambda item: item[0])
+
+    @staticmethod
+    def spanning(builder, written, payload):
+        sent = builder.place(payload, first=written - 6)
+        if not sent.first < written <= sent.last:
+            raise ValueError(f"channel {builder.channel}: packet does not span the write in cycle {written}")
+
+    @staticmethod
+    def exact(builder, first, payload):
+        if builder.place(payload, first=first).first != first:
+            raise ValueError(f"channel {builder.channel}: no length byte in cycle {first}")
+
+    @staticmethod
+    def pair(builder, keep):
+        # the second CRC byte of a suppressed packet, then a length byte in the next cycle
+        frame = builder.frame(builder.position) + 4
+        header = bytes(range(1, keep + 1))
+        first = builder.place(header + bytes(6), last=builder.frame_start(frame) + 1)
+        if builder.place(header + bytes(3), first=first.last + 1).first != first.last + 1:
+            raise ValueError(f"channel {builder.channel}: the pair of packets is not back to back")
+
+    def channel_stream(self, run, channel, phase, segments):
+        builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 31]))
+        builder.idle(1)
+        rate = self.rate(run, channel)
+        draw = self.draw(channel)
+        for earliest, action in self.anchors(run, channel):
+            builder.fill(builder.frame_start(builder.frame(earliest) - 4), rate, draw)
+            action(builder)
+        builder.fill(FRAME_CYCLES * self.traffic_end, rate, draw)
+        self.sent[channel] = builder.packets
+        return builder.arrays()
+
+    def retry(self, run):
+        self.no_drops(run)
+        channels = range(run.build.channels)
+        self.check_counters(run, channels)
+        report = decode_uplink(run.uplink_frames())
+        per_keep = {keep: {"suppressed": 0, "short_whole": 0, "bad_zero": 0} for keep in range(4)}
+        self.delivery = {}
+        for channel in channels:
+            outcomes = self.outcomes(run, channel)
+            wanted = [outcome[4] for outcome in outcomes if outcome[4] is not None]
+            seen = report["packets"].get(channel, [])
+            if seen != wanted:
+                first = next((index for index, (a, b) in enumerate(zip(seen, wanted)) if a != b),
+                             min(len(seen), len(wanted)))
+                raise RuntimeError(f"channel {channel}: model delivers {len(seen)} packets, the suppression "
+                                   f"rule {len(wanted)}, first difference at packet {first}")
+            counts = self.counts(outcomes)
+            sent = len(outcomes)
+            # the back end keeps its count of events unless KEEP is 0
+            if len(seen) != sent - counts["bad"] - counts["removed"]:
+                raise RuntimeError(f"channel {channel}: {len(seen)} packets delivered of {sent} sent")
+            self.delivery[channel] = {"sent": sent, "delivered": len(seen), **counts}
+            for packet, enable, keep, kind, _ in outcomes:
+                if not enable:
+                    continue
+                tally = per_keep[keep]
+                tally["suppressed"] += kind in ("removed", "shortened")
+                tally["short_whole"] += kind == "whole" and len(packet.payload) <= keep and not any(packet.payload)
+                tally["bad_zero"] += kind == "bad" and not any(packet.payload)
+        self.per_keep = per_keep
+        for keep, tally in per_keep.items():
+            needed = dict(tally)
+            if keep == 0:
+                needed.pop("short_whole")
+            if not all(needed.values()):
+                raise RuntimeError(f"KEEP {keep} lacks a case: {tally}")
+        values = read_values(run)
+        if (values["SUPPRESS_KEEP 1"], values["CH_CONTROL 1 off"], values["CH_CONTROL 1 on"],
+                values["SUPPRESSED 0 cleared"], values["SUPPRESS_KEEP 0"], values["VERSION"]) != (
+                1, SUPPRESS_OFF, SUPPRESS_ON, 0, 0, 0x0103):
+            raise RuntimeError(f"register reads {values}")
+        return None
+
+    def summary(self, run):
+        return {"measured": {"per_keep": getattr(self, "per_keep", None),
+                             "delivery": getattr(self, "delivery", None)}}
+
+
+class SuppressResets(SuppressScenario):
+    name = "suppress_resets"
+    frames = 880
+    traffic_end = 700
+    channels_on = range(8)
+    rate_on = 1.2
+
+    def setup(self, run):
+        super().setup(run)
+        frame = 30
+        for channel in self.channels_on:
+            run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+            frame += 6
+        self.resets = [run.write(200, channel_address(2, CH_CONTROL), RESET_SUPPRESS_ON,
+                                 "channel reset at a second CRC byte"),
+                       run.write(260, channel_address(3, CH_CONTROL), RESET_SUPPRESS_ON,
+                                 "channel reset mid-packet")]
+        run.write(320, ADDR_SUPPRESS_KEEP, 2, "KEEP 2")
+        self.core = run.write(420, ADDR_CONTROL, 0x0001, "uplink core reset")
+        frame = self.traffic_end + 40
+        frame = self.read_counters(run, frame, self.channels_on)
+        run.read(frame, channel_address(2, CH_CONTROL), "CH_CONTROL 2")
+        run.read(frame + 5, channel_address(3, CH_CONTROL), "CH_CONTROL 3")
+        run.read(frame + 10, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP")
+        if frame + 20 > run.frames:
+            raise ValueError(f"suppress_resets needs {frame + 20} frames")
+
+    def windows(self, run, channel):
+        """Cycles from each reset write to the clear that ends its discard, as (write, clear)."""
+        out = []
+        core = reset_written(run, self.core)
+        if core is not None:
+            out.append((core, (core // FRAME_CYCLES + 1) * FRAME_CYCLES))
+        for index, request in zip((2, 3), self.resets):
+            written = reset_written(run, request)
+            if channel == index and written is not None:
+                out.append((written, self.restart.get(channel, run.cycles)))
+        return sorted(out)
+
+    def channel_stream(self, run, channel, phase, segments):
+        builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 37]))
+        builder.idle(1)
+        rate = self.rate_on if channel in self.channels_on else 0.4
+        draw = event_draw(0.4) if channel in self.channels_on else event_draw(0.8, data_share=0.9)
+        core = reset_written(run, self.core)
+        for written, clear in self.windows(run, channel):
+            builder.fill(builder.frame_start(builder.frame(written) - 12), rate, draw)
+            self.at_reset(builder, written, clear, written == core)
+            if clear >= run.cycles:
+                break
+            builder.idle(1, first=clear + 1)
+            self.first_after[(channel, written == core)] = (clear, builder.position - 1)
+            self.after_reset(builder, written == core)
+        builder.fill(FRAME_CYCLES * self.traffic_end, rate, draw)
+        self.sent[channel] = builder.packets
+        return builder.arrays()
+
+    def at_reset(self, builder, written, clear, core):
+        channel = builder.channel
+        if core:
+            if channel == 4:
+                builder.place(bytes(10), good=False, last=written, cut=clear)
+            elif channel == 5:
+                builder.place(bytes([0x11, 0x22]) + bytes(6), last=written)
+            elif channel == 6:
+                builder.place(bytes([0x11, 0x22]) + bytes(6), last=written + 1)
+            elif channel in self.channels_on:
+                builder.place(bytes(30), first=written - 10, cut=clear)
+            else:
+                builder.place(bytes(builder.rng.integers(1, 256, 20).astype(np.uint8)), first=written - 10, cut=clear)
+        elif channel == 2:
+            builder.place(bytes(6), last=written)
+        elif channel == 3:
+            builder.place(bytes(6), last=written + 1)
+
+    def after_reset(self, builder, core):
+        # the first packet after the clear latches the pair that the register file kept
+        if builder.channel in (2, 5):
+            builder.place(bytes([0x33, 0x44]) + bytes(5), first=builder.position)
+
+    def second_pass(self, run):
+        pending = [channel for channel in (2, 3) if channel not in self.restart]
+        cleared = {channel: n for n, channel, _ in run.uplink.channel_resets}
+        if not pending or not all(channel in cleared for channel in pending):
+            return False
+        for channel in pending:
+            self.restart[channel] = FRAME_CYCLES * cleared[channel]
+        return True
+
+    def retry(self, run):
+        self.no_drops(run)
+        core = reset_written(run, self.core)
+        self.check_counters(run, self.channels_on, lambda channel: self.windows(run, channel))
+        for channel, written in ((2, reset_written(run, self.resets[0])), (5, core)):
+            if not any(packet.last == written for packet in self.sent[channel]):
+                raise RuntimeError(f"no packet of channel {channel} ends at the write in cycle {written}")
+        exact = ((2, False), (3, False), (5, True))
+        late = {key: self.first_after.get(key) for key in exact
+                if key not in self.first_after or self.first_after[key][1] != self.first_after[key][0] + 1}
+        if late:
+            raise RuntimeError(f"idle bytes after a clear later than its next cycle: {late}")
+        if len(run.uplink.core_resets) != 1 or len(run.uplink.channel_resets) != 2:
+            raise RuntimeError("the resets did not land")
+        values = read_values(run)
+        if (values["CH_CONTROL 2"], values["CH_CONTROL 3"], values["SUPPRESS_KEEP"]) != (SUPPRESS_ON, SUPPRESS_ON, 2):
+            raise RuntimeError(f"register reads {values}")
+        return None
+
+    def summary(self, run):
+        lost = lambda channel: self.windows(run, channel)
+        return {"measured": {"outcomes": {channel: self.counts(self.outcomes(run, channel, lost(channel)))
+                                          for channel in self.channels_on},
+                             "channel_resets": run.uplink.channel_resets,
+                             "core_resets": run.uplink.core_resets}}
+
+
+class EfficiencySuppress(Efficiency):
+    name = "efficiency_suppress"
+    frames = 3000
+
+    def setup(self, run):
+        frame = 30
+        for channel in range(run.build.channels):
+            run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+            frame += 6
+        run.write(frame, ADDR_SUPPRESS_KEEP, 2, "KEEP 2")
+        frame = run.frames - 40
+        run.read(frame, channel_address(run.build.channels - 1, CH_CONTROL), "CH_CONTROL last")
+        run.read(frame + 5, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP")
+        run.read(frame + 10, channel_address(0, CH_SUPPRESSED), "SUPPRESSED 0")
+
+    def retry(self, run):
+        suppressed = sum(len(channel.suppress_events) for channel in run.uplink.channel_states)
+        values = read_values(run)
+        if suppressed or (values["CH_CONTROL last"], values["SUPPRESS_KEEP"], values["SUPPRESSED 0"]) != (
+                SUPPRESS_ON, 2, 0):
+            raise RuntimeError(f"{suppressed} packets suppressed, register reads {values}")
+        return None
+
+
+class SeuSuppress(SeuAlarm):
+    name = "seu_suppress"
+    interval_frame = 200
+
+    def setup(self, run):
+        if run.upsets:
+            frame = 30
+            for channel in range(run.build.channels):
+                run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+                frame += 6
+            run.write(frame, ADDR_SUPPRESS_KEEP, 1, "KEEP 1")
+        super().setup(run)
+
+    def channel_stream(self, run, channel, phase, segments):
+        # every other channel sends empty events among its packets
+        if channel % 2:
+            return super().channel_stream(run, channel, phase, segments)
+        builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 41]))
+        builder.idle(1)
+        builder.fill(run.cycles, 1.0, event_draw(0.5))
+        return builder.arrays()
+
+    def retry(self, run):
+        late = super().retry(run)
+        if late is None and sum(len(channel.suppress_events) for channel in run.uplink.channel_states) < 100:
+            raise RuntimeError("too few packets suppressed under upsets")
+        return late
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (
+    SuppressMix, SuppressResets, EfficiencySuppress, SeuSuppress)})

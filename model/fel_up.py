@@ -7,7 +7,7 @@ from fel_fec import PAYLOAD_SIZES, STANDARD, CodeSchedule
 from fel_prbs import Prbs31
 from fel_sc import (CH_BAD_PACKETS, CH_BURST_ACTIVE, CH_BURST_SHADOW, CH_COMMIT_POINTER,
                     CH_CONTROL, CH_COUNT_ACTIVE, CH_COUNT_SHADOW, CH_DROPPED, CH_OVERFLOWS,
-                    CH_READ_POINTER, CH_STATUS, STATUS_INTERVAL_RESET, AmbiguousRead,
+                    CH_READ_POINTER, CH_STATUS, CH_SUPPRESSED, STATUS_INTERVAL_RESET, AmbiguousRead,
                     PriorityQueue, UnmodelledRegister, status_message)
 
 FRAME_CYCLES = 9
@@ -22,6 +22,8 @@ BACKLOG_LIMIT = 16
 MAX_BURST = 128
 SKIP_SEED = 0xA5
 FLAG_PERIOD = 8
+KEEP_MASK = 0x3
+CONTROL_SUPPRESS = 0x4
 
 KIND_IDLE = 0
 KIND_DATA = 1
@@ -151,6 +153,8 @@ class Channel:
         self.data = data
         self.cursor = 0
         self.enabled = True
+        self.suppress = False
+        self.suppress_writes = []
         self.burst_shadow = MAX_BURST
         self.count_shadow = 1
         self.burst_active = MAX_BURST
@@ -159,7 +163,8 @@ class Channel:
         self.overflow_events = []
         self.bad_events = []
         self.drop_events = []
-        self.clears = {CH_OVERFLOWS: -1, CH_BAD_PACKETS: -1, CH_DROPPED: -1}
+        self.suppress_events = []
+        self.clears = {CH_OVERFLOWS: -1, CH_BAD_PACKETS: -1, CH_DROPPED: -1, CH_SUPPRESSED: -1}
         self.changes = {}
         self.discard_after = None
         self.reset_cycle = None
@@ -180,6 +185,7 @@ class Channel:
         self.crc = CRC16_INIT
         self.crc_received = 0
         self.crc_count = 0
+        self.length_cycle = None
         self.commits = deque()
         self.discard_after = None
 
@@ -308,6 +314,8 @@ class Uplink:
         self.sched_trace = []
         self.data_records = []
         self.forced_flags = []
+        self.suppress_keep = 0
+        self.keep_writes = []
 
     # register side
 
@@ -322,7 +330,7 @@ class Uplink:
 
     def _counter(self, channel, offset, cycle):
         events = {CH_OVERFLOWS: channel.overflow_events, CH_BAD_PACKETS: channel.bad_events,
-                  CH_DROPPED: channel.drop_events}[offset]
+                  CH_DROPPED: channel.drop_events, CH_SUPPRESSED: channel.suppress_events}[offset]
         if any(cycle - READ_GUARD < event <= cycle for event in events):
             raise AmbiguousRead(f"channel {channel.index} counter event near the read", cycle)
         clear = channel.clears[offset]
@@ -331,7 +339,7 @@ class Uplink:
     def channel_register(self, index, offset, cycle):
         channel = self.channel_states[index]
         if offset == CH_CONTROL:
-            return int(channel.enabled)
+            return int(channel.enabled) | (CONTROL_SUPPRESS if channel.suppress else 0)
         if offset == CH_STATUS:
             self._guard(channel, ("status", "reset"), cycle)
             return (int(channel.pending) | (int(channel.overflow) << 1)
@@ -346,7 +354,7 @@ class Uplink:
             return channel.count_shadow
         if offset == CH_BURST_SHADOW:
             return channel.burst_shadow
-        if offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED):
+        if offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED):
             return self._counter(channel, offset, cycle)
         if offset == CH_READ_POINTER:
             self._guard(channel, ("read",), cycle)
@@ -362,9 +370,11 @@ class Uplink:
         channel = self.channel_states[index]
         if offset == CH_CONTROL:
             channel.enabled = bool(data & 1)
+            channel.suppress = bool(data & CONTROL_SUPPRESS)
+            channel.suppress_writes.append((cycle, channel.suppress))
             self._touch(channel, "status", cycle)
             if data & 2:
-                self.request_channel_reset(index, cycle)
+                self.request_channel_reset(index, cycle + 1)
         elif offset == CH_STATUS:
             if data & 2 and not (channel.overflow_events and channel.overflow_events[-1] == cycle):
                 channel.overflow = False
@@ -373,7 +383,7 @@ class Uplink:
             channel.count_shadow = (data & 0xFF) or 1
         elif offset == CH_BURST_SHADOW:
             channel.burst_shadow = min(MAX_BURST, data) or 1
-        elif offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED):
+        elif offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED):
             channel.clears[offset] = cycle
 
     def request_channel_reset(self, index, cycle):
@@ -394,6 +404,10 @@ class Uplink:
     def request_priority_reset(self, cycle):
         if self.priority_cycle is None:
             self.priority_cycle = cycle
+
+    def write_suppress_keep(self, value, cycle):
+        self.suppress_keep = value & KEEP_MASK
+        self.keep_writes.append((cycle, self.suppress_keep))
 
     def write_status_interval(self, value, cycle):
         self.status_write = (cycle, value)
@@ -513,11 +527,12 @@ class Uplink:
                         channel.left = byte
                         channel.crc_received = 0
                         channel.crc_count = 0
+                        channel.length_cycle = cycle
                         channel.state = RECEIVE
                     else:
                         channel.left = byte + 2
                         channel.state = DROP
-                        channel.drop_events.append(cycle)
+                        channel.drop_events.append(cycle + 1)
             elif state == HUNT:
                 if byte == 0:
                     if channel.skip:
@@ -530,9 +545,56 @@ class Uplink:
                     channel.state = SYNC
         channel.cursor = cursor
 
+    def _latched(self, channel):
+        # the pair of the length byte's cycle, whose writes are all applied by the packet's end
+        enable = False
+        keep = 0
+        for written, value in reversed(channel.suppress_writes):
+            if written <= channel.length_cycle:
+                enable = value
+                break
+        for written, value in reversed(self.keep_writes):
+            if written <= channel.length_cycle:
+                keep = value
+                break
+        return enable, keep
+
+    def _suppressed(self, channel):
+        enable, keep = self._latched(channel)
+        length = channel.write - channel.commit - 1
+        if not enable or length <= keep:
+            return None
+        region = channel.region
+        first = channel.commit + 1 + keep
+        if any(region[index % self.region_bytes] for index in range(first, channel.write)):
+            return None
+        return keep
+
     def _packet_end(self, channel, cycle):
+        keep = None
+        if channel.crc_received == channel.crc:
+            keep = self._suppressed(channel)
         if self.word_poison is not None:
+            state = self.word_poison.channels.get(channel.index)
+            if keep is not None and state is not None and (state.rollback or state.open_from is not None):
+                raise ModelError(f"zero suppression in cycle {cycle} on channel {channel.index}, "
+                                 "whose ingest words were poisoned")
             self.word_poison.packet_end(channel, cycle)
+        if keep is not None:
+            channel.suppress_events.append(cycle + 1)
+            channel.write = channel.commit
+            if keep == 0:
+                channel.hunted = False
+                channel.state = SYNC
+                return
+
+            # the shortened packet is written from the commit pointer in the same cycle
+            index = channel.commit % self.region_bytes
+            channel.region[index] = keep
+            channel.word_store[index >> 3] = cycle
+            if self.corrupted:
+                self._overwrite(channel, index >> 3, cycle)
+            channel.write = channel.commit + keep + 1
         if channel.crc_received == channel.crc:
             packet = bytes(channel.region[(channel.commit + index) % self.region_bytes]
                            for index in range(channel.write - channel.commit))
@@ -546,7 +608,7 @@ class Uplink:
             self._touch(channel, "commit", cycle)
         else:
             channel.write = channel.commit
-            channel.bad_events.append(cycle)
+            channel.bad_events.append(cycle + 1)
             if channel.hunted:
                 channel.skip_register = skip_step(channel.skip_register)
                 channel.skip = channel.skip_register & 7

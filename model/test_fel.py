@@ -6,6 +6,7 @@ import pytest
 import reedsolo
 
 import fel
+import fel_sc
 import fel_up
 import hashlib
 import json
@@ -1535,7 +1536,7 @@ def test_code_registers_read_back():
     uplink.registers = registers
     assert registers.write(0x000B, 0x0701, 9 * 5)
     assert registers.read(0x000B, 9 * 5 + 1) == 0x0001
-    assert registers.read(0x0001, 0) == 0x0102
+    assert registers.read(0x0001, 0) == 0x0103
     for n in range(12):
         uplink.codes.enable(n)
     assert registers.read(0x000B, 9 * 6) == 0x0001 and registers.read(0x000C, 9 * 6) == 0
@@ -2143,3 +2144,159 @@ def test_check_scenario_writes_its_loopback_events(tmp_path):
     tap = run.registers.check_tap
     assert [source.word(cycle, tap.words) for cycle in range(run.cycles)] == tap.loop_words
     assert {kind for _, kind, _ in events} == {LOOP_ON, LOOP_OFF, LOOP_ERROR, LOOP_DROP}
+
+
+# zero suppression
+
+def suppression_uplink(packets, keep, enable=True, channels=1):
+    """One channel receiving packets back to back after an idle byte, one byte a cycle."""
+    data = b"\x00" + b"".join(packets)
+    uplink = quiet_uplink(max(channels, 4), stimulus={0: (list(range(len(data))), list(data))})
+    uplink.write_channel_register(0, 0, 0x0005 if enable else 0x0001, -1)
+    uplink.write_suppress_keep(keep, -1)
+    channel = uplink.channel_states[0]
+    uplink._ingest(channel, len(data))
+    return channel, len(data) - 1
+
+
+def expect_suppressed(payload, keep):
+    # the rule as stated: longer than KEEP, zero from payload byte KEEP on
+    return len(payload) > keep and not any(payload[keep:])
+
+
+@pytest.mark.parametrize("keep", range(4))
+def test_suppression_at_every_keep_and_length(keep):
+    for length in list(range(1, keep + 3)) + [255]:
+        header = bytes(0x80 | index for index in range(min(keep, length)))
+        payload = header + bytes(length - len(header))
+        channel, last = suppression_uplink([packet_bytes(payload)], keep)
+        assert channel.bad_events == [] and channel.state == fel_up.SYNC and not channel.hunted
+        if length <= keep:
+            assert channel.suppress_events == []
+            assert channel.packets == [bytes([length]) + payload]
+        elif keep == 0:
+            assert channel.suppress_events == [last + 1]
+            assert channel.packets == [] and channel.commit == channel.write == 0 and not channel.commits
+        else:
+            assert channel.suppress_events == [last + 1]
+            assert channel.packets == [bytes([keep]) + header]
+            assert channel.commit == channel.write == keep + 1 and list(channel.commits) == [(last, keep + 1)]
+
+
+@pytest.mark.parametrize("keep", range(4))
+def test_zero_test_at_each_payload_position(keep):
+    for length in (keep + 1, keep + 2, 255):
+        for position in range(length):
+            payload = bytearray(length)
+            payload[position] = 0x01
+            channel, _ = suppression_uplink([packet_bytes(payload)], keep)
+            suppressed = position < keep
+            assert suppressed == expect_suppressed(payload, keep)
+            assert len(channel.suppress_events) == int(suppressed)
+            if not suppressed:
+                assert channel.packets == [bytes([length]) + bytes(payload)]
+            elif keep:
+                assert channel.packets == [bytes([keep]) + bytes(payload[:keep])]
+
+
+@pytest.mark.parametrize("keep", range(4))
+def test_bad_crc_on_an_empty_payload_is_a_bad_packet(keep):
+    channel, last = suppression_uplink([packet_bytes(bytes(8), good=False)], keep)
+    assert channel.bad_events == [last + 1] and channel.suppress_events == []
+    assert channel.packets == [] and channel.state == HUNT and channel.write == 0
+
+
+def test_suppression_off_commits_every_packet():
+    channel, _ = suppression_uplink([packet_bytes(bytes(8)), packet_bytes(bytes(1))], 0, enable=False)
+    assert channel.suppress_events == [] and channel.packets == [bytes([8]) + bytes(8), bytes([1, 0])]
+
+
+@pytest.mark.parametrize("keep", range(4))
+def test_length_byte_after_a_suppressed_packet(keep):
+    # the next packet follows the commit pointer left by the suppression, in the next cycle
+    header = bytes([0x21, 0x22, 0x23])[:keep]
+    channel, _ = suppression_uplink([packet_bytes(header + bytes(5)), packet_bytes([0x44, 0x55])], keep)
+    short = [bytes([keep]) + header] if keep else []
+    assert channel.packets == short + [bytes([2, 0x44, 0x55])]
+    assert channel.commit == (keep + 1 if keep else 0) + 3
+    start = keep + 1 if keep else 0
+    assert bytes(channel.region[start:start + 3]) == bytes([2, 0x44, 0x55])
+
+
+def test_suppression_clears_the_hunted_flag_and_keeps_the_skip():
+    packets = [packet_bytes([1, 2], good=False), b"\x00\x00\x00", packet_bytes(bytes(4)),
+               packet_bytes([3], good=False), b"\x00", packet_bytes([7])]
+    channel, _ = suppression_uplink(packets, 0)
+    assert len(channel.bad_events) == 2 and len(channel.suppress_events) == 1
+    assert channel.skip_register == skip_step(0xA5)
+    assert channel.packets == [bytes([1, 7])]
+
+
+def sc_write(cycle, address, data, sequence):
+    return fel_sc.Access(cycle, sequence, CMD_WRITE, address, data, False)
+
+
+def test_pair_is_latched_at_the_length_byte():
+    # channel 0 has its length byte one cycle before the write of KEEP, channel 1 in its cycle,
+    # and channel 2 is in mid-packet when its suppression is switched off
+    written = 40
+    packet = packet_bytes([0x5A, 0, 0, 0])
+    stimulus = {
+        0: ([0] + list(range(written - 1, written + 6)), [0] + list(packet)),
+        1: ([0] + list(range(written, written + 7)), [0] + list(packet)),
+        2: ([0] + list(range(written - 3, written + 9)), [0] + list(packet_bytes(bytes(9)))),
+    }
+    accesses = [sc_write(written, 0x000D, 1, 1), sc_write(written, 0x0100 + 32, 0x0001, 2)]
+    streams = [stimulus.get(channel, ([], [])) for channel in range(4)]
+    uplink = Uplink(4, 1024, streams, accesses, LockedTimeline())
+    uplink.registers = RegisterFile(4, 1024, uplink, LockedTimeline(), Agent(), [])
+    for channel in range(3):
+        uplink.write_channel_register(channel, 0, 0x0005, -1)
+    uplink.run(12)
+    states = uplink.channel_states
+    assert states[0].packets == [packet[:-2]] and states[0].suppress_events == []
+    assert states[1].packets == [bytes([1, 0x5A])] and states[1].suppress_events == [written + 7]
+    assert states[2].packets == [] and states[2].suppress_events == [written + 9]
+    assert uplink.registers.read(0x000D, 100) == 1
+    assert uplink.registers.read(0x0100 + 32, 100) == 0x0001
+    assert uplink.registers.read(0x0100 + 16, 100) == 0x0005
+
+
+@pytest.mark.parametrize("end, enable", ((14, 2), (15, 3)))
+def test_shortened_packet_is_visible_four_cycles_after_its_crc(end, enable):
+    data = b"\x00" + packet_bytes([0x77] + [0] * (end - 4))
+    cycles = list(range(end - len(data) + 1, end + 1))
+    uplink = quiet_uplink(stimulus={0: (cycles, list(data))})
+    uplink.write_channel_register(0, 0, 0x0005, -1)
+    uplink.write_suppress_keep(1, -1)
+    uplink.run(8)
+    assert uplink.channel_states[0].suppress_events == [end + 1]
+    assert uplink.grants[0][:4] == (enable, 0, 0, 2)
+
+
+def test_removed_packet_is_no_request():
+    data = b"\x00" + packet_bytes(bytes(6))
+    uplink = quiet_uplink(stimulus={0: (list(range(len(data))), list(data))})
+    uplink.write_channel_register(0, 0, 0x0005, -1)
+    uplink.run(8)
+    assert uplink.grants == [] and uplink.channel_states[0].commit == 0
+
+
+def test_suppressed_counter_reads_clears_and_survives_a_channel_reset():
+    # the second packet is cut by a channel reset written one cycle before its last CRC byte
+    first = packet_bytes(bytes(6))
+    second = packet_bytes(bytes(6))
+    data = b"\x00" + first + b"\x00" + second
+    cycles = list(range(len(data)))
+    uplink = quiet_uplink(stimulus={0: (cycles, list(data))})
+    uplink.write_channel_register(0, 0, 0x0005, -1)
+    uplink.request_channel_reset(0, cycles[-2])
+    uplink.run(20)
+    channel = uplink.channel_states[0]
+    assert channel.suppress_events == [cycles[len(first)] + 1] and channel.bad_events == []
+    assert uplink.channel_resets and uplink.channel_register(0, 11, 150) == 1
+    with pytest.raises(AmbiguousRead):
+        uplink.channel_register(0, 11, cycles[len(first)] + 2)
+    uplink.write_channel_register(0, 11, 0, 160)
+    assert uplink.channel_register(0, 11, 170) == 0
+    assert uplink.channel_register(0, 0, 170) == 0x0005

@@ -40,6 +40,7 @@ module tb_ingest_buf_env
   logic              [CHANNELS-1:0]       fe_valid;
   logic              [CHANNELS-1:0][ 7:0] fe_data;
   kk_ingest_ctrl_t   [CHANNELS-1:0]       ctrl;
+  kk_suppress_t      [CHANNELS-1:0]       suppress;
   kk_ingest_status_t [CHANNELS-1:0]       status;
   logic              [CHANNELS-1:0]       wr_valid;
   kk_bank_wr_req_t   [CHANNELS-1:0]       wr_req;
@@ -48,6 +49,7 @@ module tb_ingest_buf_env
   kk_byp_rsp_t       [CHANNELS-1:0]       byp;
   logic              [CHANNELS-1:0]       bad_packet;
   logic              [CHANNELS-1:0]       drop;
+  logic              [CHANNELS-1:0]       suppressed;
   logic              [CHANNELS-1:0]       ingest_mismatch;
   kk_rd_req_t                             rd_req;
   kk_rd_rsp_t                             rd_rsp;
@@ -84,6 +86,7 @@ module tb_ingest_buf_env
         .fe_valid_i  (fe_valid[c]),
         .fe_data_i   (fe_data[c]),
         .ctrl_i      (ctrl[c]),
+        .suppress_i  (suppress[c]),
         .status_o    (status[c]),
         .wr_valid_o  (wr_valid[c]),
         .wr_req_o    (wr_req[c]),
@@ -93,6 +96,7 @@ module tb_ingest_buf_env
         .byp_o       (byp[c]),
         .bad_packet_o(bad_packet[c]),
         .drop_o      (drop[c]),
+        .suppressed_o(suppressed[c]),
         .mismatch_o  (ingest_mismatch[c])
     );
 
@@ -278,6 +282,30 @@ module tb_ingest_buf_env
   bit                 step_rollback      [   CHANNELS];
   logic        [15:0] step_position      [   CHANNELS];
   logic        [15:0] step_pointer       [   CHANNELS];
+  bit                 step_shorten       [   CHANNELS];
+  logic        [15:0] step_base          [   CHANNELS];
+
+  // Suppression pairs. A register access in cycle w is driven from cycle w + 1 and applies to a
+  // length byte in cycle w, so the pair planned while the reference takes the bytes of a cycle is
+  // driven in the next one. Scripted writes wait for a given byte of a channel's stream.
+  typedef struct {
+    int unsigned  at_byte;
+    kk_suppress_t value;
+  } suppress_write_t;
+
+  kk_suppress_t                         suppress_next   [CHANNELS];
+  suppress_write_t                      suppress_writes [CHANNELS] [$];
+  bit                                   write_pending   [CHANNELS];
+  kk_suppress_t                         write_value     [CHANNELS];
+  int unsigned                          suppress_rate;
+  int unsigned                          script_commit   [CHANNELS];
+
+  // commit pointer growth that the reference expects in this cycle, for the assertions
+  logic            [CHANNELS-1:0]       armed;
+  logic            [CHANNELS-1:0][15:0] growth;
+  logic            [CHANNELS-1:0]       removal_due;
+  int unsigned                          cov_advance;
+  int unsigned                          cov_removal_due;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -301,6 +329,8 @@ module tb_ingest_buf_env
     step_rollback[c] = 1'b0;
     step_position[c] = '0;
     step_pointer[c] = '0;
+    step_shorten[c] = 1'b0;
+    step_base[c] = '0;
   endfunction
 
   // check bit j covers the data bits whose column has bit j set
@@ -360,6 +390,13 @@ module tb_ingest_buf_env
 
       if (step_rollback[c]) begin
         open_poisoned[c] = rollback_poisoned[c];
+      end else if (step_shorten[c]) begin
+        // the header goes over the roll-back copy, and a word that it completes is queued again
+        open_poisoned[c] = step_base[c][2:0] == 3'd0 ? 1'b0 : rollback_poisoned[c];
+        if (step_pointer[c][15:3] != step_base[c][15:3]) begin
+          word_poisoned[flat_address(c, step_base[c])] = open_poisoned[c];
+        end
+        rollback_poisoned[c] = open_poisoned[c];
       end else if (step_commit[c]) begin
         rollback_poisoned[c] = open_poisoned[c];
       end else if (step_store[c]) begin
@@ -375,12 +412,14 @@ module tb_ingest_buf_env
     end
   endfunction
 
-  // both words of every channel hold the syndrome that the reference gives them
+  // Both words of every channel hold the syndrome that the reference gives them. The checks that
+  // run in every cycle format their message only on a mismatch, to save simulation time.
   function automatic void check_poison();
+    bit ok;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if (word_upset_on && cycle == word_upset_cycle && word_upset_channel == c) continue;
-      check(code_syndrome(view_open_code[c]) == (open_poisoned[c] ? POISON_SYNDROME : '0),
-            $sformatf(
+      ok = code_syndrome(view_open_code[c]) == (open_poisoned[c] ? POISON_SYNDROME : '0);
+      check(ok, ok ? "" : $sformatf(
             "channel %0d open word syndrome %h, expected %0s",
             c,
             code_syndrome(
@@ -388,8 +427,8 @@ module tb_ingest_buf_env
             ),
             open_poisoned[c] ? "poisoned" : "clean"
             ));
-      check(code_syndrome(view_rollback_code[c]) == (rollback_poisoned[c] ? POISON_SYNDROME : '0),
-            $sformatf(
+      ok = code_syndrome(view_rollback_code[c]) == (rollback_poisoned[c] ? POISON_SYNDROME : '0);
+      check(ok, ok ? "" : $sformatf(
             "channel %0d roll-back word syndrome %h, expected %0s",
             c,
             code_syndrome(
@@ -514,9 +553,13 @@ module tb_ingest_buf_env
     frame_en = (cycle % FRAME) == 0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       read_ptr_driven[c] = read_ptr[c];
+      armed[c] = cycle != 0 && !clear_on[c];
       refs[c].update_visible(cycle);
+      growth[c] = refs[c].visible_step;
+      removal_due[c] = refs[c].removed_due;
+      suppress[c] = suppress_next[c];
       discard_on[c] = discard_until[c] >= cycle && discard_until[c] != 0;
-      clear_on[c]   = clear_at[c] == cycle && clear_at[c] != 0;
+      clear_on[c] = clear_at[c] == cycle && clear_at[c] != 0;
     end
 
     if (frame_en) begin
@@ -569,6 +612,8 @@ module tb_ingest_buf_env
   endfunction
 
   function automatic void check_events(int unsigned c);
+    bit expect_suppressed;
+
     if (bad_packet[c]) begin
       check(refs[c].bad_events.size() != 0 && refs[c].bad_events[0] + 2 >= cycle, $sformatf(
             "channel %0d bad-packet event without a bad packet", c));
@@ -586,10 +631,19 @@ module tb_ingest_buf_env
     if (refs[c].drop_events.size() != 0) begin
       check(refs[c].drop_events[0] + 2 >= cycle, $sformatf("channel %0d drop not reported", c));
     end
+
+    expect_suppressed = refs[c].suppress_events.size() != 0
+        && refs[c].suppress_events[0] + 1 == cycle;
+    check(suppressed[c] == expect_suppressed, suppressed[c] == expect_suppressed ? "" : $sformatf(
+          "channel %0d suppressed event %b, expected %b", c, suppressed[c], expect_suppressed));
+    while (refs[c].suppress_events.size() != 0 && refs[c].suppress_events[0] + 1 <= cycle) begin
+      void'(refs[c].suppress_events.pop_front());
+    end
   endfunction
 
   function automatic void check_response();
     expect_t entry;
+    bit      ok;
 
     if (expect_q.size() == 0 || expect_q[0].due != cycle) begin
       check(!rd_rsp.valid, "read response without a request");
@@ -608,7 +662,8 @@ module tb_ingest_buf_env
     if (entry.expect_ded == FLAG_SET) return;
     for (int k = 0; k < 8; k++) begin
       if (entry.mask[k]) begin
-        check(rd_rsp.data[k*8+:8] == entry.data[k*8+:8], $sformatf(
+        ok = rd_rsp.data[k*8+:8] == entry.data[k*8+:8];
+        check(ok, ok ? "" : $sformatf(
               "channel %0d word %0d byte %0d: read %h, expected %h",
               entry.channel,
               entry.addr,
@@ -639,7 +694,8 @@ module tb_ingest_buf_env
         end
       end
     end
-    check(wr_ready == expected, $sformatf("write grants %h, expected %h", wr_ready, expected));
+    check(wr_ready == expected, wr_ready == expected ? "" : $sformatf(
+          "write grants %h, expected %h", wr_ready, expected));
   endfunction
 
   // The flat word that channel c has held partly filled in each of the last cycles, or -1. The
@@ -685,16 +741,21 @@ module tb_ingest_buf_env
   function automatic void check_cycle();
     bit                  expect_request;
     logic [CHANNELS-1:0] expect_mismatch;
+    bit                  ok;
 
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      check(status[c].commit_ptr == refs[c].visible, $sformatf(
+      ok = status[c].commit_ptr == refs[c].visible;
+      check(ok, ok ? "" : $sformatf(
             "channel %0d commit pointer %h, expected %h", c, status[c].commit_ptr, refs[c].visible
             ));
       expect_request = frame_en && (refs[c].visible != refs[c].visible_last_enable);
-      check(status[c].request == expect_request, $sformatf(
+      ok = status[c].request == expect_request;
+      check(ok, ok ? "" : $sformatf(
             "channel %0d request %b, expected %b", c, status[c].request, expect_request));
       if (frame_en) refs[c].visible_last_enable = refs[c].visible;
       check_events(c);
+      if (armed[c] && growth[c] != '0) cov_advance++;
+      if (armed[c] && removal_due[c]) cov_removal_due++;
 
       if (32'(view_queue_count[c]) > cov_queue_max) cov_queue_max = 32'(view_queue_count[c]);
       if (view_rollback_trim[c]) cov_rollback_trim++;
@@ -733,25 +794,61 @@ module tb_ingest_buf_env
       if (ingest_mismatch[word_upset_channel]) word_upset_counted++;
       word_upset_on = 1'b0;
     end
-    check(ingest_mismatch == expect_mismatch, $sformatf(
+    ok = ingest_mismatch == expect_mismatch;
+    check(ok, ok ? "" : $sformatf(
           "ingest disagreement %h, expected %h", ingest_mismatch, expect_mismatch));
     check(!buffer_mismatch, "voted copies of the buffer manager disagree");
     check_scrub_rows();
     check_poison();
   endfunction
 
+  // register writes whose access is in this cycle: random ones, then those of the scenarios
+  function automatic void suppress_writes_cycle();
+    kk_keep_t    keep;
+    int unsigned c;
+
+    if (suppress_rate != 0 && rng.below(1000) < suppress_rate) begin
+      if (rng.below(2) == 0) begin
+        keep = kk_keep_t'(rng.below(4));
+        for (int unsigned k = 0; k < CHANNELS; k++) suppress_next[k].keep = keep;
+      end else begin
+        c = rng.below(CHANNELS);
+        suppress_next[c].enable = rng.below(4) != 0;
+      end
+    end
+
+    for (int unsigned k = 0; k < CHANNELS; k++) begin
+      if (write_pending[k]) begin
+        suppress_next[k] = write_value[k];
+        write_pending[k] = 1'b0;
+      end
+      while (fe_valid[k] && suppress_writes[k].size() != 0
+             && suppress_writes[k][0].at_byte == sources[k].sent - 1) begin
+        suppress_next[k] = suppress_writes[k].pop_front().value;
+      end
+    end
+  endfunction
+
   function automatic void model_cycle();
     logic        [15:0] pointer_before;
+    logic        [15:0] commit_before;
     int unsigned        commits;
     int unsigned        bads;
+    int unsigned        removals;
+    int unsigned        shortenings;
 
     poison_cycle();
+    suppress_writes_cycle();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      pointer_before  = refs[c].write_pointer();
+      pointer_before = refs[c].write_pointer();
+      commit_before = refs[c].commit;
       commits = refs[c].commit_total;
-      bads    = refs[c].bad_total;
+      bads = refs[c].bad_total;
+      removals = refs[c].removed_total;
+      shortenings = refs[c].shortened_total;
       if (fe_valid[c] && !ctrl[c].discard && !ctrl[c].clear) begin
-        refs[c].receive(fe_data[c], cycle, read_ptr_end2[c]);
+        refs[c].receive(fe_data[c], cycle, read_ptr_end2[c], suppress_next[c].enable,
+                        int'(suppress_next[c].keep));
       end
       if (ctrl[c].clear) begin
         reset_channel(c);
@@ -760,7 +857,9 @@ module tb_ingest_buf_env
         read_ptr_end1[c] = read_ptr[c];
         step_store[c] = refs[c].write_pointer() == pointer_before + 16'd1;
         step_commit[c] = refs[c].commit_total != commits;
-        step_rollback[c] = refs[c].bad_total != bads;
+        step_rollback[c] = refs[c].bad_total != bads || refs[c].removed_total != removals;
+        step_shorten[c] = refs[c].shortened_total != shortenings;
+        step_base[c] = commit_before;
         step_position[c] = pointer_before;
         step_pointer[c] = refs[c].write_pointer();
       end
@@ -797,6 +896,7 @@ module tb_ingest_buf_env
     @(posedge clk_i);
     #2;
     engine_on = 1'b0;
+    armed = '0;
     rst_n = '0;
     rst_vote_n = 1'b0;
     fe_valid = '0;
@@ -1675,17 +1775,359 @@ module tb_ingest_buf_env
     check(refs[0].commit_total != 0 && refs[0].commit == 16'd6, "packet from cycle 0 not received");
   endtask
 
+  // zero suppression scenarios
+
+  task automatic write_suppress(int unsigned c, bit enable, int unsigned keep);
+    write_pending[c] = 1'b1;
+    write_value[c]   = '{enable: enable, keep: kk_keep_t'(keep)};
+  endtask
+
+  // a write whose access is in the cycle of the given byte of the channel's stream
+  function automatic void write_at(int unsigned c, int unsigned at_byte, bit enable,
+                                   int unsigned keep);
+    suppress_write_t entry;
+    entry.at_byte = at_byte;
+    entry.value   = '{enable: enable, keep: kk_keep_t'(keep)};
+    suppress_writes[c].push_back(entry);
+  endfunction
+
+  function automatic int unsigned next_byte(int unsigned c);
+    return sources[c].sent + sources[c].queue.size();
+  endfunction
+
+  // empty events under random traffic, with every enable and KEEP written now and then
+  task automatic suppress_traffic(bit on);
+    int unsigned keep;
+    keep = rng.below(4);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      sources[c].zero_share = on ? 30 : 0;
+      write_suppress(c, on && rng.below(4) != 0, on ? keep : 0);
+    end
+    suppress_rate = on ? 20 : 0;
+  endtask
+
+  // size of a packet in the stream, from the rule of zero suppression
+  function automatic int unsigned kept_bytes(byte unsigned body[$], bit enable, int unsigned keep);
+    bit empty;
+    empty = enable && body.size() > keep;
+    for (int unsigned i = keep; i < body.size(); i++) begin
+      if (body[i] != 8'h00) empty = 1'b0;
+    end
+    if (!empty) return body.size() + 1;
+    return keep == 0 ? 0 : keep + 1;
+  endfunction
+
+  function automatic void script_packet(int unsigned c, byte unsigned body[$], bit enable,
+                                        int unsigned keep);
+    sources[c].packet(body, 1'b0);
+    script_commit[c] += kept_bytes(body, enable, keep);
+  endfunction
+
+  // every channel emptied at one enable, then fed at peak input with the reader stopped
+  task automatic script_start_all();
+    int unsigned at;
+    reader_on = 1'b0;
+    suppress_rate = 0;
+    run(READ_LATENCY + 2);
+    at = next_enable(cycle + 2);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      discard_until[c] = at;
+      clear_at[c] = at;
+    end
+    while (cycle <= at) step();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      sources[c].mode = TX_SCRIPT;
+      sources[c].rate = 1000;
+      sources[c].queue.delete();
+      sources[c].idles(1);
+      script_commit[c] = 0;
+    end
+  endtask
+
+  // completed words of a scripted channel against the reference, in their banks
+  function automatic void check_words(int unsigned c);
+    int unsigned commit;
+    int unsigned first;
+    commit = script_commit[c];
+    check(int'(refs[c].commit) == int'(commit), $sformatf(
+          "channel %0d: reference committed %0d bytes, the case %0d", c, refs[c].commit, commit));
+    check(suppress_writes[c].size() == 0, $sformatf(
+          "channel %0d: %0d suppression writes never made", c, suppress_writes[c].size()));
+    first = commit > REGION_BYTES ? (commit - REGION_BYTES + 7) / 8 : 0;
+    for (int unsigned w = first; w < commit / 8; w++) check_bank_word(c, w, '0, '0);
+  endfunction
+
+  // the end of a scripted stream on every channel: every completed word in its bank and every
+  // partly filled one read through the ingest
+  task automatic finish_all();
+    bit          busy;
+    int unsigned limit;
+
+    for (limit = 0; limit < 20000; limit++) begin
+      busy = 1'b0;
+      for (int unsigned c = 0; c < CHANNELS; c++) busy |= sources[c].queue.size() != 0;
+      if (!busy) break;
+      step();
+    end
+    run(2 * FRAME + 4);
+    for (limit = 0; limit < 400 && wr_valid != '0; limit++) step();
+    check(wr_valid == '0, "queued words never written");
+    run(2);
+
+    for (int unsigned c = 0; c < CHANNELS; c++) check_words(c);
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (script_commit[c] % 8 != 0) read_open(c, 16'(script_commit[c] / 8), FLAG_CLEAR);
+    end
+    for (int unsigned c = 0; c < CHANNELS; c++) sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // KEEP 0 to 3 on channels c mod 4, each with lengths 1 to KEEP + 2 under every pattern of zero
+  // and non-zero payload bytes, and 255-byte packets with one non-zero byte at chosen positions
+  task automatic keep_length_case();
+    byte unsigned body     [$];
+    int unsigned  turn     [4];
+    int unsigned  positions[$];
+    int unsigned  c;
+
+    script_start_all();
+    for (int unsigned k = 0; k < CHANNELS; k++) write_suppress(k, 1'b1, k % 4);
+    run(1);
+
+    for (int unsigned keep = 0; keep < 4; keep++) begin
+      turn[keep] = 0;
+      for (int unsigned length = 1; length <= keep + 2; length++) begin
+        for (int unsigned pattern = 0; pattern < (1 << length); pattern++) begin
+          body.delete();
+          for (int unsigned i = 0; i < length; i++) begin
+            body.push_back(((pattern >> i) & 1) != 0 ? 8'(1 + rng.below(255)) : 8'h00);
+          end
+          c = keep + 4 * (turn[keep] % ((CHANNELS - keep + 3) / 4));
+          turn[keep]++;
+          sources[c].idles(rng.below(3));
+          script_packet(c, body, 1'b1, keep);
+        end
+      end
+
+      positions = '{255, 0, 1, 2, 3, 4, 127, 253, 254};
+      positions.push_back(5 + rng.below(122));
+      positions.push_back(128 + rng.below(125));
+      foreach (positions[n]) begin
+        body.delete();
+        for (int unsigned i = 0; i < 255; i++) body.push_back(8'h00);
+        if (positions[n] < 255) body[positions[n]] = 8'(1 + rng.below(255));
+        c = keep + 4 * (turn[keep] % ((CHANNELS - keep + 3) / 4));
+        turn[keep]++;
+        sources[c].idles(rng.below(3));
+        script_packet(c, body, 1'b1, keep);
+      end
+    end
+    finish_all();
+  endtask
+
+  // A suppressed packet followed at once by another, shifted by up to three idles so that its
+  // second crc byte and the next length byte fall in one front-end frame. Then four suppressed
+  // packets back to back at four bytes a frame.
+  task automatic follow_case();
+    byte unsigned body   [$];
+    int unsigned  keep;
+    int unsigned  length;
+    int unsigned  follows[CHANNELS];
+
+    script_start_all();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      keep = c % 4;
+      follows[c] = refs[c].suppress_then_length;
+      write_suppress(c, 1'b1, keep);
+      for (int unsigned slot = 0; slot < 4; slot++) begin
+        length = keep + 1 + rng.below(3);
+        sources[c].idles((slot + 4 - (next_byte(c) + length + 2) % 4) % 4);
+        sources[c].payload(body, length, 1'b0);
+        for (int unsigned i = keep; i < length; i++) body[i] = 8'h00;
+        script_packet(c, body, 1'b1, keep);
+        sources[c].payload(body, 1 + rng.below(6), 1'b1);
+        script_packet(c, body, 1'b1, keep);
+      end
+
+      sources[c].idles(2);
+      for (int unsigned n = 0; n < 4; n++) begin
+        sources[c].payload(body, keep + 1, 1'b0);
+        body[keep] = 8'h00;
+        script_packet(c, body, 1'b1, keep);
+      end
+      sources[c].payload(body, 1 + rng.below(6), 1'b1);
+      script_packet(c, body, 1'b1, keep);
+    end
+    run(1);
+    finish_all();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      check(refs[c].suppress_then_length - follows[c] >= 3, $sformatf(
+            "channel %0d: %0d length bytes right after a suppressed packet, expected 3 or more",
+            c,
+            refs[c].suppress_then_length - follows[c]
+            ));
+    end
+  endtask
+
+  // A write of the enable or of KEEP in the cycle of each byte around a 3-byte packet, from the
+  // idle before its length byte to the idle after its crc. Only a write made at the length byte or
+  // earlier decides the packet. Four rounds, each one byte later, move the bytes over the slots of
+  // a front-end frame.
+  task automatic write_position_case();
+    byte unsigned body       [$];
+    int unsigned  kind;
+    int unsigned  base;
+    int unsigned  old_keep;
+    int unsigned  new_keep;
+    bit           old_enable;
+    bit           new_enable;
+    bit           enable;
+    int unsigned  keep;
+
+    script_start_all();
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      kind = c % 6;
+      old_enable = kind != 0;
+      new_enable = kind != 1;
+      old_keep = kind == 2 || kind == 4 ? 0 : kind == 5 ? 3 : 1;
+      new_keep = kind == 3 || kind == 5 ? 0 : kind == 4 ? 3 : 1;
+      body = '{8'h00, 8'h00, 8'h00};
+      if (kind < 4) body[0] = 8'(1 + rng.below(255));
+      for (int unsigned round = 0; round < 4; round++) begin
+        for (int position = -1; position <= 6; position++) begin
+          base = next_byte(c);
+          write_at(c, base, old_enable, old_keep);
+          write_at(c, base + 3 + position, new_enable, new_keep);
+          enable = position <= 0 ? new_enable : old_enable;
+          keep   = position <= 0 ? new_keep : old_keep;
+          sources[c].idles(3);
+          script_packet(c, body, enable, keep);
+          sources[c].idles(1);
+        end
+        sources[c].idles(1);
+      end
+    end
+    finish_all();
+  endtask
+
+  // an all-zero payload with a bad crc, then a good empty event, for KEEP 0 and 2
+  task automatic bad_crc_zero_case();
+    byte unsigned body            [$];
+    int unsigned  c;
+    int unsigned  bad_before;
+    int unsigned  suppress_before;
+
+    suppress_rate = 0;
+    script_start(c);
+    script_commit[c] = 0;
+    bad_before = refs[c].bad_total;
+    suppress_before = refs[c].suppress_total;
+    for (int unsigned keep = 0; keep < 4; keep += 2) begin
+      write_at(c, next_byte(c), 1'b1, keep);
+      sources[c].idles(1);
+      body = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      sources[c].packet(body, 1'b1);
+      sources[c].idles(12);
+      sources[c].payload(body, 5, 1'b1);
+      script_packet(c, body, 1'b1, keep);
+      body = '{8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      if (keep != 0) body[0] = 8'(1 + rng.below(255));
+      script_packet(c, body, 1'b1, keep);
+      sources[c].idles(2);
+    end
+    script_finish(c, 16'(script_commit[c]));
+    check(refs[c].bad_total - bad_before == 2, "bad all-zero packets not both bad");
+    check(refs[c].suppress_total - suppress_before == 2, "empty events after the bad ones");
+    check_words(c);
+    if (script_commit[c] % 8 != 0) read_open(c, 16'(script_commit[c] / 8), FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
+  // A region filled to five bytes short of full. An empty event that fits exactly is removed, one
+  // a byte longer is dropped, a shortened one and a 1-byte packet fill the region, and an empty
+  // 1-byte event no longer fits.
+  task automatic nearly_full_case();
+    byte unsigned body            [$];
+    int unsigned  c;
+    int unsigned  remaining;
+    int unsigned  length;
+    int unsigned  drop_before;
+    int unsigned  suppress_before;
+
+    suppress_rate = 0;
+    script_start(c);
+    script_commit[c] = 0;
+    write_at(c, next_byte(c), 1'b1, 0);
+    remaining = REGION_BYTES - 5;
+    while (remaining != 0) begin
+      length = remaining >= 258 ? 255 : remaining == 257 ? 127 : remaining - 1;
+      sources[c].payload(body, length, 1'b1);
+      script_packet(c, body, 1'b1, 0);
+      sources[c].idles(1);
+      remaining -= length + 1;
+    end
+    drop_before = refs[c].drop_total;
+    suppress_before = refs[c].suppress_total;
+
+    body = '{8'h00, 8'h00, 8'h00, 8'h00};
+    script_packet(c, body, 1'b1, 0);
+    body.push_back(8'h00);
+    sources[c].packet(body, 1'b0);
+
+    write_at(c, next_byte(c), 1'b1, 2);
+    sources[c].idles(1);
+    body = '{8'h00, 8'h00, 8'h00, 8'h00};
+    body[0] = 8'(1 + rng.below(255));
+    body[1] = 8'(1 + rng.below(255));
+    script_packet(c, body, 1'b1, 2);
+    body = '{8'h00};
+    body[0] = 8'(1 + rng.below(255));
+    script_packet(c, body, 1'b1, 2);
+
+    write_at(c, next_byte(c), 1'b1, 0);
+    sources[c].idles(1);
+    body = '{8'h00};
+    sources[c].packet(body, 1'b0);
+    sources[c].idles(2);
+
+    script_finish(c, 16'(REGION_BYTES));
+    check(script_commit[c] == REGION_BYTES, "nearly full case does not fill the region");
+    check(refs[c].drop_total - drop_before == 2, $sformatf(
+          "nearly full case: %0d packets dropped, expected 2", refs[c].drop_total - drop_before));
+    check(refs[c].suppress_total - suppress_before == 2, $sformatf(
+          "nearly full case: %0d packets suppressed, expected 2",
+          refs[c].suppress_total - suppress_before
+          ));
+    check_words(c);
+    read_one(c, 16'(REGION_BYTES / 8 - 1), FLAG_CLEAR, FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
   task automatic final_checks();
     int unsigned back_to_back;
     int unsigned drops;
+    int unsigned removed;
+    int unsigned shortened;
+    int unsigned word_again;
+    int unsigned follows;
 
     reader_on = 1'b0;
     run(READ_LATENCY + 2);
     back_to_back = 0;
     drops = 0;
+    removed = 0;
+    shortened = 0;
+    word_again = 0;
+    follows = 0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       back_to_back += refs[c].back_to_back;
       drops += refs[c].drop_total;
+      removed += refs[c].removed_total;
+      shortened += refs[c].shortened_total;
+      word_again += refs[c].word_again_total;
+      follows += refs[c].suppress_then_length;
     end
     run(4);
     check(expect_q.size() == 0, "read responses outstanding at the end");
@@ -1705,12 +2147,38 @@ module tb_ingest_buf_env
     check(cov_scrub_write != 0 || PLAN == PLAN_CONGESTION, "no scrub write-back");
     check(cov_scrub_skip != 0, "scrubber never skipped an open word");
     check(cov_open_met != 0, "scrubber never reached a row with an open word");
+    check(removed != 0 && shortened != 0, "no packet both removed and shortened");
+    check(cov_advance != 0 && cov_removal_due != 0,
+          "commit pointer assertions never met a commit and a removal");
+    if (PLAN == PLAN_CONGESTION) begin
+      check(word_again != 0, "no shortened packet completed its word again");
+      check(follows != 0, "no length byte right after a suppressed packet");
+    end
     $display(
         "plan %0d, %0d channels of %0d bytes: bypass %0d, bank %0d, written before %0d, queued %0d, shared row %0d, drops %0d, scrub write-backs %0d, cancels %0d, skips %0d, open rows met %0d, deepest queue %0d, corrected %0d, double %0d",
         PLAN, CHANNELS, REGION_BYTES, cov_bypass, cov_bank, cov_written_before, cov_queued_head,
         cov_lap_alias, drops, cov_scrub_write, cov_scrub_cancel, cov_scrub_skip, cov_open_met,
         cov_queue_max, sbe_count, ded_count);
+    $display(
+        "plan %0d suppression: removed %0d, shortened %0d, word completed again %0d, length right after %0d, commit steps %0d, removals met %0d",
+        PLAN, removed, shortened, word_again, follows, cov_advance, cov_removal_due);
   endtask
+
+  // Every change of a channel's visible commit pointer is the size that the reference gives the
+  // packet made visible in that cycle, and a packet removed with KEEP 0 moves nothing. The cycle
+  // after a clear is exempt, because the clear returns the pointer to zero.
+  default clocking @(posedge clk_i);
+  endclocking
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_advance
+    a_commit_advance :
+    assert property (armed[c] |-> status[c].commit_ptr == growth[c] + $past(status[c].commit_ptr))
+    else check(1'b0, $sformatf("channel %0d commit pointer step unlike the packet's", c));
+
+    a_removal_still :
+    assert property (armed[c] && removal_due[c] |-> $stable(status[c].commit_ptr))
+    else check(1'b0, $sformatf("channel %0d commit pointer moved for a removed packet", c));
+  end
 
   int unsigned seed_arg;
 
@@ -1754,12 +2222,22 @@ module tb_ingest_buf_env
     reader_next = 0;
     response_sbe_mode = FLAG_CLEAR;
     flip_ahead = 1'b0;
+    suppress = '0;
+    suppress_rate = 0;
+    armed = '0;
+    growth = '0;
+    removal_due = '0;
+    cov_advance = 0;
+    cov_removal_due = 0;
     burst_on = 1'b0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       advance_on[c] = 1'b0;
       discard_until[c] = 0;
       clear_at[c] = 0;
       inject_on[c] = 1'b0;
+      suppress_next[c] = '0;
+      write_pending[c] = 1'b0;
+      script_commit[c] = 0;
     end
     for (int unsigned a = 0; a < TOTAL_WORDS; a++) flipped[a] = 1'b0;
     sbe_count = 0;
@@ -1796,7 +2274,12 @@ module tb_ingest_buf_env
         congestion_case();
         rollback_all_case();
         rollback_queued_case();
+        keep_length_case();
+        follow_case();
+        write_position_case();
+        bad_crc_zero_case();
         set_traffic(TX_RANDOM, 300, 700);
+        suppress_traffic(1'b1);
         reader_gap   = 20;
         reread_share = 40;
         run(6000);
@@ -1808,21 +2291,32 @@ module tb_ingest_buf_env
         set_traffic(TX_RANDOM, 600, 400);
         run(10000);
         apply_reset(1 + rng.below(3));
+        suppress_traffic(1'b1);
         run(5000);
         fill_case(2000);
+        suppress_traffic(1'b0);
         flip_ahead = 1'b0;
         scrub_cancel_case();
         shared_row_case();
+        nearly_full_case();
         set_traffic(TX_RANDOM, 300, 700);
+        suppress_traffic(1'b1);
         run(3000);
       end
 
       PLAN_DEFAULT: begin
         set_traffic(TX_RANDOM, 200, 800);
-        run(15000);
+        run(8000);
         first_cycle_case();
-        run(5000);
+        suppress_traffic(1'b1);
+        run(7000);
+        // a write in every cycle, so that a pair taken a cycle early or late is seen
+        suppress_rate = 1000;
+        run(2000);
+        suppress_rate = 20;
+        run(3000);
         clear_case(12);
+        suppress_traffic(1'b0);
         rollback_case(5);
         false_resync_case(9);
         for (int unsigned c = 0; c < CHANNELS; c++) sources[c].bad_share = 3;

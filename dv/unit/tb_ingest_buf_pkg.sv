@@ -81,23 +81,38 @@ package tb_ingest_buf_pkg;
     int unsigned         region_bytes;
     int unsigned         state;
     int unsigned         left;
-    byte unsigned        packet              [    $];
+    byte unsigned        packet               [    $];
     logic         [ 7:0] lfsr;
     int unsigned         skip;
     bit                  hunted;
     bit                  after_packet;
     logic         [15:0] commit;
-    byte unsigned        stream              [65536];
-    int unsigned         commit_cycles       [    $];
-    logic         [15:0] commit_ptrs         [    $];
+    byte unsigned        stream               [65536];
+    int unsigned         commit_cycles        [    $];
+    logic         [15:0] commit_ptrs          [    $];
     logic         [15:0] visible;
     logic         [15:0] visible_last_enable;
-    int unsigned         bad_events          [    $];
-    int unsigned         drop_events         [    $];
+    int unsigned         bad_events           [    $];
+    int unsigned         drop_events          [    $];
     int unsigned         bad_total;
     int unsigned         drop_total;
     int unsigned         commit_total;
     int unsigned         back_to_back;
+
+    // zero suppression
+    bit                  latched_enable;
+    int unsigned         latched_keep;
+    int unsigned         suppress_events      [    $];
+    int unsigned         removed_cycles       [    $];
+    logic         [15:0] commit_steps         [    $];
+    logic         [15:0] visible_step;
+    bit                  removed_due;
+    int                  last_suppress_cycle;
+    int unsigned         suppress_total;
+    int unsigned         removed_total;
+    int unsigned         shortened_total;
+    int unsigned         word_again_total;
+    int unsigned         suppress_then_length;
 
     function new(int unsigned region);
       region_bytes = region;
@@ -105,6 +120,11 @@ package tb_ingest_buf_pkg;
       drop_total = 0;
       commit_total = 0;
       back_to_back = 0;
+      suppress_total = 0;
+      removed_total = 0;
+      shortened_total = 0;
+      word_again_total = 0;
+      suppress_then_length = 0;
       reset();
     endfunction
 
@@ -123,6 +143,14 @@ package tb_ingest_buf_pkg;
       visible_last_enable = '0;
       bad_events.delete();
       drop_events.delete();
+      latched_enable = 1'b0;
+      latched_keep   = 0;
+      suppress_events.delete();
+      removed_cycles.delete();
+      commit_steps.delete();
+      visible_step = '0;
+      removed_due = 1'b0;
+      last_suppress_cycle = -10;
     endfunction
 
     // position of the next byte to store: the length byte and payload of a packet in progress
@@ -135,13 +163,40 @@ package tb_ingest_buf_pkg;
       return commit + 16'(stored);
     endfunction
 
-    // packets whose last byte came at least four cycles ago
+    // packets whose last byte came at least four cycles ago, once a cycle
     function void update_visible(int unsigned cycle);
+      visible_step = '0;
       while (commit_cycles.size() != 0 && commit_cycles[0] + COMMIT_DELAY <= cycle) begin
         visible = commit_ptrs[0];
+        visible_step += commit_steps[0];
         void'(commit_cycles.pop_front());
         void'(commit_ptrs.pop_front());
+        void'(commit_steps.pop_front());
       end
+      removed_due = 1'b0;
+      while (removed_cycles.size() != 0 && removed_cycles[0] + COMMIT_DELAY <= cycle) begin
+        removed_due = removed_cycles[0] + COMMIT_DELAY == cycle;
+        void'(removed_cycles.pop_front());
+      end
+    endfunction
+
+    function void store(byte unsigned bytes[$], int unsigned cycle);
+      foreach (bytes[i]) stream[16'(commit+16'(i))] = bytes[i];
+      commit = commit + 16'(bytes.size());
+      commit_cycles.push_back(cycle);
+      commit_ptrs.push_back(commit);
+      commit_steps.push_back(16'(bytes.size()));
+    endfunction
+
+    // latched suppression on, more payload than KEEP and nothing but zeros after the header
+    function bit suppressed(byte unsigned bytes[$]);
+      int unsigned length;
+      length = int'(bytes[0]);
+      if (!latched_enable || length <= latched_keep) return 1'b0;
+      for (int unsigned i = latched_keep; i < length; i++) begin
+        if (bytes[1+i] != 8'h00) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function void finish_packet(int unsigned cycle);
@@ -150,18 +205,7 @@ package tb_ingest_buf_pkg;
       length   = int'(packet[0]);
       received = {packet[length+1], packet[length+2]};
       packet   = packet[0:length];
-      if (crc16(packet) == received) begin
-        for (int unsigned i = 0; i <= length; i++) begin
-          stream[16'(commit+16'(i))] = packet[i];
-        end
-        commit = commit + 16'(length + 1);
-        commit_cycles.push_back(cycle);
-        commit_ptrs.push_back(commit);
-        hunted = 1'b0;
-        state = RX_SYNC;
-        after_packet = 1'b1;
-        commit_total++;
-      end else begin
+      if (crc16(packet) != received) begin
         bad_events.push_back(cycle);
         bad_total++;
         if (hunted) begin
@@ -172,11 +216,37 @@ package tb_ingest_buf_pkg;
         end
         hunted = 1'b1;
         state  = RX_HUNT;
+        return;
       end
+
+      // a suppressed packet is removed, or kept as its length byte KEEP and header
+      if (suppressed(packet)) begin
+        suppress_events.push_back(cycle);
+        suppress_total++;
+        last_suppress_cycle = int'(cycle);
+        if (latched_keep == 0) begin
+          removed_cycles.push_back(cycle);
+          removed_total++;
+        end else begin
+          if (int'(commit[2:0]) + latched_keep + 1 >= 8) word_again_total++;
+          packet = packet[0:latched_keep];
+          packet[0] = 8'(latched_keep);
+          store(packet, cycle);
+          shortened_total++;
+        end
+      end else begin
+        store(packet, cycle);
+        commit_total++;
+      end
+      hunted = 1'b0;
+      state = RX_SYNC;
+      after_packet = 1'b1;
     endfunction
 
-    // read_ptr is the read pointer after every advance made two or more cycles ago
-    function void receive(byte unsigned data, int unsigned cycle, logic [15:0] read_ptr);
+    // read_ptr is the read pointer after every advance made two or more cycles ago, and a stored
+    // length byte latches the suppression pair given with it
+    function void receive(byte unsigned data, int unsigned cycle, logic [15:0] read_ptr,
+                          bit suppress_enable, int unsigned keep);
       int used;
       int length;
       bit follows_packet;
@@ -193,12 +263,15 @@ package tb_ingest_buf_pkg;
 
         RX_SYNC: begin
           if (data != 8'h00) begin
+            if (int'(cycle) == last_suppress_cycle + 1) suppress_then_length++;
             length = int'(data);
             used   = int'(16'(commit - read_ptr));
             left   = length + 2;
             if (length + 1 <= int'(region_bytes) - used) begin
               packet.delete();
               packet.push_back(data);
+              latched_enable = suppress_enable;
+              latched_keep = keep;
               state = RX_BODY;
               if (follows_packet) back_to_back++;
             end else begin
@@ -233,6 +306,8 @@ package tb_ingest_buf_pkg;
     int unsigned  window;
     bit           force_next;
     int unsigned  bad_share;
+    int unsigned  zero_share;
+    int unsigned  sent;
 
     function new(tb_random generator);
       rng = generator;
@@ -242,6 +317,8 @@ package tb_ingest_buf_pkg;
       window = 0;
       force_next = 1'b0;
       bad_share = 8;
+      zero_share = 0;
+      sent = 0;
     endfunction
 
     function void payload(ref byte unsigned bytes[$], input int unsigned length, input bit nonzero);
@@ -273,6 +350,18 @@ package tb_ingest_buf_pkg;
       packet(body, corrupt);
     endfunction
 
+    // an empty event: a header of up to three bytes, then zeros, now and then with one stray byte
+    function void event_packet(int unsigned length, bit corrupt);
+      byte unsigned body[$];
+      int unsigned header;
+      header = rng.below(2) == 0 ? 0 : 1 + rng.below(3);
+      for (int unsigned i = 0; i < length; i++) begin
+        body.push_back(i < header ? 8'(rng.below(256)) : 8'h00);
+      end
+      if (rng.below(100) < 25) body[rng.below(length)] = 8'(1 + rng.below(255));
+      packet(body, corrupt);
+    endfunction
+
     // gaps of 0 to 20 idles, now and then a few stray bytes, lengths 1 to 255, some bad crcs
     function void refill();
       int unsigned pick;
@@ -284,7 +373,11 @@ package tb_ingest_buf_pkg;
       end
       pick = rng.below(100);
       length = pick < 50 ? 1 + rng.below(16) : pick < 80 ? 17 + rng.below(48) : 65 + rng.below(191);
-      random_packet(length, rng.below(100) < bad_share);
+      if (zero_share != 0 && rng.below(100) < zero_share) begin
+        event_packet(length, rng.below(100) < bad_share);
+      end else begin
+        random_packet(length, rng.below(100) < bad_share);
+      end
     endfunction
 
     // periodic 16-byte packets with 00 10 at payload bytes 4 and 5 and one idle after each
@@ -316,6 +409,7 @@ package tb_ingest_buf_pkg;
       if (queue.size() != 0 && window < FRAME_BYTES && (force_next || rng.below(1000) < rate)) begin
         data = queue.pop_front();
         window++;
+        sent++;
         force_next = 1'b0;
         return 1'b1;
       end
