@@ -21,6 +21,7 @@ PROOFS = [
       for j in range(8)}, False),
     ("dl_aligner", "formal/dl_aligner/kk_dl_aligner.sby", {}, True),
     ("readout", "formal/readout/kk_readout.sby", {}, True),
+    ("ingest", "formal/ingest/kk_ch_ingest.sby", {}, False),
     ("up_find", "formal/up_check/kk_up_find.sby", {}, True),
     ("up_rs_dec", "formal/up_check/kk_up_rs_dec.sby",
      {task: f"result step {step} of {step + 1} cycles" for task, step in
