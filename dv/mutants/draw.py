@@ -20,7 +20,7 @@ from pathlib import Path
 UNITS = {
     "prim": ["kk_tmr_reg.sv", "kk_tmr_counter.sv", "kk_tmr_fsm.sv", "kk_secded_pkg.sv",
              "kk_secded_dec.sv", "kk_reset_tmr.sv", "kk_sram_1p.sv"],
-    "ingest_buf": ["kk_ch_ingest.sv", "kk_buf_mgr.sv"],
+    "ingest_buf": ["kk_ch_ingest.sv", "kk_ch_suppress.sv", "kk_buf_mgr.sv"],
     "readout": ["kk_rd_sched.sv", "kk_rd_stage.sv", "kk_rd_head.sv", "kk_readout.sv"],
     "up_framer": ["kk_up_framer.sv", "kk_up_records.sv", "kk_up_code.sv", "kk_frame_timer.sv"],
     "up_encoder": ["kk_up_encoder.sv", "kk_up_scrambler.sv", "kk_up_rs_enc.sv"],

@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
-"""Prove a planted fault equivalent to the original RTL with Yosys's equivalence checker.
+"""Prove a planted fault equivalent to the original RTL with Yosys and ABC.
 
-The fault is applied to a copy, both versions of its module are flattened, and
-equiv_make, equiv_simple and equiv_induct must prove every output and register
-equal. Anything short of a proof fails.
+The fault is applied to a copy and both versions of its module are flattened.
+By default equiv_make, equiv_simple and equiv_induct must prove every output and
+register equal. A row listed in MITER is proved on a miter of the two versions
+instead, which ABC's sequential sweep must reduce to a constant from the reset
+state, so registers may differ where no output can see them. Anything short of a
+proof fails.
 """
 import argparse
 import subprocess
@@ -16,6 +19,9 @@ from run_mutants import ROOT, apply, read_table
 SOURCES = {
     "up_framer": ["rtl/kk_pkg.sv", "rtl/kk_tmr_copy.sv", "rtl/kk_tmr_reg.sv", "rtl/kk_tmr_counter.sv",
                   "rtl/kk_up_code.sv", "rtl/kk_up_records.sv"],
+    "readout": ["rtl/kk_pkg.sv", "rtl/kk_secded_pkg.sv", "rtl/kk_secded_enc.sv", "rtl/kk_secded_dec.sv",
+                "rtl/kk_tmr_copy.sv", "rtl/kk_tmr_reg.sv", "rtl/kk_rd_scan.sv", "rtl/kk_rd_ring.sv",
+                "rtl/kk_rd_head.sv", "rtl/kk_rd_stage.sv"],
 }
 
 
@@ -24,6 +30,18 @@ SOURCES = {
 UNMATCHED = {
     "m44": ["other"],
 }
+
+# Rows proved on a miter, each with the submodules cut out of both versions. A cut submodule's
+# inputs become miter outputs that must stay equal, and its outputs become inputs shared by both
+# versions. Sharing them is sound because two copies of one submodule that always see equal
+# inputs agree. The cut keeps the staging ring's words and the packet-start scan out of the sweep.
+MITER = {
+    "m39": ["kk_rd_ring", "kk_rd_scan"],
+}
+
+# latch and signal correspondence by induction from the reset state, then a check of what is left
+SWEEP = "strash; lcorr; dc2; scorr; dprove"
+SWEEP_LIMIT = 1200
 
 
 def script(sources, gold, gate, top, blacklist=None):
@@ -48,6 +66,68 @@ def script(sources, gold, gate, top, blacklist=None):
     return "\n".join(lines) + "\n"
 
 
+def miter_script(sources, gold, gate, top, cut, aiger):
+    lines = []
+    for name, path in (("gold", gold), ("gate", gate)):
+        lines += [
+            "read_slang -D SYNTHESIS " + " ".join(str(ROOT / source) for source in sources)
+            + f" {path} --top {top}" + "".join(f" --blackboxed-module {module}" for module in cut),
+            f"prep -top {top}",
+        ]
+        for module in cut:
+            lines += [
+                f"select -assert-count 1 {top}/t:{module}",
+                f"expose -evert {top}/t:{module}",
+            ]
+        lines += [
+            f"rename {top} {name}",
+            f"design -stash {name}",
+        ]
+    lines += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten gold gate miter",
+        "hierarchy -top miter",
+        "check -assert",
+        "opt -fast",
+        "techmap",
+        "opt -fast",
+        # the zero initial state below is the reset state only if every flop resets to zero
+        "select -assert-none t:$_*DFF* t:$_*FF* t:$_DLATCH* %u %u t:$_DFF_PN0_ t:$_DFFE_PN0?_ %u %d",
+        "async2sync",
+        "dffunmap",
+        "setundef -init -zero",
+        "opt_clean",
+        "aigmap",
+        f"write_aiger -zinit {aiger}",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def prove_miter(row, folder, sources, gate, top):
+    aiger = folder / "miter.aig"
+    status = folder / "status.txt"
+    aiger.unlink(missing_ok=True)
+    status.unlink(missing_ok=True)
+    (folder / "miter.ys").write_text(miter_script(sources, ROOT / row["file"], gate, top, MITER[row["id"]],
+                                                  aiger))
+    log = folder / "prove.log"
+    with log.open("w") as out:
+        result = subprocess.run(["yosys", "-q", str(folder / "miter.ys")], stdout=out,
+                                stderr=subprocess.STDOUT, check=False)
+        if result.returncode != 0 or not aiger.exists():
+            return False, str(log)
+        command = f"read_aiger {aiger.name}; {SWEEP}; write_status {status.name}"
+        try:
+            subprocess.run(["yosys-abc", "-c", command], cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                           check=False, timeout=SWEEP_LIMIT)
+        except subprocess.TimeoutExpired:
+            return False, f"no verdict after {SWEEP_LIMIT} s, see {log}"
+    # ABC writes snl_UNSAT when no reachable state asserts the miter output
+    proved = status.exists() and status.read_text().split()[:1] == ["snl_UNSAT"]
+    return proved, str(log)
+
+
 def prove(row, build):
     """Return whether the row's fault was proved equivalent, with the log's path or the reason."""
     if row["unit"] not in SOURCES:
@@ -61,6 +141,8 @@ def prove(row, build):
         return False, problem
     top = Path(row["file"]).stem
     sources = [source for source in SOURCES[row["unit"]] if source != row["file"]]
+    if row["id"] in MITER:
+        return prove_miter(row, folder, sources, gate, top)
     blacklist = None
     if row["id"] in UNMATCHED:
         blacklist = folder / "unmatched.txt"
