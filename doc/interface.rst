@@ -1880,6 +1880,11 @@ replaces it, or, for an ingest open word, when the first byte of a new word is
 written into it, because the rest of the register then holds no byte that is
 used.
 
+A shortened packet writes its bytes into the roll-back word. If that word is
+poisoned, the word completed again is queued poisoned, and so is the open word
+that follows, unless the short packet writes byte 0 of a new open word, which
+then holds only its bytes and is clean.
+
 A double-bit upset in cycle t is counted as a disagreement once, like a
 single-bit one, in the cycle given above. A word whose syndrome is exactly
 ``0x03`` is never counted, so a poisoned word counts nothing while it stays

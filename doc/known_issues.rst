@@ -48,24 +48,23 @@ Missing features and unfinished checks
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
-   * - Planted fault m39
-     - The fault sets a burst's packet-start bit at the grant. The bit is
-       recomputed in the next cycle and read only once the burst is staged,
-       so no port can see it and no test can kill it. The equivalence proof
-       of ``prove_equivalent.py`` needs every register equal, which this bit
-       is not for one cycle, and a proof with that bit left out of the
-       matching did not finish on the staging unit within 7 minutes, so the
-       row is a known survivor in ``make mutants``. A second attempt at two
-       channels, two queue entries and a ring of 32 words, with the ring's
-       read data as shared free inputs and the bit's register and its
-       combinational copies left out, was stopped after 600 s of processor
-       time in the first equivalence pass, with 10,229 of 15,860 cells proved
-       and none failed.
    * - Later work of the requirements
-     - Zero suppression, the configuration broadcast and clock-phase
-       monitoring are later work in the requirements and are not built. The
-       run-time FEC mode and the on-chip uplink decoder (the check unit) are
-       built.
+     - The configuration broadcast and clock-phase monitoring are later work
+       in the requirements and are not built. The run-time FEC mode, the
+       on-chip uplink decoder (the check unit) and zero suppression are built.
+   * - Zero-suppression cases without a directed test
+     - A staging read of the word that holds the commit pointer in the cycle
+       of a roll-back or of a shortened packet's write, with a double-bit
+       error in the bank copy, is met only by chance in the ingest unit
+       test's random reads. No test fires the watchdog's core reset while a
+       suppressible packet ends. The ingest proof starts at the length bytes
+       that the ingest stores, so hunt, skip and the fit test are checked in
+       simulation only, and it reads the SEC-DED decoder through a stand-in
+       without ``$onehot``, which the proof tool's front end rejects.
+   * - Planted faults on the new registers
+     - The six faults drawn for zero suppression came from the ingest's
+       changed lines. None was drawn from the register file's new registers,
+       which are checked by the control unit test and the top-level tests.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and

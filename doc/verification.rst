@@ -360,6 +360,46 @@ frame is compared as in every other test, so the unit changes none.
        upsets, including the unit's voted cells, with ``SEU_CHECK`` and every
        counter read at the end. No counter but ``CHECK_FRAMES`` moves.
 
+Top-level tests of zero suppression
+-----------------------------------
+
+The model applies the rule of Zero suppression in the interface specification
+at each length byte and predicts every uplink frame and every ``SUPPRESSED``,
+``BAD_PACKETS`` and ``DROPPED`` read. The scenarios of ``suppress_mix`` also
+apply the rule on their own to the packets they send, and require for every
+channel that the packets delivered in the frames the model decodes are those
+sent less the bad ones and those removed with KEEP = 0, so the back end keeps
+its event count for KEEP of 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``suppress_mix``
+     - Empty and non-empty packets on all channels, with suppression on some
+       channels and off on others, at KEEP of 0 to 3 in turn, packets of
+       length KEEP or less, bad CRCs on all-zero payloads, writes of KEEP and
+       of the suppress bit while packets are in flight and in the cycle of a
+       length byte, and reads of every channel's counters (1,360 frames).
+   * - ``suppress_mix_large``
+     - The same at 32 channels and 4 KiB regions (1,400 frames).
+   * - ``fec8_suppress_mix``
+     - The same in the FEC8 code, with every captured frame decoded clean.
+   * - ``suppress_resets``
+     - A channel reset and an uplink core reset in mid-packet, with
+       suppressible packets whose second CRC byte falls at t_w (counted) and
+       at t_w + 1 (discarded), and the first packet after each clear
+       (880 frames).
+   * - ``efficiency_suppress``
+     - The ``efficiency`` load with suppression on for every channel and no
+       empty packets, with the channel-data share measured over frames 500 to
+       3,000 against the 97% target.
+   * - ``seu_suppress``
+     - The upset campaign's CI variant (600 upsets in 3,000 frames) with
+       suppression on and empty packets mixed in, every frame as predicted.
+
 Unit testbenches
 ----------------
 
@@ -405,7 +445,14 @@ Unit testbenches
        words: double flips in mid-packet, at a word boundary, before a commit
        and before a roll-back, and in the same cycle as a first byte, a commit,
        a roll-back and a clear, with both words of every channel compared with
-       the testbench's own poison record in every cycle
+       the testbench's own poison record in every cycle; zero suppression at
+       every KEEP with lengths 1 to KEEP + 2 and 255 and zero and non-zero
+       bytes at every position, a length byte in the cycle after a suppressed
+       packet, four suppressed packets back to back at peak input, a nearly
+       full region, bad CRCs on all-zero payloads, and writes of KEEP and of
+       the suppress bit at every byte position of a short packet, with an
+       assertion that every change of a channel's visible commit pointer is
+       exactly L + 1 or KEEP + 1 for the packet that became visible
    * - ``readout``
      - scheduler, staging engine
      - every record and grant against a behavioral model: round-robin,
@@ -828,6 +875,27 @@ processor time, and every task finished within a quarter of its limit.
 two cores under the same load, and no whole run of ``make formal`` with it was
 made.
 
+The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
+with 512-byte regions from free bytes, free suppress pairs, free clears and
+discards, free read pointers, staging reads and bank grants, and keeps its own
+packet tracking, CRC-16 (written out in the harness), zero test and commit
+pointer. ``ingest:pointer`` proves by induction (depth 2) that the commit
+pointer equals that reference in every cycle, so a good packet advances it by
+exactly L + 1, KEEP + 1 or 0 and it moves at no other time but a clear.
+``ingest:bytes`` proves by induction that in the cycle after a good packet
+every byte it committed is found at its pointer in the open word, a queued
+word or the last word written to its address, so a shortened packet holds the
+length byte KEEP and the first KEEP payload bytes. ``ingest:cover`` reaches a
+removed packet, a shortened packet in the open word, a word completed again
+from the queue and a whole packet from the bank within 20 cycles. The proof
+starts at the length bytes that the ingest stores, so hunt, skip and the fit
+test are outside it. It assumes that a queued word reaches its bank before a
+fifth word is completed, the Write wait bound of the interface specification.
+The secded decoder is read through a stand-in without ``$onehot``, which the
+proof tool's front end rejects, and the proof asserts a zero syndrome on every
+word decoded, where the two agree. The three tasks took 3 s, 66 to 71 s and
+10 s on one core of the loaded machine.
+
 Gate-level simulation
 ---------------------
 
@@ -881,7 +949,7 @@ correction inside the unit, so the t + 1 points count uncorrectable codewords.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 46 deliberate test bugs, one-line faults drawn
+``dv/mutants/mutants.tsv`` holds 58 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
 (``--sim verilator`` selects Verilator), as many at once as there are cores.
@@ -894,17 +962,27 @@ A row whose status says it is equivalent is proved so by
 ``dv/mutants/prove_equivalent.py`` (Yosys ``equiv_make``, ``equiv_simple`` and
 ``equiv_induct`` on the flattened module) whenever it survives. A net that the
 fault itself changes can be left out of the matching (m44), and every output
-and register must still be proven equal.
+and register must still be proven equal. m39 is proved on a miter of the
+original and the faulted staging unit, with the ring and the packet-start scan
+cut out of both copies (their inputs are compared as miter outputs and their
+outputs are shared), from the all-zero state, which is the reset state of
+every flop, by ABC's ``lcorr``, ``dc2``, ``scorr`` and ``dprove``. Only ABC's
+status ``snl_UNSAT`` counts as a proof. An identical copy proves, m05, m10,
+m31, m38 and m40 give counterexamples, and m30 ends undecided. The proof takes
+63 to 79 s on one core.
 
-Rows whose line was removed by a redesign leave the table, and ``draw.py
---add-control N --add-data M`` adds rows in their place without redrawing the
-others. Four rows on the old staging slots were replaced so, and row m19,
-whose line in the slow-control agent was rewritten for the stored-request
-rules, by m35. Row m17 left the table when the agent's own frame counter was
-removed for the run-time code. Its text (``.SATURATE (1'b0)``) now stands at
-the same line in the status sequence counter, so the row would have planted a
-different fault. Rows whose text only moved keep their fault and follow it to
-its new line (m28 and the register file rows m06, m08, m13, m26 and m36).
+Rows whose text only moved keep their fault and follow it to its new line.
+Six rows once left the table on removed or rewritten lines without being shown
+to survive or die: m05, m10, m11 and m30 on the staging slots that the ring
+replaced, m19 on the agent's rewritten access line and m17 when the agent's
+frame counter was removed. They are back under their own ids, each with its
+original fault on the line that does the same job today: the due test of a
+held burst (m05, ``==`` to ``!=``), the frame-enable test of a held burst
+(m10, ``&&`` to ``||``), the valid bit of a bank read request (m11), the
+issued flag of a burst (m30), the register access of a request that is no
+replay (m19) and the saturation of the status sequence counter (m17). Every
+one is killed by the existing tests. The rows drawn in their place earlier
+(m31 to m35) stay.
 
 Rows m36 to m44 cover the run-time FEC8 code. ``draw.py --changed-since
 3412c23`` limits the pool to lines added or changed since that revision, and
@@ -939,7 +1017,7 @@ their final version was merged. One of the nine replaces m17.
      - ``kk_rd_stage.sv`` 414
      - packet-start bit set at the grant
      - readout
-     - known survivor
+     - proved equivalent
    * - m40
      - ``kk_rd_stage.sv`` 376
      - ``<`` to ``<=`` in the packet-start test of a burst
@@ -1030,9 +1108,53 @@ That record must carry no start flag and leave the channel flag-due, and the
 record after it must take the forced flag at byte 64.
 
 m39 cannot be seen at the ports. The bit is recomputed in the cycle after the
-grant and read only when the burst is staged, several enables later. Its
-equivalence proof on the staging unit did not finish in the time given to it,
-so the row is listed as a known survivor.
+grant and read only when the burst is loaded, which needs it staged, so the
+value set at the grant never reaches a port. The miter proof above shows it.
+
+Rows m53 to m58 cover zero suppression, drawn with ``draw.py --units
+ingest_buf --changed-since dcb0c95 --add-control 3 --add-data 3`` once the
+ingest's unit test passed. The draws took no line of the register file's new
+registers, which ``draw.py`` counts in the control unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m53
+     - ``kk_ch_suppress.sv`` 44
+     - ``&&`` to ``||`` in the candidate test at the length byte
+     - ingest_buf
+     - killed
+   * - m54
+     - ``kk_ch_suppress.sv`` 51
+     - ``==`` to ``!=`` in the slot of a kept header byte
+     - ingest_buf
+     - killed
+   * - m55
+     - ``kk_ch_suppress.sv`` 49
+     - ``<`` to ``<=`` in the count of kept header bytes
+     - ingest_buf
+     - killed
+   * - m56
+     - ``kk_ch_ingest.sv`` 575
+     - ``-`` to ``+`` in the count of committed words still queued at a
+       roll-back
+     - ingest_buf
+     - killed
+   * - m57
+     - ``kk_ch_suppress.sv`` 47
+     - the non-zero flag set at the length byte
+     - ingest_buf
+     - killed
+   * - m58
+     - ``kk_ch_ingest.sv`` 151
+     - ``==`` to ``!=`` in the CRC match of the last byte
+     - ingest_buf
+     - killed
 
 Measured results
 ----------------
@@ -1142,11 +1264,11 @@ commands.
 CI time
 -------
 
-``.ci/run`` starts ``make formal`` first, in a process group of its own on half
-the cores (at least two), and runs lint, the model's tests, ``make test``,
-``make elab``, ``make coverage`` and ``make mutants`` beside it. The proofs'
-log is printed at the end, and their result decides the run like any other
-step. Each step prints its time on the clock and its processor time. Lint
+``.ci/run`` starts ``make formal`` and ``make mutants`` first, each in a
+process group of its own, the proofs on half the cores (at least two) and the
+planted faults on a quarter (at least one), and runs lint, the model's tests,
+``make test``, ``make elab`` and ``make coverage`` beside them. Their logs are
+printed at the end, and their results decide the run like any other step. Each step prints its time on the clock and its processor time. Lint
 builds its five builds side by side. The unit testbenches build and run side by
 side, each C++ compile taking its job slots from the calling make, and ``make
 coverage`` runs the unit and top-level tests together. The top-level runner
@@ -1154,9 +1276,14 @@ shares make's job slots between Verilator builds, model runs and simulations,
 and starts each test when its build is ready, longest first. ``JOBS=n`` limits
 every step to n jobs.
 
-Each build configuration is compiled once for coverage. The default build
-carries the upset sites, and its plain tests run on that build, because the
-sites add only the force and release tasks that a plain test never calls. The
+Each build configuration is compiled once for coverage, and the default build
+twice: once with the upset sites for the tests that force upsets, and once
+without them for the plain tests, which ran about twice as long on the build
+with the sites (``all_channels`` 71 to 90 s against 33 to 34 s). The model's
+vectors are kept under a hash of the test's options, the model's sources and
+the upset plan, so ``make coverage`` reuses those that ``make test`` wrote
+instead of running the model again. The runner prints the processor time of
+each model run, build and simulation. The
 generated C++ is compiled at ``-O1``, and the two files of the upset build
 over 4 MB, which hold the force and release cases, at ``-O0``. Each simulator
 run in ``make test`` and ``make mutants`` is held to one thread, because the

@@ -58,7 +58,8 @@ module tb_control;
   localparam logic [15:0] AddrSeuStatus = 16'h000A;
   localparam logic [15:0] AddrUpCode = 16'h000B;
   localparam logic [15:0] AddrUpSwitch = 16'h000C;
-  localparam logic [15:0] VersionValue = 16'h0102;
+  localparam logic [15:0] AddrSuppressKeep = 16'h000D;
+  localparam logic [15:0] VersionValue = 16'h0103;
   localparam logic [15:0] AddrCounters = 16'h0010;
   localparam logic [15:0] AddrSeu = 16'h0020;
   localparam logic [15:0] AddrChannels = 16'h0100;
@@ -81,6 +82,9 @@ module tb_control;
   localparam int unsigned UnitRegfile = 10;
   localparam int unsigned UnitMonitor = 11;
   localparam int unsigned UnitCheck = 12;
+  localparam int unsigned ChannelCounters = 4;
+  localparam int unsigned SuppressChannel = Channels - 1;
+  localparam logic [15:0] AddrSuppressed = AddrChannels + 16'(16 * SuppressChannel) + 16'd11;
 
   typedef struct packed {
     logic [15:0] word;
@@ -421,6 +425,9 @@ module tb_control;
   bit pop_enable = 1'b1;
   bit hw_random = 1'b0;
   bit hw_saturate = 1'b0;
+  bit suppress_saturate = 1'b0;
+  bit suppress_on_exec = 1'b0;
+  int suppress_pulse = -1;
   bit event_on_exec = 1'b0;
   bit pop_on_exec = 1'b0;
   bit pop_anytime = 1'b0;
@@ -471,14 +478,16 @@ module tb_control;
   logic [15:0] m_interval_shadow;
   logic [15:0] m_interval_active;
   logic m_prbs;
+  logic [1:0] m_suppress_keep;
   logic [2:0] m_pulse;
   logic m_ch_enable[Channels];
+  logic m_ch_suppress[Channels];
   logic [7:0] m_ch_burst[Channels];
   logic [7:0] m_ch_count[Channels];
   logic [1:0] m_ch_pulse[Channels];
   int unsigned m_counter[NumCounters];
   int unsigned m_seu[NumUnits];
-  int unsigned m_ch_counter[Channels][3];
+  int unsigned m_ch_counter[Channels][ChannelCounters];
   check_config_t m_check_shadow;
   check_config_t m_check_active;
   check_config_t m_check_shadow_before;
@@ -567,15 +576,17 @@ module tb_control;
     m_interval_shadow = 16'd1024;
     m_interval_active = 16'd1024;
     m_prbs = 1'b0;
+    m_suppress_keep = '0;
     m_pulse = '0;
     m_check_shadow = '0;
     m_check_active = '0;
     for (int c = 0; c < Channels; c++) begin
       m_ch_enable[c] = 1'b1;
+      m_ch_suppress[c] = 1'b0;
       m_ch_burst[c]  = 8'd128;
       m_ch_count[c]  = 8'd1;
       m_ch_pulse[c]  = '0;
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < ChannelCounters; k++) begin
         m_ch_counter[c][k] = 0;
       end
     end
@@ -614,7 +625,7 @@ module tb_control;
     end
     channel = int'((addr - AddrChannels) / 16);
     offset  = int'(addr % 16);
-    return offset <= 10;
+    return offset <= 11;
   endfunction
 
   // UP_CODE bits 0 and 8 to 10, and UP_SWITCH
@@ -672,6 +683,8 @@ module tb_control;
       value = up_code_value(m_up_code, m_sched);
     end else if (addr == AddrUpSwitch) begin
       value = up_switch_value(m_sched);
+    end else if (addr == AddrSuppressKeep) begin
+      value = 16'(m_suppress_keep);
     end else if (addr >= AddrCounters && addr < AddrCounters + 16'(NumCounters)) begin
       value = 16'(m_counter[addr-AddrCounters]);
     end else if (addr >= AddrSeu && addr < AddrSeu + 16'(NumUnits)) begin
@@ -690,7 +703,7 @@ module tb_control;
       value = chk_status.counter[addr-AddrCheckCounters];
     end else if (channel_address(addr, channel, offset)) begin
       case (offset)
-        0: value = 16'(m_ch_enable[channel]);
+        0: value = 16'(m_ch_enable[channel]) | (16'(m_ch_suppress[channel]) << 2);
         1:
         value = 16'(ch_hw2reg[channel].pending) | (16'(ch_hw2reg[channel].overflow) << 1) |
             (16'(ch_hw2reg[channel].in_transfer) << 2) |
@@ -701,7 +714,8 @@ module tb_control;
         5: value = 16'(m_ch_burst[channel]);
         6, 7, 8: value = 16'(m_ch_counter[channel][offset-6]);
         9: value = ch_hw2reg[channel].read_ptr;
-        default: value = ch_hw2reg[channel].commit_ptr;
+        10: value = ch_hw2reg[channel].commit_ptr;
+        default: value = 16'(m_ch_counter[channel][3]);
       endcase
     end else begin
       return 1'b0;
@@ -775,6 +789,8 @@ module tb_control;
               $sformatf("active interval %0d, expected %0d", reg2hw.status_interval,
                         m_interval_active))
     `TB_CHECK(reg2hw.prbs_check == m_prbs, "prbs_check differs")
+    `TB_CHECK(reg2hw.suppress_keep == m_suppress_keep, $sformatf(
+              "suppress_keep %0d, expected %0d", reg2hw.suppress_keep, m_suppress_keep))
     `TB_CHECK(reg2hw.up_code == kk_up_code_e'(m_up_code), $sformatf(
               "requested code %0d, expected %0d", reg2hw.up_code, m_up_code))
 
@@ -795,6 +811,7 @@ module tb_control;
     for (int c = 0; c < Channels; c++) begin
       `TB_CHECK(
           ch_reg2hw[c].enable == m_ch_enable[c] &&
+                      ch_reg2hw[c].suppress == m_ch_suppress[c] &&
                       ch_reg2hw[c].reset == m_ch_pulse[c][0] &&
                       ch_reg2hw[c].overflow_clear == m_ch_pulse[c][1] &&
                       ch_reg2hw[c].burst_shadow == m_ch_burst[c] &&
@@ -857,7 +874,7 @@ module tb_control;
     logic [1:0] next_ch_pulse[Channels];
     bit counter_clear[NumCounters];
     bit seu_clear[NumUnits];
-    bit ch_clear[Channels][3];
+    bit ch_clear[Channels][ChannelCounters];
     bit events[4];
     msg_t reply;
     bit have_reply;
@@ -877,7 +894,7 @@ module tb_control;
     next_pulse = '0;
     for (int c = 0; c < Channels; c++) begin
       next_ch_pulse[c] = '0;
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < ChannelCounters; k++) begin
         ch_clear[c][k] = 1'b0;
       end
     end
@@ -966,6 +983,8 @@ module tb_control;
             m_prbs = r.data[0];
           end else if (r.addr == AddrUpCode) begin
             m_up_code = r.data[0];
+          end else if (r.addr == AddrSuppressKeep) begin
+            m_suppress_keep = r.data[1:0];
           end else if (r.addr == AddrControl) begin
             next_pulse = {r.data[2], r.data[1], r.data[0]};
           end else if (r.addr == AddrCheckControl) begin
@@ -984,6 +1003,7 @@ module tb_control;
             case (offset)
               0: begin
                 m_ch_enable[channel] = r.data[0];
+                m_ch_suppress[channel] = r.data[2];
                 next_ch_pulse[channel][0] = r.data[1];
               end
               1: next_ch_pulse[channel][1] = r.data[1];
@@ -998,6 +1018,7 @@ module tb_control;
                 end
               end
               6, 7, 8: ch_clear[channel][offset-6] = 1'b1;
+              11: ch_clear[channel][3] = 1'b1;
               default: ;
             endcase
           end
@@ -1100,11 +1121,12 @@ module tb_control;
       end
     end
     for (int c = 0; c < Channels; c++) begin
-      bit ch_event[3];
+      bit ch_event[ChannelCounters];
       ch_event[0] = ch_hw2reg[c].overflow_event;
       ch_event[1] = ch_hw2reg[c].bad_packet_event;
       ch_event[2] = ch_hw2reg[c].drop_event;
-      for (int k = 0; k < 3; k++) begin
+      ch_event[3] = ch_hw2reg[c].suppress_event;
+      for (int k = 0; k < ChannelCounters; k++) begin
         if (ch_clear[c][k]) begin
           m_ch_counter[c][k] = 0;
         end else if (ch_event[k] && m_ch_counter[c][k] < 65535) begin
@@ -1327,6 +1349,7 @@ module tb_control;
         value.overflow_event = chance(1, 24);
         value.bad_packet_event = chance(1, 24);
         value.drop_event = chance(1, 24);
+        value.suppress_event = chance(1, 24);
         ch_hw2reg[c] = value;
       end
     end else begin
@@ -1334,6 +1357,7 @@ module tb_control;
         ch_hw2reg[c].overflow_event = 1'b0;
         ch_hw2reg[c].bad_packet_event = 1'b0;
         ch_hw2reg[c].drop_event = 1'b0;
+        ch_hw2reg[c].suppress_event = 1'b0;
       end
     end
     if (hw_saturate) begin
@@ -1341,6 +1365,13 @@ module tb_control;
     end
     if (event_on_exec && m_exec_valid && m_exec_cycle == cycle) begin
       hw_counter_event[CntDlCorrected] = 1'b1;
+    end
+    if (suppress_saturate || suppress_on_exec && m_exec_valid && m_exec_cycle == cycle) begin
+      ch_hw2reg[SuppressChannel].suppress_event = 1'b1;
+    end
+    if (suppress_pulse >= 0) begin
+      ch_hw2reg[suppress_pulse].suppress_event = 1'b1;
+      suppress_pulse = -1;
     end
     check_mismatch = check_mismatch_at.exists(cycle);
 
@@ -1597,6 +1628,8 @@ module tb_control;
     begin_test("unknown_address");
     read_register(16'h0003, value, status);
     expect_true(value == 16'h0000 && status == 8'h01, "read of a gap");
+    read_register(AddrSuppressKeep + 16'd1, value, status);
+    expect_true(value == 16'h0000 && status == 8'h01, "read past SUPPRESS_KEEP");
     read_register(AddrCounters + 16'd13, value, status);
     expect_true(status == 8'h01, "read past the counters");
     read_register(AddrSeu + 16'd13, value, status);
@@ -1609,14 +1642,107 @@ module tb_control;
     expect_true(status == 8'h01, "read past the check counters");
     read_register(AddrChannels + 16'(16 * Channels), value, status);
     expect_true(status == 8'h01, "read past the last channel");
-    read_register(AddrChannels + 16'h000B, value, status);
-    expect_true(status == 8'h01, "read of channel offset 11");
+    read_register(AddrChannels + 16'h000C, value, status);
+    expect_true(value == 16'h0000 && status == 8'h01, "read of channel offset 12");
     mark_log();
     expected.push_back(reply_bytes(next_seq, 4'h1, 16'h1234, 16'hBEEF, 8'h01));
     send_request(4'h1, next_seq, 16'h1234, 16'hBEEF);
     next_seq++;
     drain();
     expect_replies(expected);
+    end_test();
+  endtask
+
+  // suppress bit of one channel and KEEP, as the units see them
+  function automatic logic [2:0] suppress_view(int channel);
+    return {ch_reg2hw[channel].suppress, reg2hw.suppress_keep};
+  endfunction
+
+  task automatic expect_suppress_timing(logic [15:0] addr, logic [15:0] data, int channel,
+                                        logic [2:0] expected, string what);
+    longint unsigned write_cycle;
+    logic [2:0] previous;
+    logic [2:0] at_write;
+    logic [2:0] after_write;
+    bit seen;
+    write_cycle = 0;
+    at_write = '0;
+    after_write = '0;
+    previous = suppress_view(channel);
+    send_request(4'h1, next_seq, addr, data);
+    next_seq++;
+    seen = 1'b0;
+    for (int wait_count = 0; wait_count < 200 && !seen; wait_count++) begin
+      @(negedge clk);
+      #2;
+      if (reg_req.valid) begin
+        write_cycle = cycle;
+        at_write = suppress_view(channel);
+        @(negedge clk);
+        #2;
+        after_write = suppress_view(channel);
+        seen = 1'b1;
+      end
+    end
+    expect_true(seen, $sformatf("%s: no register access", what));
+    expect_true(at_write == previous, $sformatf(
+                "%s: %b in the access cycle %0d, expected %b", what, at_write, write_cycle,
+                previous));
+    expect_true(after_write == expected, $sformatf(
+                "%s: %b in the cycle after the access, expected %b", what, after_write,
+                expected));
+    drain();
+  endtask
+
+  task automatic test_suppress_registers();
+    logic [15:0] control;
+    begin_test("suppress_registers");
+    hw_random = 1'b0;
+    do_reset(2);
+    tx_q.delete();
+    control = AddrChannels + 16'(16 * 5);
+
+    // reset values
+    expect_read(AddrSuppressKeep, 16'h0000, "SUPPRESS_KEEP reset");
+    expect_read(control, 16'h0001, "CH_CONTROL reset");
+    expect_read(control + 16'd11, 16'h0000, "SUPPRESSED reset");
+    expect_true(reg2hw.suppress_keep == '0, "suppress_keep after reset");
+    for (int c = 0; c < Channels; c++) begin
+      expect_true(!ch_reg2hw[c].suppress, $sformatf("channel %0d suppress after reset", c));
+    end
+
+    // KEEP and the channel bit, from the cycle after the access
+    expect_suppress_timing(AddrSuppressKeep, 16'hFFFE, 5, 3'b010, "KEEP 2");
+    expect_read(AddrSuppressKeep, 16'h0002, "SUPPRESS_KEEP reserved bits");
+    expect_suppress_timing(control, 16'h0007, 5, 3'b110, "suppress on");
+    expect_read(control, 16'h0005, "CH_CONTROL suppression on");
+    expect_true(!ch_reg2hw[4].suppress && !ch_reg2hw[6].suppress, "neighbours stay off");
+    expect_suppress_timing(AddrSuppressKeep, 16'h0001, 5, 3'b101, "KEEP 1");
+    expect_suppress_timing(control, 16'h0004, 5, 3'b101, "enable off");
+    expect_true(!ch_reg2hw[5].enable, "enable follows bit 0");
+    expect_read(control, 16'h0004, "CH_CONTROL suppression alone");
+    expect_suppress_timing(control, 16'h0001, 5, 3'b001, "suppress off");
+    expect_read(control, 16'h0001, "CH_CONTROL suppression off");
+
+    // counter
+    write_register(control + 16'd11, 16'h0000);
+    for (int i = 0; i < 3; i++) begin
+      suppress_pulse = 5;
+      wait_cycles(1 + i);
+    end
+    drain();
+    expect_read(control + 16'd11, 16'd3, "SUPPRESSED counts pulses");
+    expect_read(control + 16'd7, 16'd0, "BAD_PACKETS untouched");
+    write_register(control + 16'd11, 16'hABCD);
+    expect_read(control + 16'd11, 16'd0, "SUPPRESSED cleared by a write");
+
+    // reset clears the bits
+    write_register(AddrSuppressKeep, 16'h0003);
+    write_register(control, 16'h0004);
+    do_reset(2);
+    tx_q.delete();
+    expect_read(AddrSuppressKeep, 16'h0000, "SUPPRESS_KEEP after reset");
+    expect_read(control, 16'h0001, "CH_CONTROL after reset");
     end_test();
   endtask
 
@@ -1931,16 +2057,25 @@ module tb_control;
   task automatic test_counter_saturation();
     begin_test("counter_saturation_and_clear");
     write_register(AddrCounters + 16'(CntDlCorrected), 16'h0000);
+    write_register(AddrSuppressed, 16'h0000);
     hw_saturate = 1'b1;
+    suppress_saturate = 1'b1;
     wait_cycles(65600);
     hw_saturate = 1'b0;
+    suppress_saturate = 1'b0;
     expect_read(AddrCounters + 16'(CntDlCorrected), 16'hFFFF, "saturated counter");
+    expect_read(AddrSuppressed, 16'hFFFF, "saturated SUPPRESSED");
     // an event in the clearing cycle is lost
     event_on_exec = 1'b1;
     write_register(AddrCounters + 16'(CntDlCorrected), 16'h1234);
     expect_read(AddrCounters + 16'(CntDlCorrected), 16'd0, "clear wins over the event");
     expect_read(AddrCounters + 16'(CntDlCorrected), 16'd1, "event of the previous read");
     event_on_exec = 1'b0;
+    suppress_on_exec = 1'b1;
+    write_register(AddrSuppressed, 16'h1234);
+    expect_read(AddrSuppressed, 16'd0, "SUPPRESSED clear wins over the event");
+    expect_read(AddrSuppressed, 16'd1, "SUPPRESSED event of the previous read");
+    suppress_on_exec = 1'b0;
     end_test();
   endtask
 
@@ -2727,13 +2862,21 @@ module tb_control;
     drain();
   endtask
 
+  // written after the falling-edge process, because a write at the rising edge races the flops
+  task automatic drive_check_status(kk_chk_hw2reg_t value);
+    @(negedge clk);
+    #2;
+    chk_status = value;
+    @(posedge clk);
+  endtask
+
   task automatic test_check_registers();
     logic [15:0] value;
     logic [7:0] status;
     kk_chk_hw2reg_t driven;
     begin_test("check_registers");
     hw_random = 1'b0;
-    chk_status = '0;
+    drive_check_status('0);
     do_reset(2);
     tx_q.delete();
 
@@ -2793,22 +2936,22 @@ module tb_control;
     driven.code = KK_CODE_FEC8;
     driven.active = 1'b1;
     driven.phase = 4'd8;
-    chk_status = driven;
+    drive_check_status(driven);
     expect_read(AddrCheckStatus, 16'h0087, "CHECK_STATUS locked at phase 8 in FEC8");
     driven.locked = 1'b0;
     driven.code = KK_CODE_STANDARD;
     driven.phase = 4'd0;
-    chk_status = driven;
+    drive_check_status(driven);
     expect_read(AddrCheckStatus, 16'h0004, "CHECK_STATUS active and hunting");
     driven.locked = 1'b1;
     driven.active = 1'b0;
     driven.phase = 4'd5;
-    chk_status = driven;
+    drive_check_status(driven);
     expect_read(AddrCheckStatus, 16'h0051, "CHECK_STATUS locked at phase 5");
     driven.locked = 1'b0;
     driven.code = KK_CODE_FEC8;
     driven.phase = 4'd15;
-    chk_status = driven;
+    drive_check_status(driven);
     expect_read(AddrCheckStatus, 16'h00F2, "CHECK_STATUS code and phase field");
     write_register(AddrCheckStatus, 16'hFFFF);
     expect_read(AddrCheckStatus, 16'h00F2, "CHECK_STATUS write has no effect");
@@ -2818,7 +2961,7 @@ module tb_control;
       driven.counter[j] = 16'(16'h1111 * (j + 1)) ^ 16'h8000;
     end
     driven.counter[0] = 16'hFFFF;
-    chk_status = driven;
+    drive_check_status(driven);
     for (int j = 0; j < CheckCounters; j++) begin
       expect_read(AddrCheckCounters + 16'(j), driven.counter[j], $sformatf("check counter %0d", j));
     end
@@ -2840,7 +2983,7 @@ module tb_control;
     read_register(AddrCheckCounters + 16'd3, value, status);
     expect_true(value == driven.counter[3] && status == 8'h00,
                 "counters are the unit's values, not cleared here");
-    chk_status = '0;
+    drive_check_status('0);
     end_test();
   endtask
 
@@ -2902,7 +3045,7 @@ module tb_control;
       1, 2: return AddrCounters + 16'(below(16));
       3: return AddrSeu + 16'(below(16));
       4, 5, 6: return AddrChannels + 16'(below(16 * (Channels + 2)));
-      7: return AddrInterval;
+      7: return chance(1, 2) ? AddrInterval : AddrSuppressKeep;
       8: return 16'(rand32());
       9: return AddrCheckControl + 16'(below(17));
       default: return 16'(below(8));
@@ -3002,6 +3145,7 @@ module tb_control;
     test_round_trip();
     test_code_registers();
     test_unknown_address();
+    test_suppress_registers();
     test_same_sequence();
     test_retry_replays();
     test_first_after_reset();

@@ -12,9 +12,10 @@ marked to the back end instead of being passed on. The only other flops are the
 datapath of the uplink check unit, a self-test receiver off the data path,
 whose control and counters are voted.
 
-This is release 1.2 of the block, which adds the uplink check unit to release
-1.1 (the run-time FEC8 mode). Its version is the value of the `VERSION` register
-given in the specification (`0x0102`).
+This is release 1.3 of the block, which adds per-channel zero suppression to
+release 1.2 (the uplink check unit) and release 1.1 (the run-time FEC8 mode).
+Its version is the value of the `VERSION` register given in the specification
+(`0x0103`).
 
 ```
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
@@ -45,6 +46,15 @@ given in the specification (`0x0102`).
   pseudo-random skip, roll-back of bad packets, and drop of packets that do not
   fit in the channel's circular region (512 B to 4 KiB).
 - A voted register stage on the front-end inputs ahead of the ingest logic.
+- Per-channel zero suppression: a channel with its suppress bit set removes a
+  good packet whose payload after its first KEEP bytes (0 to 3, one register
+  for all channels) is all zero, or, for KEEP of 1 to 3, commits it as a
+  packet of length KEEP holding those bytes, so the back end keeps its event
+  count. The suppress bit and KEEP are latched per channel at the length
+  byte, the short packet is written in the cycle of the decision while the
+  next packet's bytes arrive, it is visible to the scheduler under the same
+  rule as any packet (the frame enable at least four cycles after its second
+  CRC byte), and every suppressed packet is counted in `SUPPRESSED`.
 - Four single-port banks with SEC-DED and a background scrubber.
 - A readout scheduler after the DMA channel model of the TMS320F2837xD DMA
   register guide: burst size, transfer count, wrap region, shadow and active
@@ -158,11 +168,15 @@ gives each step.
 | Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
 | Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` |
 | Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) |
+| Zero suppression at the top level | frames and counters as the rule predicts, event count kept | every frame and every `SUPPRESSED`, `BAD_PACKETS` and `DROPPED` read as the model predicts at KEEP 0 to 3, at 24 and 32 channels, in FEC8, across a channel reset and an uplink core reset in mid-packet, and packets delivered per channel equal to those sent less the bad ones and those removed with KEEP = 0 | `make test TEST=suppress_mix`, `suppress_mix_large`, `fec8_suppress_mix`, `suppress_resets` |
+| Channel data with suppression on every channel, no empty packets | 97% | 97.53% | `make test TEST=efficiency_suppress` |
+| Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` |
+| Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions, with the bytes of a shortened packet | `make formal` (`ingest:pointer`, `ingest:bytes`) |
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 46 faults: 40 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 107 minutes on two cores, 40 minutes on six cores of a loaded machine (missed, see the known issues) | `.ci/run` on clean clones |
-| Clock at the slow corner, full size before layout | 360 MHz | +87.2 ps worst setup slack (ideal clock), +15 ps with the estimated clock tree and wires, neither path in the check unit | `make pnr` (its full-size synthesis, as in `make synth`) |
+| Clock at the slow corner, full size before layout | 360 MHz | +35.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL this release did not change (three syntheses of successive versions of the ingest put that path at +48.8, +5.8 and +35.7 ps), and +32 ps with the estimated clock tree and wires, in the ingest | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
@@ -189,7 +203,7 @@ Every unit has every net routed and no router violation.
 | Unit | Cells | Area (µm²) | Setup slow | Setup fast | Hold slow | Hold fast |
 |---|---|---|---|---|---|---|
 | kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
-| kk_ch_ingest | 5135 | 782 | 697.4 | 970.0 | 8.5 | 15.1 |
+| kk_ch_ingest | 6093 | 910 | 632.0 | 970.5 | 22.3 | 18.1 |
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
 | kk_readout | 99146 | 13839 | 290.5 | 713.1 | 85.8 | 17.4 |
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
@@ -200,7 +214,7 @@ Every unit has every net routed and no router violation.
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
 | kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
-| kk_regfile | 35537 | 5173 | 507.0 | 787.7 | 56.8 | 24.5 |
+| kk_regfile | 42231 | 6205 | 466.2 | 772.4 | 55.2 | 28.2 |
 | kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
