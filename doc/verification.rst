@@ -957,7 +957,8 @@ In the team simulator a run ends at its first error. A fault is killed when its
 test fails or its cycle watchdog fires. Kills, waived
 faults, faults proved equivalent, known survivors, new survivors and errors are
 counted apart, and only kills count as passed. A new survivor, a build error, a
-wall-clock time-out or a row whose old text is not at its line fails the run.
+wall-clock time-out or a row whose old text is not at its line fails the run,
+and so does a table with more than two waived rows.
 A row whose status says it is equivalent is proved so by
 ``dv/mutants/prove_equivalent.py`` (Yosys ``equiv_make``, ``equiv_simple`` and
 ``equiv_induct`` on the flattened module) whenever it survives. A net that the

@@ -114,6 +114,9 @@ def main():
     if not table.exists():
         sys.exit(f"mutant table {table} missing")
     rows = read_table(table)
+    waived_rows = [row["id"] for row in rows if row["status"].startswith("waived")]
+    if len(waived_rows) > 2:
+        sys.exit(f"{len(waived_rows)} rows waived ({' '.join(waived_rows)}), at most two allowed")
     if args.ci:
         units = set((ROOT / "dv/mutants/ci_units.txt").read_text().split())
         rows = [row for row in rows if row["unit"] in units]
