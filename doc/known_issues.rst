@@ -91,22 +91,20 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time on two cores, at most 75 minutes
-     - On two cores (``taskset -c 0,1``) a clean clone of the design one step
-       before its last two simulation changes passed in 6405 s (107 minutes).
-       The check unit added about 3,400 s of processor time to a run of about
-       8,000 s. About 2,200 s of it are in ``make test`` and ``make coverage``,
-       because every top-level test simulates the unit even while it is idle,
-       and the rest in its proofs and planted faults. Two changes to the unit's
-       checking code cut the team simulator's time on a top-level test from
-       about twice that without the unit to about 1.3 times, after that run.
-       The CI time of the final design on two cores was not measured. That
-       run stayed inside the two-hour limit of CI. What else in the idle unit
-       costs simulation time was not found, and the proofs that CI runs were
-       not trimmed.
+     - Release 1.2 passed on two cores (``taskset -c 0,1``) in 6405 s (107
+       minutes). Release 1.3 shares the model's vectors between ``make test``
+       and ``make coverage``, gives the plain default tests a coverage build
+       without the upset sites (they ran about twice as long on it), and runs
+       ``make mutants`` beside the other steps, which saved about 1,000 s of
+       processor time, and adds six top-level tests, three proofs and twelve
+       planted faults. Its clean-clone run took 12,028 s of processor time on
+       five cores, from which a two-core run would take about 103 minutes.
+       That estimate was not measured. Coverage of the small, large, odd and
+       thresholds builds (about 2,000 s) would bring it near 77 minutes, but
+       would drop the Verilator run of those 19 tests, so it was kept.
    * - CI time on eight cores, about half an hour
-     - Not measured on eight cores. Six cores of the loaded machine took 40
-       minutes (the design one step earlier) and 50 minutes (the final
-       design), with a two-core run or layouts beside them.
+     - Not measured on eight cores. Five cores of the loaded machine, beside
+       a layout run on the other three, took 43 minutes.
 
 Weaknesses
 ----------

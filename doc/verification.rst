@@ -1223,8 +1223,8 @@ commands.
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 99.5% (1994 of 2004; 98.6% before exclusions), branches 99.7%
-       (672 of 674), 32 of 32 cover points hit, over the unit tests and the
+     - lines 99.5% (2053 of 2063; 98.6% before exclusions), branches 99.7%
+       (718 of 720), 32 of 32 cover points hit, over the unit tests and the
        whole CI list of top-level tests
      - ``make coverage``
    * - Check unit decoding, latency and counters
@@ -1239,16 +1239,16 @@ commands.
      - ``make formal`` (``up_find:lock``)
    * - Planted faults
      - 30, at most two waived
-     - 46 faults: 40 killed, 2 waived (``m09``, ``m13``), 3 proved equivalent
-       (``m33``, ``m43``, ``m44``), 1 known survivor (``m39``), in 222 s of
-       wall time and 873 s of processor time on 6 jobs
+     - 58 faults: 52 killed, 2 waived (``m09``, ``m13``), 4 proved equivalent
+       (``m33``, ``m39``, ``m43``, ``m44``), no survivor, in 1063 s of wall
+       time and 1269 s of processor time on one job beside the other CI steps
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +87.2 ps with an ideal clock, +15 ps with the
-       estimated clock tree and wires (285,075 cells), neither path in the
-       check unit
-     - ``make pnr`` (its full-size synthesis, as in ``make synth``)
+     - worst setup slack +35.7 ps with an ideal clock, in the staging
+       engine, whose RTL release 1.3 did not change, and +32 ps with the
+       estimated clock tree and wires, in the ingest (314,202 cells)
+     - ``make synth``
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL
      - 360 MHz
@@ -1412,8 +1412,35 @@ in all) were inflated by the layouts on the same cores and are not compared
 with the run above. No run of the final design was made on two cores or on
 eight.
 
+Release 1.3 was run once on a clean clone with an empty home folder, on five
+cores of the shared machine (``taskset -c 0-4``), beside a ``make pnr`` on the
+other three, one commit before its last (which only adds the check on waived
+rows to ``make mutants``). It passed in 2603 s with 12,028 s of processor
+time: lint 165 s, the model's tests 101 s, ``make test`` 1042 s (1,831 s of
+processor time), ``make elab`` 2 s, ``make coverage`` 1290 s (5,508 s; lines
+99.5%, branches 99.7%, 32 of 32 cover points), with ``make formal`` (1138 s,
+3,160 s, 66 tasks) and ``make mutants`` (1063 s, 1,269 s, 58 faults on one
+job) beside them. No run of release 1.3 was made on two or on eight cores.
+
 What was run
 ------------
+
+On the final design of release 1.3, with zero suppression:
+
+* ``.ci/run`` on a clean clone with an empty home folder, on five cores of the
+  shared machine, one commit before the last (see CI time);
+* ``make pnr``: the full-size synthesis with its voted-group check and
+  equivalence proof, every unit laid out alone, each routed netlist proved
+  equal to its RTL, and ``ded_short`` on the netlist, every output known in
+  2,702 of 2,702 cycles;
+* ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
+  simulators, and the six top-level tests of zero suppression in both
+  simulators;
+* the six new planted faults m53 to m58, and the restored rows m05, m10,
+  m11, m17, m19 and m30 and m39's proof, in both simulators.
+
+Not run on release 1.3: ``make formal-long``, ``make model``, the full ``ber``
+and ``seu_campaign`` tests, and the top-level tests at seeds other than 1.
 
 On the final design of release 1.2, with the uplink check unit:
 

@@ -130,19 +130,19 @@ python3 model/fel.py sc write 0x0104 0x0003 --seq 12
 
 Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
 uses the team simulator by default (`SIM=verilator` selects Verilator). CI
-(`.ci/run`) runs `make formal` beside `make lint`, the model's own tests, `make
-test`, `make elab`, `make coverage` and `make mutants`, with parallelism taken
-from the cores found, and prints the time and processor time of each step. On
-a clean clone of this release, one step before its last two simulation
-changes, with an empty home folder and on six cores of the shared machine
-(`taskset -c 2-7`), `.ci/run` passed in 2419 s (40 minutes) with 11,398 s of
-processor time: lint 52 s, the model's tests 83 s, `make test` 668 s, `make
-elab` 2 s, `make coverage` 1389 s and `make mutants` 222 s, with `make formal`
-(924 s, 63 tasks) beside them. On two cores (`taskset -c 0,1`) the same design passed in 6405 s (107
-minutes), inside the two-hour limit of CI. The check unit adds about
-3,400 s of processor time to a run, most of it because every top-level test
-simulates the unit even while it is idle, and the two-core aim of 75 minutes is
-missed (see the known issues). [doc/verification.rst](doc/verification.rst)
+(`.ci/run`) runs `make formal` and `make mutants` beside `make lint`, the
+model's own tests, `make test`, `make elab` and `make coverage`, with
+parallelism taken from the cores found, and prints the time and processor time
+of each step. On a clean clone of this release (one commit before its last,
+which adds the check on waived rows to `make mutants`), with an empty home
+folder and on five cores of the shared machine (`taskset -c 0-4`), beside a
+`make pnr` on the other three, `.ci/run` passed in 2603 s (43 minutes) with
+12,028 s of processor time: lint 165 s, the model's tests 101 s, `make test`
+1042 s, `make elab` 2 s and `make coverage` 1290 s, with `make formal` (1138 s,
+66 tasks) and `make mutants` (1063 s, 58 faults) beside them. No run of this
+release was made on two cores. From its processor time a two-core run would
+take about 103 minutes, inside the two-hour limit of CI but not within the
+aim of 75 minutes (see the known issues). [doc/verification.rst](doc/verification.rst)
 gives each step.
 
 ## Measured results
@@ -174,14 +174,14 @@ gives each step.
 | Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions, with the bytes of a shortened packet | `make formal` (`ingest:pointer`, `ingest:bytes`) |
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 46 faults: 40 killed, 2 waived, 3 proved equivalent, 1 known survivor (m39, see the known issues) | `make mutants` |
-| CI time | 75 minutes on two cores, about half an hour on eight | 107 minutes on two cores, 40 minutes on six cores of a loaded machine (missed, see the known issues) | `.ci/run` on clean clones |
+| Planted faults | 30, at most two waived | 58 faults: 52 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
+| CI time | 75 minutes on two cores, about half an hour on eight | 43 minutes on five cores of a loaded machine beside a layout run, about 103 minutes on two cores estimated from the processor time (missed, see the known issues) | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +35.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL this release did not change (three syntheses of successive versions of the ingest put that path at +48.8, +5.8 and +35.7 ps), and +32 ps with the estimated clock tree and wires, in the ingest | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
-`make pnr` synthesizes the full default build (285,075 cells, 57,584
-registers, 601 voted cells with every copy kept), proves the netlist equal to
+`make pnr` synthesizes the full default build (314,202 cells, 60,974
+registers, 649 voted cells with every copy kept), proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
@@ -193,8 +193,9 @@ agent, the register file and the monitor. Each routed netlist is proved equal to
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. The whole run passed in 2,213
-s with four layout cores on six cores of the shared machine, beside a CI run.
+the full-size synthesis and its equivalence proof. On release 1.3 the whole
+run passed in about 32 minutes on three cores of the shared machine
+(`taskset -c 5-7`), beside a CI run on the other five.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
 corners). Cells exclude fill, decap and tap cells, and area includes macros.
@@ -205,7 +206,7 @@ Every unit has every net routed and no router violation.
 | kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
 | kk_ch_ingest | 6093 | 910 | 632.0 | 970.5 | 22.3 | 18.1 |
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
-| kk_readout | 99146 | 13839 | 290.5 | 713.1 | 85.8 | 17.4 |
+| kk_readout | 90902 | 13083 | 494.1 | 801.1 | 67.3 | 17.8 |
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
 | kk_up_framer | 8373 | 1227 | 564.8 | 822.1 | 18.7 | 13.2 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
