@@ -1436,8 +1436,9 @@ On the final design of release 1.3, with zero suppression:
 * ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
   simulators, and the six top-level tests of zero suppression in both
   simulators;
-* the six new planted faults m53 to m58, and the restored rows m05, m10,
-  m11, m17, m19 and m30 and m39's proof, in both simulators.
+* the six new planted faults m53 to m58 in the team simulator, and the
+  restored rows m05, m10, m11, m17, m19 and m30 and m39's proof in both
+  simulators.
 
 Not run on release 1.3: ``make formal-long``, ``make model``, the full ``ber``
 and ``seu_campaign`` tests, and the top-level tests at seeds other than 1.
