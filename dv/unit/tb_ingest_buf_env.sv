@@ -1505,19 +1505,24 @@ module tb_ingest_buf_env
     sources[c].mode = TX_RANDOM;
   endtask
 
-  // every channel at once, so that completed words wait for their bank when the crc fails
-  task automatic rollback_all_case();
+  // every channel cleared at the first enable two or more cycles ahead
+  task automatic clear_all();
     int unsigned at;
-    int unsigned trim_before;
-    int unsigned bad_before;
-    int unsigned bad_after;
-
     at = next_enable(cycle + 2);
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       discard_until[c] = at;
       clear_at[c] = at;
     end
     while (cycle <= at) step();
+  endtask
+
+  // every channel at once, so that completed words wait for their bank when the crc fails
+  task automatic rollback_all_case();
+    int unsigned trim_before;
+    int unsigned bad_before;
+    int unsigned bad_after;
+
+    clear_all();
 
     bad_before = 0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
@@ -1555,12 +1560,7 @@ module tb_ingest_buf_env
     int unsigned preamble;
     int unsigned trim_before;
 
-    at = next_enable(cycle + 2);
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      discard_until[c] = at;
-      clear_at[c] = at;
-    end
-    while (cycle <= at) step();
+    clear_all();
 
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       sources[c].mode   = TX_SCRIPT;
@@ -1825,16 +1825,10 @@ module tb_ingest_buf_env
 
   // every channel emptied at one enable, then fed at peak input with the reader stopped
   task automatic script_start_all();
-    int unsigned at;
     reader_on = 1'b0;
     suppress_rate = 0;
     run(READ_LATENCY + 2);
-    at = next_enable(cycle + 2);
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      discard_until[c] = at;
-      clear_at[c] = at;
-    end
-    while (cycle <= at) step();
+    clear_all();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       sources[c].mode = TX_SCRIPT;
       sources[c].rate = 1000;
