@@ -647,3 +647,35 @@ was found by the top-level tests of the feature.
        after it, as the interfaces state.
      - top-level ``suppress_resets`` (packets ending at t_w and t_w + 1 for
        both resets)
+
+Repeated core resets
+--------------------
+
+Row 63 was found when the top-level tests of back-to-back uplink core resets
+were written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 63
+     - Ten uplink core resets, each written five frames after the one before
+       while its markers were still pending, with replies and status messages
+       waiting. The specification did not say whether the pending core-reset
+       markers were kept or sent again, what a core-reset marker in flight
+       became, or how the queue recovered, so neither the frames nor
+       ``SC_LOST`` could be predicted.
+     - low
+     - Uplink core reset and Concurrent requests state that the pending
+       markers are discarded and the whole set sent again, and that a marker
+       in flight is completed with its untaken payload zero. Priority messages
+       states the loss on a full queue, the order of the held messages after
+       the last markers, and the retry of the last request. The queue depth
+       is unchanged, and its weakness stays a known issue.
+     - top-level ``core_reset_run_sc``, ``core_reset_run_sc_large``,
+       ``fec8_core_reset_run_sc``, ``fec8_core_reset_run_sc_large``

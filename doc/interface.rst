@@ -1352,11 +1352,21 @@ comes in payload n + 18, by cycle 9n + 170. Messages queued from cycle 9n - 9
 to then are at most five replies and one status message, which six entries
 hold. At 24 channels the bytes are 293, the pop comes in payload n + 16 by
 cycle 9n + 152, and at most five messages wait. The standard code drains
-faster and needs at most four entries at either size. The bound holds for one
-uplink core reset while messages wait. A core reset written while the markers
-of another are still pending can hold the queue longer, and a reply that then
-finds it full is counted. In PRBS and loopback modes the queue does not drain,
-so replies may be lost and are counted.
+faster and needs at most four entries at either size. In PRBS and loopback
+modes the queue does not drain, so replies may be lost and are counted.
+
+The bound holds for one uplink core reset while messages wait. A core reset
+that takes effect while the markers of another are still pending puts a new
+set of markers ahead of the queue, so the queue does not pop until the markers
+of the last core reset of such a run have been sent. Every message that finds
+the queue full meanwhile, a reply or a status message, is dropped and counted
+in ``SC_LOST``. The messages held in the queue are kept and sent oldest first
+once those markers are out, and later messages are queued and sent as usual.
+The reply of the last executed request can be recovered by sending that
+request again, because an uplink core reset keeps the agent's stored request
+and reply. The request is then a duplicate, counted in ``SC_DUPLICATE`` and
+answered with the stored reply, so a repeated core-reset write is not executed
+again.
 
 Downlink frame
 --------------
@@ -2062,6 +2072,14 @@ channel, channel 0 first, ahead of every other record except a code
 announcement. The scrambler, the frame phase and the frame number keep running,
 so the back end never loses the frame or the record stream.
 
+A core reset that takes effect while core-reset markers of an earlier one are
+still pending discards them and sends the full set again, channel 0 first. A
+core-reset marker in flight at T is completed as above, so it carries reason
+``0x00`` if its reason byte had not been taken. The back end takes a marker
+with reason ``0x00`` as a loss on its channel, and the core-reset markers that
+follow restart every channel. Each such core reset thus adds up to 6N marker
+bytes ahead of the priority queue (see Priority messages).
+
 Channel reset
 ~~~~~~~~~~~~~
 
@@ -2148,6 +2166,11 @@ Concurrent requests
        record's packets on the core-reset markers
    * - reply and status message queued in one cycle
      - the reply first
+   * - uplink core reset at T while the core-reset markers of an earlier one
+       are pending
+     - the pending markers are discarded, the marker in flight is completed
+       with its payload bytes not yet taken zero, and one marker is sent for
+       every channel again, channel 0 first, ahead of the queued messages
    * - pop and a new message meeting a full queue in one cycle
      - the message is dropped and counted in ``SC_LOST``, because the pop frees
        its entry only from the next cycle
