@@ -206,11 +206,13 @@ class PriorityQueue:
     def __init__(self):
         self.entries = deque()
         self.lost_cycles = []
+        self.lost = []
         self.peak = 0
 
     def push(self, cycle, message):
         if len(self.entries) >= QUEUE_DEPTH:
             self.lost_cycles.append(cycle)
+            self.lost.append((cycle, message))
             return False
         self.entries.append((cycle, message))
         self.peak = max(self.peak, len(self.entries))

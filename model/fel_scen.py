@@ -24,7 +24,7 @@ from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARK
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
-from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_SUPPRESSED
+from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_SUPPRESSED, QUEUE_DEPTH
 from fel_stim import PEAK_BYTES
 from fel_fec import decode_uplink
 from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_MASK, ADDR_CHECK_PATTERN_HI,
@@ -636,6 +636,22 @@ class Ded(Scenario):
 
     def summary(self, run):
         return {"measured": {"ded_cuts": len(run.uplink.ded_cuts)}}
+
+
+def core_reset_segments(run, profile):
+    """Front-end segments that pause over each uplink core reset, as in the core_reset scenario."""
+    cycles = sorted(access.cycle for access in run.accesses
+                    if access.address == ADDR_CONTROL and access.data == 0x0001 and not access.duplicate)
+    if not cycles:
+        return [Segment(0, profile)]
+    out = []
+    start = 0
+    for written in cycles:
+        enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+        out.append(Segment(start, profile, thin_from=written - FRAME_CYCLES))
+        start = enable + 1
+    out.append(Segment(start, profile))
+    return out
 
 
 class CoreReset(Scenario):
@@ -1890,20 +1906,7 @@ class Fec8SwitchResets(CodeScenario):
         run.read(500, counter_address("SC_LOST"))
 
     def segments(self, run, channel):
-        # the front ends pause over each core reset, as in the core_reset scenario
-        profile = self.profile(run, channel)
-        cycles = sorted(access.cycle for access in run.accesses
-                        if access.address == ADDR_CONTROL and access.data == 0x0001)
-        if not cycles:
-            return [Segment(0, profile)]
-        out = []
-        start = 0
-        for written in cycles:
-            enable = (written // FRAME_CYCLES + 1) * FRAME_CYCLES
-            out.append(Segment(start, profile, thin_from=written - FRAME_CYCLES))
-            start = enable + 1
-        out.append(Segment(start, profile))
-        return out
+        return core_reset_segments(run, self.profile(run, channel))
 
     def check(self, run):
         super().check(run)
@@ -1992,6 +1995,101 @@ class Fec8CoreResetSc(CoreReset):
                              "core_resets": run.uplink.core_resets}}
 
 
+class CoreResetRun(CoreReset):
+    name = "core_reset_run_sc"
+    frames = 300
+    resets = 10
+    first = 90
+
+    def profile(self, run, channel):
+        return "backlogged"
+
+    def segments(self, run, channel):
+        return core_reset_segments(run, self.profile(run, channel))
+
+    def setup(self, run):
+        run.write(60, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        frame = self.first
+        run.read(frame, ADDR_ID)
+        self.writes = []
+        for index in range(self.resets):
+            frame += REQUEST_FRAMES
+            self.writes.append(run.write(frame, ADDR_CONTROL, 0x0001, f"uplink core reset {index + 1}"))
+        self.last = self.writes[-1]
+
+        # the retry comes once the queue has drained, and is answered from the stored reply
+        # without a further core reset
+        frame += 30
+        run.raw(frame, self.last.words, "retry of the last core reset")
+        run.read(frame + REQUEST_FRAMES, counter_address("SC_LOST"), "SC_LOST")
+        run.read(frame + 2 * REQUEST_FRAMES, counter_address("SC_DUPLICATE"), "SC_DUPLICATE")
+        run.read(frame + 3 * REQUEST_FRAMES, ADDR_ID, "ID after the run")
+
+    def messages(self, run):
+        """Replies and status messages in the order queued, each with its queue cycle and
+        whether it was dropped."""
+        uplink = run.uplink
+        queued = [(cycle, 0, message) for cycle, message in uplink.replies]
+        queued += [(FRAME_CYCLES * n, 1, message) for n, message in uplink.statuses]
+        lost = {(cycle, message) for cycle, message in uplink.queue.lost}
+        return [(cycle, message, (cycle, message) in lost) for cycle, _, message in sorted(queued)]
+
+    def retry(self, run):
+        uplink = run.uplink
+        if run.fec == 8 and uplink.codes.payload_codes[self.first] != FEC8:
+            raise RuntimeError("the requests are not sent in FEC8")
+        found = uplink.core_reset_found
+        if len(found) != self.resets:
+            raise RuntimeError(f"{len(found)} uplink core resets for {self.resets} writes")
+        if any(pending == 0 for _, pending, _, _ in found[1:]):
+            raise RuntimeError(f"a core reset found no marker of the one before it pending: {found}")
+        if uplink.queue.peak != QUEUE_DEPTH or not uplink.queue.lost:
+            raise RuntimeError(f"queue peak {uplink.queue.peak} with {len(uplink.queue.lost)} messages lost")
+
+        # every message is either sent whole, once, in queue order, or dropped and counted
+        report = decode_uplink(run.uplink_frames())
+        if report["stream_errors"] or report["uncorrectable"]:
+            raise RuntimeError("the model's frames do not decode cleanly")
+        expected = [message for _, message, dropped in self.messages(run) if not dropped]
+        sent = [message for message in report["messages"] if message in expected]
+        if sent != expected:
+            raise RuntimeError(f"{len(sent)} messages sent of the {len(expected)} not dropped")
+        if len(report["messages"]) != len(expected) + len(uplink.codes.sent):
+            raise RuntimeError("a priority record that the model did not queue")
+
+        values = read_values(run)
+        lost_before = sum(1 for cycle in uplink.queue.lost_cycles if cycle < self._access(run, "SC_LOST"))
+        if values.get("SC_LOST") != lost_before or values.get("SC_DUPLICATE") != 1:
+            raise RuntimeError(f"SC_LOST {values.get('SC_LOST')} for {lost_before} lost, "
+                               f"SC_DUPLICATE {values.get('SC_DUPLICATE')}")
+        replayed = [reply for cycle, reply in uplink.replies if reply[1] == self.last.sequence]
+        if len(replayed) != 2 or replayed[0] != replayed[1] or sent.count(replayed[1]) != 1:
+            raise RuntimeError("the retry was not answered with the stored reply")
+        if not any(message == replayed[0] for _, message in uplink.queue.lost):
+            raise RuntimeError("the reply of the last core reset was not lost, so the retry recovers nothing")
+        if values.get("ID after the run") is None or not any(reply[1] == run.requests[-1].sequence
+                                                             for reply in sent):
+            raise RuntimeError("no reply after the run of core resets")
+        return None
+
+    def _access(self, run, label):
+        request = next(request for request in run.requests if request.label == label)
+        return next(access.cycle for access in run.accesses if access.sequence == request.sequence
+                    and not access.duplicate)
+
+    def summary(self, run):
+        messages = self.messages(run)
+        replies = {cycle for cycle, _ in run.uplink.replies}
+        return {"measured": {
+            "replies": sum(1 for cycle, _, _ in messages if cycle in replies),
+            "replies_lost": sum(1 for cycle, _, dropped in messages if dropped and cycle in replies),
+            "statuses": len(run.uplink.statuses),
+            "statuses_lost": sum(1 for cycle, _, dropped in messages if dropped and cycle not in replies),
+            "queue_peak": run.uplink.queue.peak,
+            "core_resets": [{"enable": n, "markers_pending": pending, "queued": queued}
+                            for n, pending, _, queued in run.uplink.core_reset_found]}}
+
+
 class Fec8Seu(SeuCampaign):
     name = "fec8_seu"
     frames = 3000
@@ -2009,7 +2107,7 @@ class Fec8Seu(SeuCampaign):
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
     Fec8Switch, Fec8SecondWrite, Fec8SwitchResets, Fec8ModeHold, Fec8Prbs, Fec8Loopback, Fec8CoreResetSc,
-    Fec8Seu)})
+    CoreResetRun, Fec8Seu)})
 
 
 # uplink check unit

@@ -295,6 +295,7 @@ class Uplink:
         self.fill_bursts = 0
         self.channel_resets = []
         self.core_resets = []
+        self.core_reset_found = []
         self.priority_resets = []
         self.ded_cuts = []
         self.access_log = []
@@ -885,6 +886,8 @@ class Uplink:
     def _core_reset(self, n):
         cycle = FRAME_CYCLES * n
         current = self.current
+        self.core_reset_found.append((n, len(self.core_markers), current.kind if current is not None else None,
+                                      len(self.queue.entries)))
         if current is not None:
             current.burst = None
             if current.kind in (KIND_DATA, KIND_MARKER):

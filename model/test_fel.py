@@ -1203,6 +1203,27 @@ def test_core_reset_zeroes_the_record_in_flight():
     assert payload == bytes(12) + marker[0] + marker[1] + b"\x00\x00"
 
 
+def test_second_core_reset_restarts_the_pending_markers():
+    uplink = quiet_uplink(channels=8)
+    for cycle in range(7):
+        uplink.queue.push(cycle, bytes([cycle]) * 8)
+    assert uplink.queue.lost == [(6, bytes([6]) * 8)] and uplink.queue.lost_cycles == [6]
+    uplink.request_core_reset(40)
+    uplink._enable(5)
+    marker = [bytes([0x80 | channel, 3, crc8_bitwise([0x80 | channel, 3]), 3, 0, 0]) for channel in range(8)]
+    assert uplink.payloads[-1] == b"".join(marker[:4]) + marker[4][:2]
+    uplink.request_core_reset(50)
+    uplink._enable(6)
+    assert uplink.payloads[-1] == marker[4][2:3] + bytes(3) + b"".join(marker[:3]) + marker[3][:4]
+    assert uplink.core_reset_found == [(5, 0, None, 6), (6, 3, KIND_MARKER, 6)]
+    for n in range(7, 9):
+        uplink._enable(n)
+    stream = b"".join(uplink.payloads)
+    assert [stream.count(record) for record in marker] == [2, 2, 2, 2, 1, 1, 1, 1]
+    queued = b"".join(bytes([0xC0, 8, crc8_bitwise([0xC0, 8])]) + bytes([cycle]) * 8 for cycle in range(6))
+    assert stream.endswith(marker[7] + queued[:26])
+
+
 def test_channel_reset_reports_the_bytes_held():
     uplink = quiet_uplink()
     channel = uplink.channel_states[2]
