@@ -128,8 +128,12 @@ Weaknesses
        pending sends 6N more marker bytes ahead of the queue (144 at 24
        channels, more than the bytes sent between two requests), so a run of
        back-to-back core resets can fill the queue, and the replies that
-       then find it full are counted in ``SC_LOST``. No test writes core
-       resets back to back.
+       then find it full are counted in ``SC_LOST``. The specification gives
+       the outcome (Uplink core reset and Priority messages), and
+       ``core_reset_run_sc``, ``core_reset_run_sc_large``,
+       ``fec8_core_reset_run_sc`` and ``fec8_core_reset_run_sc_large`` check
+       it with ten core resets five frames apart: the frames, ``SC_LOST``,
+       the drain of the held messages and the retry of a lost reply.
    * - Channel-data share in FEC8 at the status floor
      - With every channel backlogged at 128-byte bursts, the share is 97.57%
        in FEC8 with status at its default interval (``fec8_efficiency``). At

@@ -291,6 +291,18 @@ restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
        moves the requests a frame at a time until five messages wait in the
        queue at once, and fails the run if a reply is lost. ``SC_LOST`` is
        read. Clean decode.
+   * - ``core_reset_run_sc``, ``core_reset_run_sc_large``,
+       ``fec8_core_reset_run_sc``, ``fec8_core_reset_run_sc_large``
+     - A read and ten uplink core resets, each five frames after the one
+       before, with every channel backlogged and the status interval at 64,
+       in the standard code and in FEC8, on the default and the 32-channel
+       build. Each core reset after the first must find markers of the one
+       before pending, the queue must reach six messages and lose at least
+       one. Every reply and status message must be either decoded from the
+       model's frames, in queue order, or dropped and counted. The last core
+       reset is sent again once the queue has drained and must be answered
+       with the stored reply and no further core reset. ``SC_LOST``,
+       ``SC_DUPLICATE`` and ``ID`` are read after the run. Clean decode.
    * - ``fec8_seu``
      - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
        reset, with five more switches, every frame unchanged. Clean decode.
@@ -312,6 +324,18 @@ model's receiver, the captured frames of ``fec8_efficiency`` give a
 channel-data share of 97.57% over 2,499 FEC8 frames, and those of
 ``fec8_core_reset_sc`` and ``fec8_core_reset_sc_large`` hold all 13 replies,
 with ``SC_LOST`` read as zero.
+
+The four tests of back-to-back core resets passed at seed 1 in both
+simulators on the design of release 1.3. In each of them every core reset
+after the first found 2 to 32 markers of the one before pending, the queue
+reached six messages, 4 of 16 replies (17 in FEC8) and 1 of 4 status messages
+were lost, ``SC_LOST`` read 5 and ``SC_DUPLICATE`` read 1. Every core reset
+but the first took a core-reset marker in flight or met a record boundary, and
+the decode found 3 to 9 markers with reason ``0x00`` among them, as the model
+predicts. A model with one message fewer lost, and one that kept the pending
+markers instead of sending the whole set again, each made
+``core_reset_run_sc`` fail on the uplink frames in Verilator, and the first
+also made ``fec8_core_reset_run_sc_large`` fail in the team simulator.
 
 Top-level tests of the check unit
 --------------------------------

@@ -162,6 +162,7 @@ gives each step.
 | Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits in captured FEC8 frames corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` |
 | Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
+| Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, in both codes at 24 and 32 channels: queue at six entries, 4 replies and 1 status message lost and `SC_LOST` read as 5, the rest sent in order, the last core reset's lost reply recovered by a retry | `make test TEST=core_reset_run_sc`, `core_reset_run_sc_large`, `fec8_core_reset_run_sc`, `fec8_core_reset_run_sc_large` |
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, the check unit's voted cells among the sites, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
