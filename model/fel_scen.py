@@ -24,7 +24,7 @@ from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARK
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
-from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_SUPPRESSED
+from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED
 from fel_stim import PEAK_BYTES
 from fel_fec import decode_uplink
 from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_MASK, ADDR_CHECK_PATTERN_HI,
@@ -2930,6 +2930,129 @@ class SuppressResets(SuppressScenario):
                              "core_resets": run.uplink.core_resets}}
 
 
+class SuppressCoreWindow(SuppressScenario):
+    name = "suppress_core_window"
+    frames = 1110
+    traffic_end = 830
+    first_round = 190
+    round_frames = 160
+    offsets = range(-4, 5)
+    swept = range(9)
+    bad = range(9, 18)
+    busy = range(18, 24)
+
+    def offset(self, channel, round_index):
+        return (channel % len(self.offsets) + 2 * round_index) % len(self.offsets) + self.offsets[0]
+
+    def setup(self, run):
+        super().setup(run)
+        if run.build.channels < 24:
+            raise ValueError("suppress_core_window needs 24 channels")
+
+        # a downlink phase that puts every register access in the cycle of a frame enable
+        run.drop = 48 + run.drop % 8
+        frame = 30
+        for channel in range(24):
+            run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+            frame += 6
+
+        # one core reset under each KEEP, counters read after each
+        self.cores = []
+        for keep in range(4):
+            base = self.first_round + keep * self.round_frames
+            run.write(base, ADDR_SUPPRESS_KEEP, keep, f"KEEP {keep}")
+            self.cores.append(run.write(base + 40, ADDR_CONTROL, 0x0001, f"uplink core reset {keep}"))
+            frame = base + 60
+            for channel in self.swept:
+                run.read(frame, channel_address(channel, CH_SUPPRESSED), f"SUPPRESSED {channel} round {keep}")
+                frame += REQUEST_FRAMES
+            for channel in self.bad:
+                run.read(frame, channel_address(channel, CH_BAD_PACKETS), f"BAD_PACKETS {channel} round {keep}")
+                frame += REQUEST_FRAMES
+
+        frame = self.read_counters(run, self.traffic_end, range(24))
+        for channel in (0, 9, 18):
+            run.read(frame, channel_address(channel, CH_DROPPED), f"DROPPED {channel}")
+            frame += REQUEST_FRAMES
+        run.read(frame, counter_address("WATCHDOG"), "WATCHDOG")
+        run.read(frame + 5, ADDR_SEU_STATUS, "SEU_STATUS")
+        run.read(frame + 10, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP")
+        if frame + 20 > run.frames:
+            raise ValueError(f"suppress_core_window needs {frame + 20} frames")
+
+    def windows(self, run):
+        """Each core reset as (t_w, T), with the input discarded in cycles t_w + 1 to T."""
+        out = []
+        for request in self.cores:
+            written = reset_written(run, request)
+            if written is not None:
+                out.append((written, (written // FRAME_CYCLES + 1) * FRAME_CYCLES))
+        return out
+
+    def channel_stream(self, run, channel, phase, segments):
+        builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 43]))
+        builder.idle(1)
+        draw = event_draw(0.4)
+        for round_index, (written, clear) in enumerate(self.windows(run)):
+            if clear >= run.cycles:
+                break
+            keep = round_index
+            last = written + self.offset(channel, round_index)
+            if channel in self.busy:
+                builder.fill(builder.frame_start(builder.frame(written) - 12), 1.2, draw)
+                builder.place(bytes(30), first=written - 10, cut=clear)
+            elif channel in self.swept:
+                sent = builder.place(bytes(range(1, keep + 1)) + bytes(6), last=last)
+            else:
+                sent = builder.place(bytes(8), good=False, last=last)
+            if channel not in self.busy and sent.last != last:
+                raise ValueError(f"channel {channel}: packet ends in cycle {sent.last}, not {last}")
+            builder.idle(1, first=clear + 1)
+        if channel in self.busy:
+            builder.fill(FRAME_CYCLES * self.traffic_end, 1.2, draw)
+        self.sent[channel] = builder.packets
+        return builder.arrays()
+
+    def retry(self, run):
+        self.no_drops(run)
+        accesses = [access_of(run, request) for request in self.cores]
+        if None in accesses or any(access % FRAME_CYCLES for access in accesses):
+            raise RuntimeError(f"core reset accesses {accesses} are not all in the cycle of a frame enable")
+        wanted = [access // FRAME_CYCLES + 1 for access in accesses]
+        if run.uplink.core_resets != wanted:
+            raise RuntimeError(f"core resets at enables {run.uplink.core_resets}, not {wanted}")
+        self.check_counters(run, range(24), lambda channel: self.windows(run))
+
+        # a packet is counted if and only if its second CRC byte is no later than t_w
+        values = read_values(run)
+        for round_index in range(4):
+            for channel in list(self.swept) + list(self.bad):
+                name = "SUPPRESSED" if channel in self.swept else "BAD_PACKETS"
+                count = sum(1 for index in range(round_index + 1) if self.offset(channel, index) <= 0)
+                label = f"{name} {channel} round {round_index}"
+                if values.get(label) != count:
+                    raise RuntimeError(f"{label} reads {values.get(label)} in the model, {count} by the window")
+        fixed = {"DROPPED 0": 0, "DROPPED 9": 0, "DROPPED 18": 0, "WATCHDOG": 0, "SEU_STATUS": 0,
+                 "SUPPRESS_KEEP": 3}
+        if any(values.get(label) != value for label, value in fixed.items()):
+            raise RuntimeError(f"register reads {values}")
+        return None
+
+    def summary(self, run):
+        # the model's counter events of each packet placed at a window
+        table = {}
+        for round_index, (written, _) in enumerate(self.windows(run)):
+            for channel in list(self.swept) + list(self.bad):
+                state = run.uplink.channel_states[channel]
+                events = state.suppress_events if channel in self.swept else state.bad_events
+                last = written + self.offset(channel, round_index)
+                kind = "suppressed" if channel in self.swept else "bad"
+                key = f"KEEP {round_index} {kind} t_w{last - written:+d}"
+                table[key] = "counted" if last + 1 in events else "discarded"
+        return {"measured": {"windows": self.windows(run), "core_resets": run.uplink.core_resets,
+                             "outcomes": table}}
+
+
 class EfficiencySuppress(Efficiency):
     name = "efficiency_suppress"
     frames = 3000
@@ -2984,4 +3107,4 @@ class SeuSuppress(SeuAlarm):
 
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
-    SuppressMix, SuppressResets, EfficiencySuppress, SeuSuppress)})
+    SuppressMix, SuppressResets, SuppressCoreWindow, EfficiencySuppress, SeuSuppress)})
