@@ -618,7 +618,10 @@ was found by the top-level tests of the feature.
      - The watchdog's core reset acts as one written in cycle e + 1 for an
        event at enable e, and the new text refers to the reset's discard
        window rather than to a write.
-     - none; no test fires the watchdog in mid-packet
+     - top-level ``suppress_core_window`` (a core reset written in cycle
+       e + 1 for an enable e, packets ending from t_w - 4 to t_w + 4 under
+       every KEEP); the watchdog cannot fire at the top level, so its own
+       reset is not simulated
    * - 60
      - The plan said a suppressed packet raises no request. A shortened packet
        moves the commit pointer, and without a request its bytes would wait

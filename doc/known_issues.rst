@@ -56,11 +56,19 @@ Missing features and unfinished checks
      - A staging read of the word that holds the commit pointer in the cycle
        of a roll-back or of a shortened packet's write, with a double-bit
        error in the bank copy, is met only by chance in the ingest unit
-       test's random reads. No test fires the watchdog's core reset while a
-       suppressible packet ends. The ingest proof starts at the length bytes
+       test's random reads. The ingest proof starts at the length bytes
        that the ingest stores, so hunt, skip and the fit test are checked in
        simulation only, and it reads the SEC-DED decoder through a stand-in
        without ``$onehot``, which the proof tool's front end rejects.
+   * - Watchdog at the top level
+     - In record mode every payload of a working link passes a record
+       boundary, so no top-level stimulus can fire the watchdog, and the path
+       from its event to the uplink core reset is not simulated. Its event,
+       count and alarm are checked in the control unit test.
+       ``suppress_core_window`` covers the discard window of a core reset
+       written in the cycle after a frame enable, which the specification
+       gives the watchdog's reset, with suppressible and bad packets ending
+       around it.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
        changed lines. None was drawn from the register file's new registers,

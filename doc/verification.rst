@@ -392,6 +392,18 @@ its event count for KEEP of 1 to 3.
        suppressible packets whose second CRC byte falls at t_w (counted) and
        at t_w + 1 (discarded), and the first packet after each clear
        (880 frames).
+   * - ``suppress_core_window``
+     - Four uplink core resets written with their register access in the
+       cycle of a frame enable e, one under each KEEP from 0 to 3, so that
+       each is written in cycle e + 1 as the watchdog's core reset of an
+       event at e would be. Nine channels each end a suppressible packet and
+       nine others a bad packet in one of the cycles t_w - 4 to t_w + 4, a
+       different one at each reset, so that every cycle of the sweep is met
+       under every KEEP. Packets that end by t_w are counted and later ones
+       are discarded. Six channels carry random suppressible traffic with a
+       packet across each window. ``SUPPRESSED`` and ``BAD_PACKETS`` are read
+       after every reset and at the end, with ``DROPPED``, ``WATCHDOG`` and
+       ``SEU_STATUS`` (1,110 frames).
    * - ``efficiency_suppress``
      - The ``efficiency`` load with suppression on for every channel and no
        empty packets, with the channel-data share measured over frames 500 to
@@ -399,6 +411,14 @@ its event count for KEEP of 1 to 3.
    * - ``seu_suppress``
      - The upset campaign's CI variant (600 upsets in 3,000 frames) with
        suppression on and empty packets mixed in, every frame as predicted.
+
+The watchdog itself cannot be fired at the top level. In record mode every
+payload of a working link passes a record boundary, and no port, register or
+action of the testbench can hold the record stream without one for 16 frames.
+``suppress_core_window`` therefore writes the core reset by slow control at
+the cycle that the specification gives for the watchdog's reset. The
+watchdog's event, count and alarm are checked in the control unit test, but
+the path from the event to the core reset is not simulated.
 
 Unit testbenches
 ----------------
@@ -1436,6 +1456,8 @@ On the final design of release 1.3, with zero suppression:
 * ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
   simulators, and the six top-level tests of zero suppression in both
   simulators;
+* ``suppress_core_window``, added after the release, in both simulators, and
+  once with the model's core reset moved one cycle later, which failed;
 * the six new planted faults m53 to m58 in the team simulator, and the
   restored rows m05, m10, m11, m17, m19 and m30 and m39's proof in both
   simulators.
