@@ -15,12 +15,14 @@ from fel_stim import fe_lines
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 # testbench action kinds: one bit of a bank word, a staging ring word, an ingest open
-# word, an ingest roll-back word or a priority-queue entry
+# word, an ingest roll-back word or a priority-queue entry, and a hold of the watchdog's
+# boundary input for a number of cycles
 ACT_BANK = 1
 ACT_RING = 2
 ACT_OPEN = 3
 ACT_ROLLBACK = 4
 ACT_PRIO = 5
+ACT_HOLD = 6
 
 
 def write_rows(path, rows):
@@ -66,13 +68,14 @@ def write_vectors(run, out):
     write_rows(os.path.join(out, "lock.hex"), lock_rows)
 
     # bank words are kind 1; ring, ingest and priority-queue words carry their own kind
-    actions = sorted([(cycle, ACT_BANK, word, bit) for cycle, word, bit in run.flips]
-                     + list(run.word_flips))
+    actions = sorted([(cycle, ACT_BANK, (word << 8) | bit) for cycle, word, bit in run.flips]
+                     + [(cycle, kind, (word << 8) | bit) for cycle, kind, word, bit in run.word_flips]
+                     + [(first, ACT_HOLD, length) for first, length in run.holds])
     act_rows = np.zeros((len(actions), 8), dtype=np.uint8)
-    for index, (cycle, kind, word, bit) in enumerate(actions):
+    for index, (cycle, kind, argument) in enumerate(actions):
         act_rows[index, 0:4] = be_bytes(cycle, 4)[0]
         act_rows[index, 4] = kind
-        act_rows[index, 5:8] = be_bytes((word << 8) | bit, 3)[0]
+        act_rows[index, 5:8] = be_bytes(argument, 3)[0]
     write_rows(os.path.join(out, "act.hex"), act_rows)
 
     # the loopback source's events, behind their count

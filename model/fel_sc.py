@@ -357,6 +357,8 @@ class RegisterFile:
             return self.agent.events[name]
         if name == "SC_LOST":
             return self.uplink.queue.lost_cycles
+        if name == "WATCHDOG":
+            return self.uplink.watchdog_cycles
         if name.startswith("ALIGN_RESYNC") and self._upsets():
             raise UnmodelledRegister(f"{name} under upsets")
         return []

@@ -20,7 +20,7 @@ from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, BYTE_GUARD, INGEST_UNI
                         apply_word_flips, syndrome)
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
-                    PAYLOAD_BYTES, STAGE_FRAMES, Uplink, encode_uplink)
+                    PAYLOAD_BYTES, STAGE_FRAMES, WATCHDOG_FRAMES, Uplink, encode_uplink)
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
@@ -83,6 +83,7 @@ class Run:
         self.flips = []
         self.word_flips = []
         self.loop_events = []
+        self.holds = []
         self.restarts = {}
         self.delays = {}
         self.check = None
@@ -193,6 +194,7 @@ class Run:
         self.monitor = UpsetMonitor(self.upsets)
         apply_word_flips(self.uplink, self.monitor, self.word_flips)
         self.uplink.monitor = self.monitor
+        self.uplink.holds = list(self.holds)
         self.registers.monitor = self.monitor
         self.check = None
         if self.loop_events or any(access.address in CHECK_RANGE for access in self.accesses):
@@ -366,6 +368,7 @@ class Scenario:
         run.flips = []
         run.word_flips = []
         run.loop_events = []
+        run.holds = []
         run.restarts = {}
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
         if run.fec == 8:
@@ -2947,7 +2950,7 @@ class SuppressCoreWindow(SuppressScenario):
     def setup(self, run):
         super().setup(run)
         if run.build.channels < 24:
-            raise ValueError("suppress_core_window needs 24 channels")
+            raise ValueError(f"{self.name} needs 24 channels")
 
         # a downlink phase that puts every register access in the cycle of a frame enable
         run.drop = 48 + run.drop % 8
@@ -2961,7 +2964,7 @@ class SuppressCoreWindow(SuppressScenario):
         for keep in range(4):
             base = self.first_round + keep * self.round_frames
             run.write(base, ADDR_SUPPRESS_KEEP, keep, f"KEEP {keep}")
-            self.cores.append(run.write(base + 40, ADDR_CONTROL, 0x0001, f"uplink core reset {keep}"))
+            self.place_reset(run, keep, base)
             frame = base + 60
             for channel in self.swept:
                 run.read(frame, channel_address(channel, CH_SUPPRESSED), f"SUPPRESSED {channel} round {keep}")
@@ -2978,7 +2981,10 @@ class SuppressCoreWindow(SuppressScenario):
         run.read(frame + 5, ADDR_SEU_STATUS, "SEU_STATUS")
         run.read(frame + 10, ADDR_SUPPRESS_KEEP, "SUPPRESS_KEEP")
         if frame + 20 > run.frames:
-            raise ValueError(f"suppress_core_window needs {frame + 20} frames")
+            raise ValueError(f"{self.name} needs {frame + 20} frames")
+
+    def place_reset(self, run, keep, base):
+        self.cores.append(run.write(base + 40, ADDR_CONTROL, 0x0001, f"uplink core reset {keep}"))
 
     def windows(self, run):
         """Each core reset as (t_w, T), with the input discarded in cycles t_w + 1 to T."""
@@ -3015,12 +3021,7 @@ class SuppressCoreWindow(SuppressScenario):
 
     def retry(self, run):
         self.no_drops(run)
-        accesses = [access_of(run, request) for request in self.cores]
-        if None in accesses or any(access % FRAME_CYCLES for access in accesses):
-            raise RuntimeError(f"core reset accesses {accesses} are not all in the cycle of a frame enable")
-        wanted = [access // FRAME_CYCLES + 1 for access in accesses]
-        if run.uplink.core_resets != wanted:
-            raise RuntimeError(f"core resets at enables {run.uplink.core_resets}, not {wanted}")
+        self.check_resets(run)
         self.check_counters(run, range(24), lambda channel: self.windows(run))
 
         # a packet is counted if and only if its second CRC byte is no later than t_w
@@ -3032,11 +3033,21 @@ class SuppressCoreWindow(SuppressScenario):
                 label = f"{name} {channel} round {round_index}"
                 if values.get(label) != count:
                     raise RuntimeError(f"{label} reads {values.get(label)} in the model, {count} by the window")
-        fixed = {"DROPPED 0": 0, "DROPPED 9": 0, "DROPPED 18": 0, "WATCHDOG": 0, "SEU_STATUS": 0,
-                 "SUPPRESS_KEEP": 3}
-        if any(values.get(label) != value for label, value in fixed.items()):
+        if any(values.get(label) != value for label, value in self.final_values().items()):
             raise RuntimeError(f"register reads {values}")
         return None
+
+    def check_resets(self, run):
+        accesses = [access_of(run, request) for request in self.cores]
+        if None in accesses or any(access % FRAME_CYCLES for access in accesses):
+            raise RuntimeError(f"core reset accesses {accesses} are not all in the cycle of a frame enable")
+        wanted = [access // FRAME_CYCLES + 1 for access in accesses]
+        if run.uplink.core_resets != wanted:
+            raise RuntimeError(f"core resets at enables {run.uplink.core_resets}, not {wanted}")
+
+    def final_values(self):
+        return {"DROPPED 0": 0, "DROPPED 9": 0, "DROPPED 18": 0, "WATCHDOG": 0, "SEU_STATUS": 0,
+                "SUPPRESS_KEEP": 3}
 
     def summary(self, run):
         # the model's counter events of each packet placed at a window
@@ -3051,6 +3062,58 @@ class SuppressCoreWindow(SuppressScenario):
                 table[key] = "counted" if last + 1 in events else "discarded"
         return {"measured": {"windows": self.windows(run), "core_resets": run.uplink.core_resets,
                              "outcomes": table}}
+
+
+class SuppressWatchdogWindow(SuppressCoreWindow):
+    name = "suppress_watchdog_window"
+    event_frame = 45
+    clear_frame = 152
+
+    def setup(self, run):
+        self.events = []
+        run.write(20, ADDR_STATUS_INTERVAL, 64, "status interval 64")
+        super().setup(run)
+
+    def place_reset(self, run, keep, base):
+        # The testbench holds the watchdog's boundary input low from enable e - 15 to enable e,
+        # so the boundaries of the frames before the hold restart its count and e is the
+        # 16th enable without one.
+        event = base + self.event_frame
+        self.events.append(event)
+        first = FRAME_CYCLES * (event - WATCHDOG_FRAMES + 1)
+        run.holds.append((first, FRAME_CYCLES * event + 1 - first))
+        run.read(event + 5, counter_address("WATCHDOG"), f"WATCHDOG round {keep}")
+        run.read(event + 10, ADDR_SEU_STATUS, f"SEU_STATUS round {keep}")
+        run.write(base + self.clear_frame, ADDR_CONTROL, 0x0004, f"alarm clear {keep}")
+
+    def windows(self, run):
+        return [(FRAME_CYCLES * event + 1, FRAME_CYCLES * (event + 1)) for event in self.events]
+
+    def check_resets(self, run):
+        uplink = run.uplink
+        if uplink.watchdog_events != self.events:
+            raise RuntimeError(f"watchdog events at enables {uplink.watchdog_events}, not {self.events}")
+        wanted = [event + 1 for event in self.events]
+        if uplink.core_resets != wanted:
+            raise RuntimeError(f"core resets at enables {uplink.core_resets}, not {wanted}")
+
+        # Where in its frame a boundary reaches the monitor is not specified, so every payload
+        # around the start of a hold must have a boundary in each half.
+        half = PAYLOAD_BYTES // 2
+        for event in self.events:
+            for n in range(event - WATCHDOG_FRAMES - 2, event - WATCHDOG_FRAMES + 2):
+                starts = uplink.record_starts[n]
+                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
+                    raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
+
+        values = read_values(run)
+        for keep in range(4):
+            wanted = {f"WATCHDOG round {keep}": keep + 1, f"SEU_STATUS round {keep}": 1}
+            if any(values.get(label) != value for label, value in wanted.items()):
+                raise RuntimeError(f"round {keep} reads {values}")
+
+    def final_values(self):
+        return dict(super().final_values(), WATCHDOG=4)
 
 
 class EfficiencySuppress(Efficiency):
@@ -3107,4 +3170,4 @@ class SeuSuppress(SeuAlarm):
 
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
-    SuppressMix, SuppressResets, SuppressCoreWindow, EfficiencySuppress, SeuSuppress)})
+    SuppressMix, SuppressResets, SuppressCoreWindow, SuppressWatchdogWindow, EfficiencySuppress, SeuSuppress)})

@@ -147,6 +147,10 @@ class UpsetMonitor:
                 value = now
         return out
 
+    def add_events(self, cycles):
+        """Events that act on the alarm as disagreements in their cycles but count in no unit."""
+        self.events = sorted(set(self.events).union(cycles))
+
     def add_disagreements(self, unit, cycles):
         """Disagreements of a unit that come from no upset of the plan, such as flipped SEC-DED words."""
         held = set(self.unit_cycles.get(MONITOR_UNIT, ())) if unit != MONITOR_UNIT else set()

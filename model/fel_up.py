@@ -62,6 +62,9 @@ LOOPBACK_BYTES = 6
 LOOPBACK_VERDICT = 4
 LOOPBACK_MARGIN = 2
 
+# frames without a record boundary that make a watchdog event
+WATCHDOG_FRAMES = 16
+
 SAVED_SHOWN = 1
 SAVED_RESUMED = 2
 SCHED_ACTIVE_VALID = 1 << 5
@@ -316,6 +319,11 @@ class Uplink:
         self.forced_flags = []
         self.suppress_keep = 0
         self.keep_writes = []
+        self.record_starts = []
+        self.holds = []
+        self.watchdog_count = 0
+        self.watchdog_events = []
+        self.watchdog_cycles = []
 
     # register side
 
@@ -672,6 +680,7 @@ class Uplink:
 
         if self.core_cycle is not None and self.core_cycle < cycle:
             self._core_reset(n)
+        self._watchdog(n)
 
         for channel in states:
             channel.request = False
@@ -882,6 +891,27 @@ class Uplink:
         for name in ("read", "commit", "visible", "status", "reset"):
             self._touch(channel, name, FRAME_CYCLES * n)
 
+    def _watchdog(self, n):
+        # Payload n - 1 is judged at enable n. A hold of the monitor's boundary input over
+        # cycle 9n hides its boundaries, whatever cycle of the frame they reach the monitor in.
+        cycle = FRAME_CYCLES * n
+        if len(self.payload_modes) != n or n == 0 or self.payload_modes[n - 1] != MODE_RECORDS:
+            self.watchdog_count = 0
+            return
+        held = any(first <= cycle < first + length for first, length in self.holds)
+        if self.record_starts[n - 1] and not held:
+            self.watchdog_count = 0
+            return
+        self.watchdog_count += 1
+        if self.watchdog_count < WATCHDOG_FRAMES:
+            return
+        self.watchdog_count = 0
+        self.watchdog_events.append(n)
+        self.watchdog_cycles.append(cycle + 1)
+        self.request_core_reset(cycle + 1)
+        if self.monitor is not None:
+            self.monitor.add_events([cycle])
+
     def _core_reset(self, n):
         cycle = FRAME_CYCLES * n
         current = self.current
@@ -1022,6 +1052,7 @@ class Uplink:
             payload = self._build(n)
         if mode != MODE_RECORDS:
             self.frame_bytes.append([0, 0, 0, 0, 0])
+            self.record_starts.append([])
 
         after = self._sched_state()
         if after != state:
@@ -1111,6 +1142,7 @@ class Uplink:
     def _build(self, n):
         out = bytearray()
         counts = [0, 0, 0, 0, 0]
+        starts = []
         spans_from_data = False
         current = self.current
         while len(out) < self.payload_bytes:
@@ -1120,10 +1152,12 @@ class Uplink:
                 current = self._select(n, spans_from_data)
                 chosen = (current.kind, len(current.data)) if current is not None else (None, 0)
                 self.boundaries.append((n, len(out), waiting, queued) + chosen)
+                starts.append(len(out))
                 spans_from_data = False
                 if current is None:
                     fill = self.payload_bytes - len(out)
                     whole, part = divmod(fill, 3)
+                    starts += [len(out) + 3 * index for index in range(1, whole + (part > 0))]
                     out += IDLE_RECORD * whole
                     counts[KIND_IDLE] += 3 * whole
                     self.records += [(n, KIND_IDLE, 0, 3)] * (whole + (part > 0))
@@ -1150,6 +1184,7 @@ class Uplink:
                 current = None
         self.current = current
         self.frame_bytes.append(counts)
+        self.record_starts.append(starts)
         return bytes(out)
 
     def _status(self, n):
@@ -1204,6 +1239,10 @@ class Uplink:
                 self.queue.push(cycle, reply)
 
     def run(self, enables):
+        for first, length in self.holds:
+            if first % FRAME_CYCLES or length % FRAME_CYCLES != 1:
+                raise ModelError(f"boundary hold from cycle {first} for {length} cycles is not from one "
+                                 "enable to another")
         self._access_index = 0
         self._flip_index = 0
         for n in range(enables):

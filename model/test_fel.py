@@ -1203,6 +1203,30 @@ def test_core_reset_zeroes_the_record_in_flight():
     assert payload == bytes(12) + marker[0] + marker[1] + b"\x00\x00"
 
 
+def test_watchdog_fires_at_the_sixteenth_enable_without_a_boundary():
+    uplink = quiet_uplink()
+    uplink.holds = [(FRAME_CYCLES * 40, FRAME_CYCLES * 15 + 1)]
+    uplink.run(80)
+    assert uplink.watchdog_events == [55]
+    assert uplink.watchdog_cycles == [FRAME_CYCLES * 55 + 1]
+    assert uplink.core_resets == [56]
+
+    short = quiet_uplink()
+    short.holds = [(FRAME_CYCLES * 40, FRAME_CYCLES * 14 + 1)]
+    short.run(80)
+    assert short.watchdog_events == [] and short.core_resets == []
+
+
+def test_watchdog_count_stays_at_zero_outside_record_mode():
+    uplink = quiet_uplink()
+    uplink.write_up_mode(1, 80)
+    uplink.write_up_mode(0, FRAME_CYCLES * 45 - 5)
+    uplink.holds = [(FRAME_CYCLES * 30, FRAME_CYCLES * 40 + 1)]
+    uplink.run(90)
+    assert uplink.payload_modes[44:46] == [1, 0]
+    assert uplink.watchdog_events == [61]
+
+
 def test_channel_reset_reports_the_bytes_held():
     uplink = quiet_uplink()
     channel = uplink.channel_states[2]
