@@ -17,6 +17,9 @@
 // bank array of the buffer manager, the one place that knows its hierarchy
 `define KK_BANK_MEM(bank) dut.u_buf.g_bank[bank].u_sram.mem
 
+// record-boundary input of the watchdog, the one place that knows its hierarchy
+`define KK_WATCHDOG_BOUNDARY dut.u_monitor.boundary_i
+
 module tb_top;
 
   import kk_pkg::*;
@@ -52,6 +55,7 @@ module tb_top;
   localparam logic [7:0] ActOpen = 8'd3;
   localparam logic [7:0] ActRollback = 8'd4;
   localparam logic [7:0] ActPrio = 8'd5;
+  localparam logic [7:0] ActHold = 8'd6;
 
   logic                      clk_i;
   logic                      rst_ni;
@@ -160,6 +164,8 @@ module tb_top;
   bit running;
   bit alarm_seen;
   logic alarm_last;
+  bit alarm_check;
+  int hold_end;
   int alarm_changes[$];
   logic alarm_values[$];
 
@@ -195,7 +201,7 @@ module tb_top;
     actions = new[count];
     for (int i = 0; i < count; i++) begin
       if ($fscanf(fd, "%h", line) != 1) short_vector("act.hex", i, count);
-      if (!(line.kind inside {ActFlip, ActRing, ActOpen, ActRollback, ActPrio})) begin
+      if (!(line.kind inside {ActFlip, ActRing, ActOpen, ActRollback, ActPrio, ActHold})) begin
         $fatal(1, "act.hex line %0d has unknown kind %0d", i, line.kind);
       end
       if (i > 0 && line.cycle < actions[i-1].cycle) $fatal(1, "act.hex is not in cycle order at line %0d", i);
@@ -314,11 +320,33 @@ module tb_top;
 `endif
   endtask
 
+  // The watchdog's boundary input is held low from cycle now for the given cycles,
+  // while the frame builder and the uplink go on untouched.
+  task automatic hold_boundary(input int now, input int length);
+    if (length <= 0 || hold_end >= 0) $fatal(1, "boundary hold of %0d cycles in cycle %0d", length, now);
+`ifdef KK_GATES
+    $fatal(1, "boundary hold needs the RTL, not the netlist");
+`else
+    force `KK_WATCHDOG_BOUNDARY = 1'b0;
+`endif
+    hold_end = now + length;
+  endtask
+
+  task automatic release_boundary();
+`ifndef KK_GATES
+    release `KK_WATCHDOG_BOUNDARY;
+`endif
+    hold_end = -1;
+  endtask
+
   task automatic play_actions(input int now);
     bit registers;
     registers = 1'b0;
+    if (hold_end == now) release_boundary();
     while (next_action < actions.size() && int'(actions[next_action].cycle) == now) begin
-      if (actions[next_action].kind == ActFlip) begin
+      if (actions[next_action].kind == ActHold) begin
+        hold_boundary(now, int'(actions[next_action].arg));
+      end else if (actions[next_action].kind == ActFlip) begin
         flip_bank_bit(int'(actions[next_action].arg[23:8]), int'(actions[next_action].arg[7:0]));
       end else begin
         flip_register_bit(actions[next_action].kind, int'(actions[next_action].arg[23:8]),
@@ -395,6 +423,7 @@ module tb_top;
     u_upsets.restart();
     u_loop.restart();
     next_action = 0;
+    hold_end = -1;
     alarm_last = 1'b0;
     alarm_changes.delete();
     alarm_values.delete();
@@ -426,6 +455,7 @@ module tb_top;
       @(posedge clk_i);
     end
     checking = 1'b0;
+    if (hold_end >= 0) release_boundary();
     u_up.close(stop_at < 0);
     u_fc.close(last < cycles ? last : cycles);
     u_lock.close(last < cycles ? last : cycles);
@@ -544,6 +574,7 @@ module tb_top;
     unlock_target = plusarg_int("UNLOCK_TARGET", -1);
     spread_target = plusarg_int("SPREAD_TARGET", -1);
     relocks_min   = plusarg_int("RELOCKS_MIN", 0);
+    alarm_check   = plusarg_int("ALARM_CHECK", 0) != 0;
     random_seed(seed);
 
     load_meta();
@@ -574,7 +605,7 @@ module tb_top;
     running = 1'b0;
 
     u_up.write(out_dir);
-    if (upsets > 0) write_alarm_changes(out_dir);
+    if (upsets > 0 || alarm_check) write_alarm_changes(out_dir);
     report_figures();
     report();
     $display("%0d passed, %0d failed", total_passed(), total_failed());

@@ -759,7 +759,7 @@ def run_one(test, args, binaries, slots, position):
             lines.append("FAIL lost-packet check gave no result after %d s" % PLAN_TIMEOUT)
 
     alarm_ok = True
-    if plan is not None and result.returncode == 0:
+    if (plan is not None or test.plusarg("ALARM_CHECK") is not None) and result.returncode == 0:
         try:
             with open(os.path.join(vec, "meta.hex")) as handle:
                 cycles = int(handle.readline(), 16)
