@@ -2092,6 +2092,10 @@ enable e, the core reset acts as one written in cycle e + 1. The longest
 record, 132 bytes, spans at most nine payloads in FEC8, so a working link
 always passes a boundary in time.
 
+Outside record mode the count stays at zero and no event is counted. When
+record mode is loaded at enable n, the count starts again from zero, so the
+earliest event is at enable n + 16.
+
 Concurrent requests
 -------------------
 
