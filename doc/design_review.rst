@@ -618,10 +618,11 @@ was found by the top-level tests of the feature.
      - The watchdog's core reset acts as one written in cycle e + 1 for an
        event at enable e, and the new text refers to the reset's discard
        window rather than to a write.
-     - top-level ``suppress_core_window`` (a core reset written in cycle
-       e + 1 for an enable e, packets ending from t_w - 4 to t_w + 4 under
-       every KEEP); the watchdog cannot fire at the top level, so its own
-       reset is not simulated
+     - top-level ``suppress_watchdog_window`` (the watchdog fired at enable e
+       by a hold of its boundary input, with its core reset, alarm and count
+       predicted, and packets ending from t_w - 4 to t_w + 4 under every
+       KEEP) and ``suppress_core_window`` (the same packets around a core
+       reset written in cycle e + 1)
    * - 60
      - The plan said a suppressed packet raises no request. A shortened packet
        moves the commit pointer, and without a request its bytes would wait

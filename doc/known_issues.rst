@@ -61,14 +61,15 @@ Missing features and unfinished checks
        simulation only, and it reads the SEC-DED decoder through a stand-in
        without ``$onehot``, which the proof tool's front end rejects.
    * - Watchdog at the top level
-     - In record mode every payload of a working link passes a record
-       boundary, so no top-level stimulus can fire the watchdog, and the path
-       from its event to the uplink core reset is not simulated. Its event,
-       count and alarm are checked in the control unit test.
-       ``suppress_core_window`` covers the discard window of a core reset
-       written in the cycle after a frame enable, which the specification
-       gives the watchdog's reset, with suppressible and bad packets ending
-       around it.
+     - The watchdog fires at the top level only while the testbench forces its
+       boundary input low, because every payload of a working link passes a
+       record boundary. The count outside record mode is checked in the
+       control unit test only, and no top-level test fires the watchdog in
+       the FEC8 code, in the cycle of an alarm clear or with a written core
+       reset pending. The specification does not give the cycle in which the
+       frame builder reports a boundary to the monitor, so that cycle is not
+       checked, and the hold needs the RTL, so the netlist run cannot fire
+       the watchdog.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
        changed lines. None was drawn from the register file's new registers,

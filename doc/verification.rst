@@ -85,7 +85,8 @@ decode``), a deserializer source with slips and bit errors, monitors of the fast
 commands, user bits and lock, a bunch-counter checker written from the
 specification's rule, and an action player that flips bits in the banks, the
 staging ring, the ingest's open and roll-back words and the priority-queue
-entries. A
+entries, and holds the record-boundary input of the upset monitor's watchdog
+low for a given number of cycles. A
 cycle watchdog ends a hung run. The run starts from a random initial state.
 
 An upset test runs the testbench twice. The first pass draws the schedule from
@@ -98,7 +99,9 @@ one cycle under full traffic, and compares every uplink frame, fast command and
 change of ``seu_alarm_o`` with the model. The sites are the voted flops and the
 reset synchronizer flops of the design as synthesized, listed in
 ``dv/tb/tb_upset_sites.svh``. ``make upset-sites`` regenerates that list from
-the RTL, and ``make lint`` fails if the committed list differs.
+the RTL, and ``make lint`` fails if the committed list differs. A test
+without upsets that names ``+ALARM_CHECK=1`` has every change of
+``seu_alarm_o`` compared with the model in the same way.
 
 The top-level tests are listed in ``dv/tests/tests.tsv``. ``make test`` runs
 the unit tests and every test marked for CI. ``make test TEST=name SEED=n``
@@ -404,6 +407,16 @@ its event count for KEEP of 1 to 3.
        packet across each window. ``SUPPRESSED`` and ``BAD_PACKETS`` are read
        after every reset and at the end, with ``DROPPED``, ``WATCHDOG`` and
        ``SEU_STATUS`` (1,110 frames).
+   * - ``suppress_watchdog_window``
+     - The same sweep, with each core reset applied by the watchdog itself.
+       The testbench holds the watchdog's boundary input low from frame
+       enable e - 15 to enable e (136 cycles), so that e is the 16th enable
+       without a boundary, at e = 235, 395, 555 and 715. The model predicts
+       the event at e, the core reset written in cycle e + 1, every uplink
+       frame, ``seu_alarm_o`` in every cycle (high from 9e + 2 until each
+       alarm clear), the alarm flag of the status messages (interval 64),
+       and ``WATCHDOG`` and ``SEU_STATUS`` read after every event, besides
+       the counters of ``suppress_core_window`` (1,110 frames).
    * - ``efficiency_suppress``
      - The ``efficiency`` load with suppression on for every channel and no
        empty packets, with the channel-data share measured over frames 500 to
@@ -412,13 +425,15 @@ its event count for KEEP of 1 to 3.
      - The upset campaign's CI variant (600 upsets in 3,000 frames) with
        suppression on and empty packets mixed in, every frame as predicted.
 
-The watchdog itself cannot be fired at the top level. In record mode every
-payload of a working link passes a record boundary, and no port, register or
-action of the testbench can hold the record stream without one for 16 frames.
-``suppress_core_window`` therefore writes the core reset by slow control at
-the cycle that the specification gives for the watchdog's reset. The
-watchdog's event, count and alarm are checked in the control unit test, but
-the path from the event to the core reset is not simulated.
+In record mode every payload of a working link passes a record boundary, so
+no stimulus at the ports can fire the watchdog. ``suppress_watchdog_window``
+forces the frame builder's boundary signal low at the monitor's input, while
+the frame builder and the uplink go on untouched. The specification does not
+say in which cycle of its frame a boundary reaches the monitor, so each hold
+starts at an enable and the scenario requires a record boundary in each half
+of every payload from e - 18 to e - 15. The boundaries just before the hold
+then restart the count whatever that cycle is. The model judges payload
+n - 1 at enable n, and a hold over cycle 9n hides its boundaries.
 
 Unit testbenches
 ----------------
@@ -1458,6 +1473,9 @@ On the final design of release 1.3, with zero suppression:
   simulators;
 * ``suppress_core_window``, added after the release, in both simulators, and
   once with the model's core reset moved one cycle later, which failed;
+* ``suppress_watchdog_window``, added after the release, in both simulators,
+  and once with the model's watchdog event moved one enable earlier, which
+  failed;
 * the six new planted faults m53 to m58 in the team simulator, and the
   restored rows m05, m10, m11, m17, m19 and m30 and m39's proof in both
   simulators.

@@ -168,7 +168,7 @@ gives each step.
 | Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
 | Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` |
 | Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) |
-| Zero suppression at the top level | frames and counters as the rule predicts, event count kept | every frame and every `SUPPRESSED`, `BAD_PACKETS` and `DROPPED` read as the model predicts at KEEP 0 to 3, at 24 and 32 channels, in FEC8, across a channel reset and an uplink core reset in mid-packet, with packets ending from four cycles before to four after a core reset written as the watchdog's would be, and packets delivered per channel equal to those sent less the bad ones and those removed with KEEP = 0 | `make test TEST=suppress_mix`, `suppress_mix_large`, `fec8_suppress_mix`, `suppress_resets`, `suppress_core_window` |
+| Zero suppression at the top level | frames and counters as the rule predicts, event count kept | every frame and every `SUPPRESSED`, `BAD_PACKETS` and `DROPPED` read as the model predicts at KEEP 0 to 3, at 24 and 32 channels, in FEC8, across a channel reset and an uplink core reset in mid-packet, with packets ending from four cycles before to four after the watchdog's core reset and after a core reset written as the watchdog's would be, and packets delivered per channel equal to those sent less the bad ones and those removed with KEEP = 0 | `make test TEST=suppress_mix`, `suppress_mix_large`, `fec8_suppress_mix`, `suppress_resets`, `suppress_core_window`, `suppress_watchdog_window` |
 | Channel data with suppression on every channel, no empty packets | 97% | 97.53% | `make test TEST=efficiency_suppress` |
 | Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` |
 | Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions, with the bytes of a shortened packet | `make formal` (`ingest:pointer`, `ingest:bytes`) |
