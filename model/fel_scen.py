@@ -3100,8 +3100,8 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
         # Where in its frame a boundary reaches the monitor is not specified, so every payload
         # around the start of a hold must have a boundary in each half.
         half = PAYLOAD_BYTES // 2
-        for event in self.events:
-            for n in range(event - WATCHDOG_FRAMES - 2, event - WATCHDOG_FRAMES + 2):
+        for first, _ in run.holds:
+            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
                 starts = uplink.record_starts[n]
                 if not (any(start < half for start in starts) and any(start >= half for start in starts)):
                     raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
