@@ -412,7 +412,7 @@ its event count for KEEP of 1 to 3.
        The testbench holds the watchdog's boundary input low from frame
        enable e - 15 to enable e (136 cycles), so that e is the 16th enable
        without a boundary, at e = 235, 395, 555 and 715. The model predicts
-       the event at e, the core reset written in cycle e + 1, every uplink
+       the event at e, the core reset written in cycle 9e + 1, every uplink
        frame, ``seu_alarm_o`` in every cycle (high from 9e + 2 until each
        alarm clear), the alarm flag of the status messages (interval 64),
        and ``WATCHDOG`` and ``SEU_STATUS`` read after every event, besides
