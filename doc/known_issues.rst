@@ -56,11 +56,20 @@ Missing features and unfinished checks
      - A staging read of the word that holds the commit pointer in the cycle
        of a roll-back or of a shortened packet's write, with a double-bit
        error in the bank copy, is met only by chance in the ingest unit
-       test's random reads. No test fires the watchdog's core reset while a
-       suppressible packet ends. The ingest proof starts at the length bytes
+       test's random reads. The ingest proof starts at the length bytes
        that the ingest stores, so hunt, skip and the fit test are checked in
        simulation only, and it reads the SEC-DED decoder through a stand-in
        without ``$onehot``, which the proof tool's front end rejects.
+   * - Watchdog at the top level
+     - The watchdog fires at the top level only while the testbench forces its
+       boundary input low, because every payload of a working link passes a
+       record boundary. The count outside record mode is checked in the
+       control unit test only, and no top-level test fires the watchdog in
+       the FEC8 code, in the cycle of an alarm clear or with a written core
+       reset pending. The specification does not give the cycle in which the
+       frame builder reports a boundary to the monitor, so that cycle is not
+       checked, and the hold needs the RTL, so the netlist run cannot fire
+       the watchdog.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
        changed lines. None was drawn from the register file's new registers,
