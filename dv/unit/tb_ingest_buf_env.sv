@@ -2099,6 +2099,154 @@ module tb_ingest_buf_env
     reader_on = 1'b1;
   endtask
 
+  // A packet completes the word that holds the commit pointer, two bits of that word's bank copy
+  // are flipped, and the packet's second crc byte in cycle t fails or has it removed or shortened.
+  // The word is read in every cycle from t - 1 to t + 3. Up to t + 1 the read is looked up before
+  // the roll-back and finds the bank copy, after it the ingest's word. Every byte position of the
+  // commit pointer, with a bad crc and with KEEP 0 to 3.
+  localparam int unsigned EDGE_BAD_CRC = 4;
+  localparam int unsigned EDGE_READS = 5;
+
+  function automatic bit bank_holds(int unsigned bank, int unsigned row, logic [63:0] data);
+    logic [71:0] code;
+    code = bank_word(bank, row);
+    return code[63:0] == data && code_syndrome(code) == '0;
+  endfunction
+
+  task automatic commit_word_case();
+    byte unsigned        body        [         $];
+    byte unsigned        stored      [         $];
+    int unsigned         c;
+    int unsigned         distance;
+    int unsigned         keep;
+    bit                  bad;
+    bit                  again;
+    logic         [15:0] word;
+    int unsigned         addr;
+    int unsigned         bank;
+    int unsigned         row;
+    logic         [63:0] held;
+    int unsigned         events;
+    bit                  taken;
+    int unsigned         crc_cycle;
+    int unsigned         ded_expected[EDGE_READS];
+    bit                  hit         [EDGE_READS];
+    int unsigned         limit;
+    int unsigned         drops;
+
+    suppress_rate = 0;
+    script_start(c);
+    script_commit[c] = 0;
+    drops = refs[c].drop_total;
+    for (int unsigned position = 0; position < 8; position++) begin
+      for (int unsigned kind = 0; kind <= EDGE_BAD_CRC; kind++) begin
+        bad   = kind == EDGE_BAD_CRC;
+        keep  = bad ? 0 : kind;
+        again = !bad && keep != 0 && position + keep + 1 >= 8;
+
+        // a good packet that leaves the commit pointer at this byte position
+        sources[c].idles(1);
+        write_at(c, next_byte(c), !bad, keep);
+        distance = (position + 8 - script_commit[c] % 8) % 8;
+        if (distance < 2) distance += 8;
+        sources[c].payload(body, distance - 1, 1'b1);
+        script_packet(c, body, !bad, keep);
+        sources[c].idles(1);
+        word = 16'(script_commit[c] / 8);
+        addr = flat_address(c, 16'(script_commit[c]));
+        bank = bank_of(c, addr);
+        row  = addr / 4;
+
+        // twelve payload bytes, all zero after the header when the crc is good
+        sources[c].payload(body, 12, 1'b0);
+        if (bad) begin
+          sources[c].packet(body, 1'b1);
+        end else begin
+          for (int unsigned i = keep; i < 12; i++) body[i] = 8'h00;
+          script_packet(c, body, 1'b1, keep);
+        end
+        stored = body;
+        stored.push_front(8'd12);
+
+        // all but the second crc byte, and the completed word in its bank
+        for (limit = 0; limit < 400 && sources[c].queue.size() > 1; limit++) step();
+        sources[c].rate = 0;
+        for (int unsigned k = 0; k < 8; k++) begin
+          held[(7-k)*8+:8] = k < position ? refs[c].stream[16'(8*word+k)] : stored[k-position];
+        end
+        for (; limit < 400 && !bank_holds(bank, row, held); limit++) step();
+        check(limit < 400, $sformatf(
+              "channel %0d word %0d: completed word never reached its bank", c, word));
+        run(FRAME);
+        set_bank_word(bank, row, bank_word(bank, row) ^ double_mask(0, 7));
+        // the reference reads a poisoned bank word as a double-bit error
+        word_poisoned[addr] = 1'b1;
+
+        for (int unsigned offset = 0; offset <= EDGE_READS; offset++) begin
+          if (offset < EDGE_READS) begin
+            directed_on = 1'b1;
+            directed_channel = c;
+            directed_word = word;
+            directed_sbe = FLAG_CLEAR;
+            directed_ded = FLAG_CLEAR;
+          end
+          if (offset == 1) begin
+            sources[c].force_next = 1'b1;
+            crc_cycle = cycle;
+            events = refs[c].bad_total + refs[c].suppress_total;
+          end
+          step();
+          if (offset < EDGE_READS) ded_expected[offset] = expect_q[$].expect_ded;
+          if (offset > 0) hit[offset-1] = byp[c].hit;
+          if (offset == 1) begin
+            taken = refs[c].bad_total + refs[c].suppress_total == events + 1;
+            check(taken && sources[c].queue.size() == 0, $sformatf(
+                  "channel %0d: second crc byte not taken in cycle %0d", c, crc_cycle));
+          end
+        end
+
+        // the rule as the reference applies it, and the source that the ingest reports
+        for (int unsigned j = 0; j < EDGE_READS; j++) begin
+          check(ded_expected[j] == (j < 3 ? FLAG_SET : FLAG_CLEAR), $sformatf(
+                "channel %0d byte %0d kind %0d: %0s expected in cycle %0d, crc in %0d",
+                c,
+                position,
+                kind,
+                ded_expected[j] == FLAG_SET ? "the bank copy" : "the ingest",
+                crc_cycle + j - 1,
+                crc_cycle
+                ));
+          if (j < EDGE_READS - 1 || !again) begin
+            check(hit[j] == (j >= 3), $sformatf(
+                  "channel %0d byte %0d kind %0d: bypass hit %b in cycle %0d, crc in %0d",
+                  c,
+                  position,
+                  kind,
+                  hit[j],
+                  crc_cycle + j - 1,
+                  crc_cycle
+                  ));
+          end
+        end
+        run(READ_LATENCY);
+        sources[c].rate = 1000;
+      end
+    end
+
+    // a last packet writes the final word again over its flipped bank copy
+    sources[c].idles(1);
+    write_at(c, next_byte(c), 1'b0, 0);
+    sources[c].payload(body, 7 + rng.below(8), 1'b1);
+    script_packet(c, body, 1'b0, 0);
+    sources[c].idles(1);
+    script_finish(c, 16'(script_commit[c]));
+    check(refs[c].drop_total == drops, "packet dropped in the commit word case");
+    check_words(c);
+    if (script_commit[c] % 8 != 0) read_open(c, 16'(script_commit[c] / 8), FLAG_CLEAR);
+    sources[c].mode = TX_RANDOM;
+    reader_on = 1'b1;
+  endtask
+
   task automatic final_checks();
     int unsigned back_to_back;
     int unsigned drops;
@@ -2293,6 +2441,7 @@ module tb_ingest_buf_env
         scrub_cancel_case();
         shared_row_case();
         nearly_full_case();
+        commit_word_case();
         set_traffic(TX_RANDOM, 300, 700);
         suppress_traffic(1'b1);
         run(3000);
