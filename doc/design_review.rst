@@ -609,7 +609,10 @@ was found by the top-level tests of the feature.
      - Roll-back and the write of a shortened packet take effect at the edge
        that ends cycle t + 1, and a read requested up to t + 1 is looked up
        before them, with a concurrent-request row.
-     - none directed; the unit test's random reads meet the case by chance
+     - ``make test TEST=ingest_buf`` (``commit_word_case``: the word read in
+       every cycle from t - 1 to t + 3 after a bad CRC and a packet removed or
+       shortened at every KEEP, at every byte position of the commit pointer,
+       with a double-bit error in its bank copy)
    * - 59
      - The discard window of the watchdog's core reset was not given, so a
        suppressible packet ending near the watchdog event had no defined

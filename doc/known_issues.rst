@@ -53,14 +53,11 @@ Missing features and unfinished checks
        in the requirements and are not built. The run-time FEC mode, the
        on-chip uplink decoder (the check unit) and zero suppression are built.
    * - Zero-suppression cases without a directed test
-     - A staging read of the word that holds the commit pointer in the cycle
-       of a roll-back or of a shortened packet's write, with a double-bit
-       error in the bank copy, is met only by chance in the ingest unit
-       test's random reads. No test fires the watchdog's core reset while a
-       suppressible packet ends. The ingest proof starts at the length bytes
-       that the ingest stores, so hunt, skip and the fit test are checked in
-       simulation only, and it reads the SEC-DED decoder through a stand-in
-       without ``$onehot``, which the proof tool's front end rejects.
+     - No test fires the watchdog's core reset while a suppressible packet
+       ends. The ingest proof starts at the length bytes that the ingest
+       stores, so hunt, skip and the fit test are checked in simulation only,
+       and it reads the SEC-DED decoder through a stand-in without
+       ``$onehot``, which the proof tool's front end rejects.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
        changed lines. None was drawn from the register file's new registers,

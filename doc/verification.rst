@@ -452,7 +452,13 @@ Unit testbenches
        full region, bad CRCs on all-zero payloads, and writes of KEEP and of
        the suppress bit at every byte position of a short packet, with an
        assertion that every change of a channel's visible commit pointer is
-       exactly L + 1 or KEEP + 1 for the packet that became visible
+       exactly L + 1 or KEEP + 1 for the packet that became visible; and the
+       word that holds the commit pointer, with a double-bit error in its
+       bank copy, read in every cycle from t - 1 to t + 3 around the second
+       CRC byte (cycle t) of a bad packet and of a packet removed or
+       shortened at every KEEP, at every byte position of that pointer, which
+       the bank answers up to t + 1 and the ingest from t + 2
+       (``commit_word_case``)
    * - ``readout``
      - scheduler, staging engine
      - every record and grant against a behavioral model: round-robin,
