@@ -52,14 +52,11 @@ Missing features and unfinished checks
      - The configuration broadcast and clock-phase monitoring are later work
        in the requirements and are not built. The run-time FEC mode, the
        on-chip uplink decoder (the check unit) and zero suppression are built.
-   * - Zero-suppression cases without a directed test
-     - A staging read of the word that holds the commit pointer in the cycle
-       of a roll-back or of a shortened packet's write, with a double-bit
-       error in the bank copy, is met only by chance in the ingest unit
-       test's random reads. The ingest proof starts at the length bytes
-       that the ingest stores, so hunt, skip and the fit test are checked in
-       simulation only, and it reads the SEC-DED decoder through a stand-in
-       without ``$onehot``, which the proof tool's front end rejects.
+   * - Scope of the ingest proof
+     - The ingest proof starts at the length bytes that the ingest stores,
+       so hunt, skip and the fit test are checked in simulation only, and it
+       reads the SEC-DED decoder through a stand-in without ``$onehot``,
+       which the proof tool's front end rejects.
    * - Watchdog at the top level
      - The watchdog fires at the top level only while the testbench forces its
        boundary input low, because every payload of a working link passes a
