@@ -3,6 +3,8 @@
 # Runs go side by side, one to a job slot, so each is held to one thread. By default poppy
 # starts a thread for every core it may use.
 SIM_RUN       := poppy sim --threads 1 --build-threads 1
+# Each top-level test compiles its own design. Under --two-state, which gives the random start
+# state, poppy sim writes and reads nothing in a --cache folder and poppy batch refuses to run.
 SIM_RANDOM     = --two-state=random:$(SEED) --two-state-module $(1)
 SIM_FIRST_ERROR := --stop-after-errors 1
 SIM_BUILD     := poppy verilate
