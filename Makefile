@@ -19,6 +19,7 @@ SLANG      := slang
 JOBS       ?= $(shell nproc)
 VERILATOR_EXTRA ?=
 VERILATOR_FILES ?=
+VERILATOR_RUNTIME ?=
 # at -O1 the top-level testbench compiled in less than half the time of -Os and simulated as fast
 VERILATOR_OPTIMIZE ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
@@ -38,6 +39,7 @@ UNIT_PRE_up_encoder  := $(PYTHON) dv/unit/rs_ref.py --out $(BUILD_DIR)/unit/up_e
 UNIT_PRE_up_check    := $(PYTHON) dv/unit/check_ref.py --out $(BUILD_DIR)/unit/up_check --seed $(SEED)
 
 .PHONY: all lint test elab model formal formal-long mutants synth pnr pnr-unit coverage coverage-units coverage-top \
+        coverage-runtime \
         clean help unit-tests \
         upset-sites check-upset-sites
 
@@ -100,23 +102,26 @@ unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))
 # the units build and run side by side, each one's output printed whole when it ends
 UNIT_PARALLEL = -j $(JOBS) --output-sync=target
 
+# each step of a unit prints its processor time
+UNIT_TIME = TIMEFORMAT='$* $(1): %U s user and %S s system processor time';
+
 # the C++ compile runs in a sub-make, so every unit shares the caller's job slots
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
+	$(call UNIT_TIME,Verilator) time $(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk $(VERILATOR_OPTIMIZE) \
-	  >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
+	$(call UNIT_TIME,C++) time $(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk \
+	  $(VERILATOR_OPTIMIZE) $(VERILATOR_RUNTIME) >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
-	cd $(BUILD_DIR)/unit/$* && ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
+	$(call UNIT_TIME,simulation) cd $(BUILD_DIR)/unit/$* && time ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run.log
 
 unit-team-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(SIM_RUN) $(if $(FIRST_ERROR),$(SIM_FIRST_ERROR)) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) \
+	$(call UNIT_TIME,simulation) time $(SIM_RUN) $(if $(FIRST_ERROR),$(SIM_FIRST_ERROR)) -f dv/unit/$*.f --top $(UNIT_TOP_$*) --seed $(SEED) \
 	  +hex_dir=$(BUILD_DIR)/unit/$* | \
 	  tee $(BUILD_DIR)/unit/$*/run_team.log
 	@grep -Eq '^[0-9]+ passed, 0 failed$$' $(BUILD_DIR)/unit/$*/run_team.log
@@ -153,9 +158,14 @@ COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
 CI_TESTS       := $(shell awk -F'\t' '!/^\#/ && $$1 != "name" && $$5 == "yes" {print $$1}' dv/tests/tests.tsv)
 
+RUNTIME_DIR    := $(COVERAGE_DIR)/runtime
+RUNTIME        := verilated verilated_cov verilated_covergroup verilated_threads verilated_timing
+RUNTIME_LINK   := VM_GLOBAL_FAST= VM_GLOBAL_SLOW= USER_LDLIBS="$(foreach name,$(RUNTIME),$(CURDIR)/$(RUNTIME_DIR)/$(name).o)"
+
 coverage:
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
 	@mkdir -p $(COVERAGE_DIR)/data
+	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-runtime
 	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-top coverage-units
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
@@ -163,15 +173,25 @@ coverage:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
 	  --units '$(UNIT_TESTS)' --tests '$(CI_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
+# Verilator's run-time library is compiled once, in the options of the unit builds, and linked into
+# every coverage build. Compiled in each build it took about 20 s of processor time.
+coverage-runtime:
+	@mkdir -p $(RUNTIME_DIR)
+	$(VERILATOR) --cc --exe --main --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -f dv/unit/dl_decoder.f \
+	  -f dv/coverage/cover.f dv/coverage/coverage.vlt --top-module tb_dl_decoder --Mdir $(RUNTIME_DIR) \
+	  > $(RUNTIME_DIR)/build.log 2>&1 || { tail -40 $(RUNTIME_DIR)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(RUNTIME_DIR) -f Vtb_dl_decoder.mk $(VERILATOR_OPTIMIZE) $(addsuffix .o,$(RUNTIME)) \
+	  >> $(RUNTIME_DIR)/build.log 2>&1 || { tail -40 $(RUNTIME_DIR)/build.log; exit 1; }
+
 # the unit and top-level runs overlap and take their slots from one make, the top level
 # first, as its upset build is the longest step
 coverage-units:
 	$(MAKE) --no-print-directory BUILD_DIR=$(COVERAGE_DIR) SIM=verilator VERILATOR_EXTRA='$(COVERAGE_FLAGS)' \
-	  VERILATOR_FILES='-f dv/coverage/cover.f dv/coverage/coverage.vlt' unit-tests
+	  VERILATOR_FILES='-f dv/coverage/cover.f dv/coverage/coverage.vlt' VERILATOR_RUNTIME='$(RUNTIME_LINK)' unit-tests
 
 coverage-top:
 	+$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim verilator --ci --jobs $(JOBS) \
-	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data --vectors $(VECTORS)
+	  --build-dir $(COVERAGE_DIR) --coverage $(COVERAGE_DIR)/data --vectors $(VECTORS) --runtime $(RUNTIME_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

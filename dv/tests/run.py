@@ -250,7 +250,7 @@ def check_upset_list(folder):
     return None
 
 
-def build_verilator(build_root, build, upsets, coverage, slots, priority, log):
+def build_verilator(build_root, build, upsets, coverage, runtime, slots, priority, log):
     folder = os.path.join(build_root, variant_name(build, upsets, coverage))
     os.makedirs(folder, exist_ok=True)
     # two runs building one folder at once corrupt its precompiled headers
@@ -258,7 +258,7 @@ def build_verilator(build_root, build, upsets, coverage, slots, priority, log):
         fcntl.flock(lock, fcntl.LOCK_EX)
         token = slots.acquire(priority)
         try:
-            return build_locked(folder, build, upsets, coverage, slots, log)
+            return build_locked(folder, build, upsets, coverage, runtime, slots, log)
         finally:
             slots.release(token)
 
@@ -281,7 +281,7 @@ def large_sources(obj):
     return ["-f", "large.mk"]
 
 
-def build_locked(folder, build, upsets, coverage, slots, log):
+def build_locked(folder, build, upsets, coverage, runtime, slots, log):
     binary = os.path.join(folder, "obj", "sim")
     # no -j, so Verilator writes one file per part and none grouped, and make spreads them over the slots
     options = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2", "-Wall", "-Wno-fatal",
@@ -297,6 +297,8 @@ def build_locked(folder, build, upsets, coverage, slots, log):
     if coverage:
         options += ["--coverage-line", "--coverage-user", "-f", COVER_POINTS, COVERAGE_CONFIG]
     compile_command = ["make", "--no-print-directory", "-C", os.path.join(folder, "obj"), "-f", "Vtb_top.mk"] + OPTIMIZE
+    if runtime:
+        compile_command += ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=", "USER_LDLIBS=" + " ".join(runtime)]
     key = stamp(options + compile_command + [str(LARGE_SOURCE)])
     stamp_file = os.path.join(folder, "stamp")
     if os.path.exists(binary) and os.path.exists(stamp_file):
@@ -796,6 +798,8 @@ def main():
     parser.add_argument("--upsets", type=int, help="upsets for tests that inject them")
     parser.add_argument("--coverage", help="folder for line and branch coverage data")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--runtime", help="folder of Verilator's run-time library, compiled once for "
+                                          "every build")
     parser.add_argument("--vectors", help="folder of the model's vectors, shared between runs (default: "
                                           "vectors in the build folder)")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -804,6 +808,13 @@ def main():
     args = parser.parse_args()
     args.build_dir = os.path.abspath(args.build_dir)
     args.vectors = os.path.abspath(args.vectors or os.path.join(args.build_dir, "vectors"))
+
+    runtime = None
+    if args.runtime:
+        runtime = sorted(os.path.join(os.path.abspath(args.runtime), name)
+                         for name in os.listdir(args.runtime) if name.endswith(".o"))
+        if not runtime:
+            sys.exit("no run-time objects in %s" % args.runtime)
 
     tests = load_tests()
     if args.list:
@@ -833,7 +844,7 @@ def main():
     if args.sim == "verilator":
         for rank, key in enumerate(keys):
             binaries[key] = build_pool.submit(build_verilator, args.build_dir, key[0], key[1],
-                                              bool(args.coverage), slots, (-2 * 10 ** 9, rank), log)
+                                              bool(args.coverage), runtime, slots, (-2 * 10 ** 9, rank), log)
 
             def report(future, key=key):
                 binary, problem = future.result()
