@@ -105,6 +105,15 @@ UNIT_PARALLEL = -j $(JOBS) --output-sync=target
 # each step of a unit prints its processor time
 UNIT_TIME = TIMEFORMAT='$* $(1): %U s user and %S s system processor time';
 
+# The readout testbench's initial process is one generated function of 14 MB, which took 243 s
+# of processor time to compile at -O1 and 27 s at -O0, and ran as fast. The unit's generated files
+# over 4 MB are therefore compiled at -O0. In the ingest and buffer unit the same saved nothing.
+LARGE_AT_O0 := readout
+UNIT_LARGE = $(if $(filter $*,$(LARGE_AT_O0)),large=$$(find $(1) -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' \
+  -size +4096k -printf '%f\n' | sed 's/cpp$$/o/' | tr '\n' ' '); \
+  { [ -z "$$large" ] || printf '%s: override OPT_FAST = -O0\n%s: override VK_PCH_I_FAST = -include $$(VK_PCH_H)\n' \
+    "$$large" "$$large"; },true) > $(1)/large.mk;
+
 # the C++ compile runs in a sub-make, so every unit shares the caller's job slots
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
@@ -112,7 +121,8 @@ unit-%:
 	$(call UNIT_TIME,Verilator) time $(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
-	$(call UNIT_TIME,C++) time $(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk \
+	$(call UNIT_LARGE,$(BUILD_DIR)/unit/$*/obj) $(call UNIT_TIME,C++) \
+	  time $(MAKE) --no-print-directory -C $(BUILD_DIR)/unit/$*/obj -f V$(UNIT_TOP_$*).mk -f large.mk \
 	  $(VERILATOR_OPTIMIZE) $(VERILATOR_RUNTIME) >> $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	$(call UNIT_TIME,simulation) cd $(BUILD_DIR)/unit/$* && time ./obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 | tee run.log
