@@ -1286,7 +1286,10 @@ the upset plan, so ``make coverage`` reuses those that ``make test`` wrote
 instead of running the model again. The runner prints the processor time of
 each model run, build and simulation. The
 generated C++ is compiled at ``-O1``, and the two files of the upset build
-over 4 MB, which hold the force and release cases, at ``-O0``. Each simulator
+over 4 MB, which hold the force and release cases, at ``-O0``. Verilator's
+run-time library is compiled once per ``make coverage``, with the options of
+the unit builds, into ``build/coverage/runtime``, and every coverage build
+links those objects instead of compiling the library again. Each simulator
 run in ``make test`` and ``make mutants`` is held to one thread, because the
 runs already go side by side, one to a job slot.
 
@@ -1328,13 +1331,200 @@ times as long, so only the force files, which run once per upset, are compiled
 so. The build as chosen then takes about 400 s of processor time (the ``-O1``
 times with the two force files at ``-O0``), against about 850 s with the force
 files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run of
-release 1.1 it took about 445 s. The unit testbenches are compiled at ``-O1`` as well. That of
-the ingest and buffer unit has two generated files of 11 and 14 MB, which took
-69 s and 73 s of processor time at ``-Os``.
+release 1.1 it took about 445 s. The unit testbenches are compiled at ``-O1`` as well,
+except the generated files over 4 MB of the readout unit. One of them (14 MB)
+holds the testbench's initial process as a single function, which took 243 s
+of processor time at ``-O1`` and 27 s at ``-O0``. With that file at ``-O0`` the
+unit's compile fell from 282 s to 82 s, its run took 22.0 s against 21.6 s, and
+its coverage data were the same byte for byte (measured as the tables below).
+The ingest and buffer unit also has two such files (8 and 10 MB), but
+compiling them at ``-O0`` saved nothing (617 s against 618 s for the unit), so
+they stay at ``-O1``.
 
-In the team simulator the compile is a small part of a run (``ded_short``,
-2,700 cycles, compiles and runs in 3.4 s), so every test there still compiles
-its own design.
+In the team simulator every test compiles the design of its build again,
+about 2.3 s of processor time for the default build against 8 to 50 s for the
+test. The simulator can keep a compiled design for later runs, but not under
+the random start state that every test uses, so the compile is not shared
+(the team tools' notes give the details).
+
+The figures below are the processor time (user and system) of each part of
+``make test`` and ``make coverage`` on release 1.3, as the top-level runner and
+the unit rule print it. Both targets were run on three cores of the shared
+machine (``taskset -c 0-2``, ``JOBS=3``) while other work used the remaining
+cores. ``make coverage`` shared its three cores with a second coverage run and
+single test builds, so its clock times are not given and its processor times
+are somewhat high.
+
+In ``make test`` the team simulator compiles and runs every top-level test, and
+the model writes the vectors that ``make coverage`` reuses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Simulation, all tests
+     - Simulation, one test
+     - Model runs
+   * - default
+     - 52
+     - 663 s
+     - 8 to 28 s
+     - 152 s
+   * - default with upset sites
+     - 5
+     - 231 s
+     - 43 to 50 s
+     - 18 s
+   * - small
+     - 7
+     - 80 s
+     - 9 to 14 s
+     - 20 s
+   * - large
+     - 7
+     - 103 s
+     - 10 to 19 s
+     - 21 s
+   * - odd
+     - 4
+     - 60 s
+     - 11 to 17 s
+     - 11 s
+   * - thresholds
+     - 2
+     - 27 s
+     - 12 to 15 s
+     - 4 s
+
+The upset tests' figures include the first pass that draws the upset plan. The
+ten unit testbenches took about 130 s in the team simulator together, the
+difference between the step's processor time (1,551 s) and the runner's sum.
+
+In ``make coverage`` every configuration has one Verilator build and the
+default configuration two, each serving the tests listed against it. The C++
+compile took 16 to 44 s longer while each build compiled Verilator's run-time
+library itself (about 20 s for the library alone). The run with the library in
+every build was stopped after three builds, to leave the cores to the other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Verilator
+     - C++, library in the build
+     - C++, library shared
+   * - default
+     - 52
+     - 36 s
+     - 314 s
+     - 280 s
+   * - default with upset sites
+     - 5
+     - 79 s
+     - 537 s
+     - 493 s
+   * - small
+     - 7
+     - 20 s
+     - not measured
+     - 156 s
+   * - large
+     - 7
+     - 43 s
+     - 347 s
+     - 331 s
+   * - odd
+     - 4
+     - 25 s
+     - not measured
+     - 200 s
+   * - thresholds
+     - 2
+     - 37 s
+     - not measured
+     - 265 s
+
+Simulation of the tests on the coverage builds, with coverage counting:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - All tests
+     - One test
+   * - default with upset sites
+     - 5
+     - 301 s
+     - 41 to 75 s
+
+The tests of the default, small, large, odd and thresholds builds had not all
+finished when these figures were taken, so those builds are left out.
+
+Every build stays at ``-O1``. Even the build that serves the fewest tests
+repays it: built alone, the thresholds build compiled in 302 s, and
+``fc_relock_thresholds`` ran 63 s on it, while ``-O0`` takes less than half the
+compile time and four to five times the run time (see the table above).
+
+The unit testbenches in ``make coverage``, with the run-time library shared
+(the readout unit built and run alone, with its large files at ``-O0``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Verilator
+     - C++
+     - Simulation
+   * - ``up_check``
+     - 5 s
+     - 46 s
+     - 44 s
+   * - ``ingest_buf``
+     - 68 s
+     - 618 s
+     - 257 s
+   * - ``prim``
+     - 0.8 s
+     - 24 s
+     - 0.6 s
+   * - ``up_encoder``
+     - 2 s
+     - 38 s
+     - 0.4 s
+   * - ``up_framer``
+     - 0.9 s
+     - 31 s
+     - 7 s
+   * - ``readout``
+     - 9 s
+     - 82 s
+     - 22 s
+   * - ``dl_aligner``
+     - 3 s
+     - 39 s
+     - 20 s
+   * - ``dl_decoder``
+     - 2 s
+     - 31 s
+     - 0.4 s
+   * - ``control``
+     - 12 s
+     - 170 s
+     - 333 s
+   * - ``sram_rows``
+     - 0.2 s
+     - 3 s
+     - 0.0 s
+
+Two Verilator options were tried on the small build and left out. With
+``--inline-mult 1`` Verilator wrote the same code as by default, a design
+flattened into one class. With ``-fno-inline`` the modules kept classes of
+their own, and the generated C++ fell from 36.1 to 28.4 MB, but in 779 files
+instead of 51, whose compile took 468 s of processor time against 156 s for
+the flattened small build.
 
 Run to the end, the 30 planted faults of release 1.0 took 528 s of processor
 time on one core in the team simulator, most of it in the six faults of the
