@@ -1455,18 +1455,36 @@ Simulation of the tests on the coverage builds, with coverage counting:
      - Tests
      - All tests
      - One test
+   * - default
+     - 52
+     - 935 s
+     - 4 to 153 s
    * - default with upset sites
      - 5
      - 301 s
      - 41 to 75 s
-
-The tests of the default, small, large, odd and thresholds builds had not all
-finished when these figures were taken, so those builds are left out.
+   * - small
+     - 7
+     - 71 s
+     - 5 to 19 s
+   * - large
+     - 7
+     - 148 s
+     - 6 to 41 s
+   * - odd
+     - 4
+     - 63 s
+     - 9 to 22 s
+   * - thresholds
+     - 2
+     - 93 s
+     - 28 to 65 s
 
 Every build stays at ``-O1``. Even the build that serves the fewest tests
-repays it: built alone, the thresholds build compiled in 302 s, and
-``fc_relock_thresholds`` ran 63 s on it, while ``-O0`` takes less than half the
-compile time and four to five times the run time (see the table above).
+repays it: the thresholds build compiled in 265 s and its two tests ran 93 s,
+while ``-O0`` takes less than half the compile time and four to five times the
+run time (see the table above). With the library shared, ``make coverage``
+reported lines 99.5%, branches 99.7% and 32 of 32 cover points, as before.
 
 The unit testbenches in ``make coverage``, with the run-time library shared
 (the readout unit built and run alone, with its large files at ``-O0``):
