@@ -66,19 +66,38 @@ def copy_tree(tree):
             shutil.copy2(source, tree / name)
 
 
+def write_reference(test, build):
+    """Run a unit test's model step once, in the unfaulted tree.
+
+    Its files depend on the model and the seed alone, never on the RTL, so every
+    faulted copy of the unit runs its whole test on the same files.
+    """
+    folder = build / "reference"
+    result = subprocess.run(["make", "--no-print-directory", f"BUILD_DIR={folder}", "SEED=1",
+                             "--eval=mutant-reference-%:\n\t@mkdir -p $(BUILD_DIR)/unit/$*\n\t$(UNIT_PRE_$*)",
+                             f"mutant-reference-{test}"], cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        return test, (result.stdout + result.stderr).strip()[-2000:] or "model step failed"
+    return test, None
+
+
 def run(row, build, sim):
     tree = build / row["id"]
     copy_tree(tree)
     problem = apply(row, tree)
     if problem:
         return row, "error", problem
+    reference = build / "reference" / "unit" / row["test"]
+    shutil.copytree(reference, tree / "build" / "unit" / row["test"])
+    skip_model = f"UNIT_PRE_{row['test']}="
     if sim == "verilator":
         command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1", "BUILD_DIR=build",
-                   "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1"]
+                   "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1",
+                   skip_model]
     else:
         # the run ends at its first error, which is a kill, so a caught fault costs a fraction of the test
         command = ["make", "--no-print-directory", f"unit-team-{row['test']}", "SEED=1", "BUILD_DIR=build",
-                   "FIRST_ERROR=1"]
+                   "FIRST_ERROR=1", skip_model]
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=LIMIT)
     except subprocess.TimeoutExpired:
@@ -129,6 +148,11 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        shutil.rmtree(build / "reference", ignore_errors=True)
+        tests = sorted({row["test"] for row in rows})
+        for test, problem in pool.map(lambda test: write_reference(test, build), tests):
+            if problem:
+                sys.exit(f"model step of unit test {test} failed:\n{problem}")
         for row, outcome, note in pool.map(lambda r: run(r, build, args.sim), rows):
             if outcome == "survived":
                 if row["status"].startswith("equivalent"):
