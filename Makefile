@@ -50,9 +50,11 @@ help:
 # lint: Verilator -Wall and slang on every shipped build, and the upset site list
 lint: $(addprefix lint-,$(BUILDS)) check-upset-sites
 
+# Verilator's lint runs its whole conversion, and -O0 leaves out the optimizations, which serve
+# only a model that lint never writes, for about half the processor time
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
-	$(VERILATOR) --lint-only -Wall --assert -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
+	$(VERILATOR) --lint-only -Wall --assert -O0 -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
 	  --Mdir $(BUILD_DIR)/lint/$*
 	$(SLANG) -f rtl/build_$*.f --top $(TOP) -Wextra --error-limit=50
 
