@@ -70,7 +70,8 @@
 # again. At the small size this left 1163 of 1501 flops and 14268 of 29772 and nodes. bmc3 uses
 # glucose (-g), which was faster than its default solver on the late steps before the sweep.
 # records passed in 1141 s with 725 s of processor time on two loaded cores, so it stays outside
-# CI, and records_cover in 341 s with 198 s.
+# CI. records_cover reached the same covers at step 56 with boolector in 247 s of processor time
+# and with yices in 293 s, on the same two loaded cores.
 # Run from the repository root.
 
 [tasks]
@@ -161,7 +162,7 @@ records: abc unfold -s; scorr -c; fold; dc2; bmc3 -g
 cover: smtbmc yices
 service_cover: smtbmc yices
 damage_cover: smtbmc yices
-records_cover: smtbmc yices
+records_cover: smtbmc boolector
 safety_wide: smtbmc bitwuzla
 service_wide: smtbmc bitwuzla
 service_2_wide: smtbmc bitwuzla

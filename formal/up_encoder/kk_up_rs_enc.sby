@@ -61,7 +61,7 @@ prove: timeout 300
 cover: timeout 300
 
 [engines]
-facts: abc bmc3
+facts: smtbmc bitwuzla
 steps: smtbmc bitwuzla
 update: smtbmc bitwuzla
 prove: smtbmc bitwuzla
