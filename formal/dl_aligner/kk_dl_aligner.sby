@@ -63,7 +63,7 @@ lock: smtbmc yices
 lock_zero: smtbmc yices
 hold: abc pdr
 lock_start: abc pdr
-unlock: smtbmc bitwuzla
+unlock: smtbmc yices
 hold_cover: smtbmc yices
 unlock_cover: smtbmc yices
 
