@@ -128,8 +128,10 @@ model:
 	$(MAKE) -C model/murphi BUILD=$(CURDIR)/$(BUILD_DIR)/murphi
 
 # formal proofs
+FORMAL_OPTIONS ?=
+
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(JOBS)
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(JOBS) $(FORMAL_OPTIONS)
 
 # the same with the proofs that take longer than CI allows
 formal-long:

@@ -145,6 +145,33 @@ RUNNING = set()
 STOP = threading.Event()
 
 
+class Slots:
+    """Tasks that may run at once, raised once a marker file appears."""
+
+    def __init__(self, jobs, later_jobs, later_file):
+        self.jobs = jobs
+        self.later_jobs = later_jobs
+        self.later_file = later_file
+        self.running = 0
+        self.condition = threading.Condition()
+
+    def allowed(self):
+        if self.later_file and os.path.exists(self.later_file):
+            return max(self.jobs, self.later_jobs)
+        return self.jobs
+
+    def __enter__(self):
+        with self.condition:
+            while self.running >= self.allowed():
+                self.condition.wait(timeout=5)
+            self.running += 1
+
+    def __exit__(self, *exception):
+        with self.condition:
+            self.running -= 1
+            self.condition.notify_all()
+
+
 def stop_all(signum, frame):
     STOP.set()
     for group in list(RUNNING):
@@ -168,7 +195,12 @@ def wait_tree(process, limit):
         time.sleep(0.5)
 
 
-def run_job(job, sby, root):
+def run_job(job, sby, root, slots):
+    with slots:
+        return run_task(job, sby, root)
+
+
+def run_task(job, sby, root):
     shutil.rmtree(job.workdir, ignore_errors=True)
     if STOP.is_set():
         job.reason = "not started"
@@ -208,6 +240,9 @@ def main():
     parser.add_argument("--long", action="store_true", help="also run the tasks listed in LONG")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="tasks run at once (default: the cores this process may use)")
+    parser.add_argument("--later-jobs", type=int, default=0,
+                        help="tasks run at once from the time --later-file exists")
+    parser.add_argument("--later-file", help="marker file that raises the jobs to --later-jobs")
     args = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -261,9 +296,12 @@ def main():
     signal.signal(signal.SIGTERM, stop_all)
     started = time.monotonic()
     workers = max(1, args.jobs)
-    print(f"{len(jobs)} tasks on {workers} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_job, job, sby, root) for job in runnable]
+    slots = Slots(workers, args.later_jobs, args.later_file)
+    print(f"{len(jobs)} tasks on {workers} jobs"
+          + (f", {args.later_jobs} once {args.later_file} exists" if args.later_file else ""),
+          flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(workers, args.later_jobs)) as pool:
+        futures = [pool.submit(run_job, job, sby, root, slots) for job in runnable]
         try:
             for future in concurrent.futures.as_completed(futures):
                 job = future.result()
