@@ -665,9 +665,9 @@ The three copies of every voted register in the readout share their input,
 clock and reset, and the harness resets them in step 0, so they hold the same
 value in every step. The readout proof script merges them, which leaves the
 solver a third of the state. Masking of a corrupted copy is proved on each
-voted cell. The bounded readout proofs and the field facts of the encoder use
-abc bmc3, which was about twice as fast as smtbmc on them, and the
-covers use smtbmc with yices. In ``readout:service_cover`` and
+voted cell. The bounded readout proofs use abc bmc3, which was about twice as
+fast as smtbmc on them, and the covers use smtbmc with yices, except
+``readout:records_cover``, which uses boolector. In ``readout:service_cover`` and
 ``damage_cover`` the covers are checked only from a few steps before the first
 step at which their late cover can be reached (the skip option of the task),
 because the checks at the earlier steps took most of the time. Their other
@@ -700,180 +700,244 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - 120
      - 1 each
      - under 1 each
-   * - ``up_rs_enc:facts``
-     - bmc, abc bmc3
-     - every state
-     - 600
-     - 62
-     - 42
-   * - ``up_rs_enc:steps``
+   * - ``up_rs_enc:facts_root0`` to ``facts_root7``
      - bmc, smtbmc bitwuzla
      - every state
-     - 300
-     - 18
-     - 9
-   * - ``up_rs_enc:prove_root0``
+     - 600
+     - 15 to 68
+     - 4 to 20 (107 in all)
+   * - ``up_rs_enc:steps_root0`` to ``steps_root7``
+     - bmc, smtbmc bitwuzla
+     - every state
+     - 600
+     - 13 to 29
+     - 8 to 16 (86 in all)
+   * - ``up_rs_enc:update_root0`` to ``update_root7``
+     - bmc, smtbmc bitwuzla
+     - every state
+     - 600
+     - 15 to 135
+     - 7 to 73 (215 in all)
+   * - ``up_rs_enc:prove_root0`` to ``prove_root7``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 5
-     - 2
-   * - ``up_rs_enc:prove_root1``
-     - prove, smtbmc bitwuzla
-     - unbounded
-     - 300
-     - 18
-     - 10
-   * - ``up_rs_enc:prove_root2``
-     - prove, smtbmc bitwuzla
-     - unbounded
-     - 300
-     - 4
-     - 2
-   * - ``up_rs_enc:prove_root3``
-     - prove, smtbmc bitwuzla
-     - unbounded
-     - 300
-     - 42
-     - 27
+     - 10 to 22
+     - 4 to 10 (53 in all)
    * - ``up_rs_enc:cover``
      - cover, smtbmc yices
-     - 12 cycles
+     - 16 cycles
      - 300
-     - 9
-     - 4
+     - 30
+     - 19
    * - ``dl_aligner:lock``
      - bmc, smtbmc yices
      - 38 cycles (4.2 frames)
      - 600
-     - 72
-     - 49
+     - 79
+     - 46
    * - ``dl_aligner:lock_zero``
      - bmc, smtbmc yices
      - 29 cycles (3.2 frames)
      - 600
-     - 93
-     - 51
+     - 70
+     - 50
    * - ``dl_aligner:hold``
      - prove, abc pdr
      - unbounded
      - 300
-     - 28
-     - 15
+     - 27
+     - 18
    * - ``dl_aligner:lock_start``
      - prove, abc pdr
      - unbounded
      - 300
-     - 33
-     - 22
+     - 35
+     - 23
    * - ``dl_aligner:unlock``
-     - bmc, smtbmc bitwuzla
+     - bmc, smtbmc yices
      - 70 cycles (7.8 frames)
      - 600
-     - 99
-     - 67
+     - 23
+     - 23
    * - ``dl_aligner:hold_cover``
      - cover, smtbmc yices
      - 64 cycles (7.1 frames)
      - 300
-     - 45
-     - 25
+     - 31
+     - 21
    * - ``dl_aligner:unlock_cover``
      - cover, smtbmc yices
      - 56 cycles (6.2 frames)
      - 300
-     - 31
-     - 20
+     - 27
+     - 16
    * - ``readout:safety``
      - bmc, abc bmc3
      - 60 cycles (6.7 frames)
      - 2400
-     - 326
-     - 201
+     - 277
+     - 209
    * - ``readout:service``
      - bmc, abc bmc3
      - 30 cycles (3.3 frames)
      - 2400
-     - 35
-     - 26
+     - 66
+     - 45
    * - ``readout:service_2``
      - bmc, abc bmc3
      - 39 cycles (4.3 frames)
      - 2400
-     - 76
-     - 56
+     - 130
+     - 75
    * - ``readout:service_3``
      - bmc, abc bmc3
      - 48 cycles (5.3 frames)
      - 2400
-     - 168
-     - 92
+     - 167
+     - 113
    * - ``readout:cover``
      - cover, smtbmc yices
      - 36 cycles (4.0 frames)
      - 1800
-     - 40
-     - 27
+     - 45
+     - 29
    * - ``readout:service_cover``
      - cover, smtbmc yices
      - 60 cycles (6.7 frames)
      - 1800
-     - 195
-     - 132
+     - 199
+     - 135
    * - ``readout:damage_cover``
      - cover, smtbmc yices
      - 58 cycles (6.4 frames)
      - 2400
-     - 390
-     - 207
+     - 371
+     - 245
    * - ``readout:records_cover``
-     - cover, smtbmc yices
+     - cover, smtbmc boolector
      - 60 cycles (6.7 frames)
      - 3600
-     - 341
-     - 198
-   * - ``up_find:lock``, ``exact``, ``unlock``
+     - 411
+     - 247
+   * - ``ingest:pointer``
+     - prove, smtbmc yices
+     - unbounded
+     - 300
+     - 2
+     - 1
+   * - ``ingest:bytes``
+     - prove, smtbmc bitwuzla
+     - unbounded
+     - 300
+     - 75
+     - 53
+   * - ``ingest:cover``
+     - cover, smtbmc yices
+     - 20 cycles
+     - 300
+     - 13
+     - 7
+   * - ``up_find:lock``
      - prove, abc pdr
      - unbounded
      - 300
-     - 38, 75, 63
-     - 37, 74, 62
+     - 38
+     - 24
+   * - ``up_find:exact``
+     - prove, abc pdr
+     - unbounded
+     - 300
+     - 77
+     - 51
+   * - ``up_find:unlock``
+     - prove, abc pdr
+     - unbounded
+     - 300
+     - 72
+     - 48
    * - ``up_find:cover``
      - cover, smtbmc yices
-     - 72 cycles (8 frames)
+     - 72 cycles (8.0 frames)
      - 300
-     - 48
-     - 47
+     - 43
+     - 37
    * - ``up_rs_dec:standard_after``
      - bmc, smtbmc bitwuzla
      - result step 52 of 53 cycles
      - 600
-     - 129
-     - 128
+     - 163
+     - 107
    * - ``up_rs_dec:fec8_after``
      - bmc, smtbmc bitwuzla
      - result step 52 of 53 cycles
      - 600
-     - 174
-     - 173
+     - 193
+     - 131
    * - ``up_rs_dec:cover``
      - cover, smtbmc bitwuzla
      - result step 43 of 44 cycles
      - 600
-     - 65
-     - 66
+     - 76
+     - 46
 
-The times of the ``up_find`` and ``up_rs_dec`` tasks were measured in a whole
-run of ``python3 formal/run.py --jobs 4`` on the eight-core machine at a load
-of 9 to 20, which passed its 63 tasks in 814 s with 3144 s of processor time.
-``up_rs_dec:fec8_after`` took 29% of its limit there. The other times were measured with ``make formal JOBS=2`` on two cores
-(``taskset``), with two busy loops on the same two cores as load and other
-work on the machine. The run passed its 29 tasks in 908 s with 1101 s of
-processor time, and every task finished within a quarter of its limit.
-``readout:records_cover`` is not part of that run. It was measured alone with
-``python3 formal/run.py --only readout:records_cover --jobs 1`` on the same
-two cores under the same load, and no whole run of ``make formal`` with it was
-made.
+The times were measured with ``make formal JOBS=2`` on two cores of the shared
+machine (``taskset -c 3-4``), beside ``make mutants JOBS=2`` and single proof
+tasks on the same two cores, five to six busy processes in all. The run
+passed its 66 tasks in 1998 s with 2577 s of processor time. Under that load
+``up_rs_dec:fec8_after`` took 32% of its limit, ``standard_after`` 27% and
+``up_find:exact`` 26%, and every other task less than a quarter. The field
+facts of the encoder, ``dl_aligner:unlock`` and ``readout:records_cover`` then
+used abc bmc3, bitwuzla and yices. Their rows give the times of the engines now
+in use, each measured in a run of that task by itself, beside other work on
+the same two cores.
+With those engines the proofs take about 2,310 s of processor time on these
+cores, and no whole run of ``make formal`` with them was made.
+
+For the largest tasks the other engines that work here were tried on the same
+property, depth and skip, one task at a time on the same two loaded cores.
+Processor times are those of sby and every process it started. An engine was
+kept only where it reached the same verdict (the same covers at the same
+steps) in less processor time.
+
+.. list-table:: Engines tried (processor time, s)
+   :header-rows: 1
+
+   * - Task
+     - Engine in use before
+     - Other engines
+     - Kept
+   * - ``up_rs_enc:facts_root0`` to ``facts_root7``
+     - abc bmc3: 4, 6, 17, 39, 47, 43, 39, 61 (256 in all)
+     - smtbmc bitwuzla: 4, 9, 11, 18, 13, 17, 20, 15 (107 in all)
+     - smtbmc bitwuzla
+   * - ``dl_aligner:unlock``
+     - smtbmc bitwuzla: 91
+     - smtbmc yices: 23, depth 70 passed; smtbmc boolector: no verdict after
+       120 s, stopped
+     - smtbmc yices
+   * - ``dl_aligner:lock_zero``
+     - smtbmc yices: 50
+     - smtbmc bitwuzla: no verdict after 70 s, stopped
+     - smtbmc yices
+   * - ``readout:records_cover``
+     - smtbmc yices: 293
+     - smtbmc boolector: 247, the same five covers at step 56
+     - smtbmc boolector
+   * - ``readout:damage_cover``
+     - smtbmc yices: 245
+     - smtbmc boolector: stopped at step 55 of 58 after 147 s of solver time
+     - smtbmc yices
+   * - ``up_rs_dec:fec8_after``
+     - smtbmc bitwuzla: 131
+     - smtbmc yices: no verdict at the 600 s limit; smtbmc boolector: no
+       verdict after 121 s of solver time, stopped
+     - smtbmc bitwuzla
+   * - ``up_rs_enc:update_root3``
+     - smtbmc bitwuzla: 73
+     - smtbmc boolector: no verdict after 102 s of solver time; abc bmc3: no
+       verdict after 66 s of solver time; both stopped
+     - smtbmc bitwuzla
 
 The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
 with 512-byte regions from free bytes, free suppress pairs, free clears and
@@ -953,6 +1017,8 @@ Planted faults
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
 (``--sim verilator`` selects Verilator), as many at once as there are cores.
+A unit test's model step, where it has one, runs once per run in the unfaulted
+tree, and every faulted copy runs the whole test on its files (see CI time).
 In the team simulator a run ends at its first error. A fault is killed when its
 test fails or its cycle watchdog fires. Kills, waived
 faults, faults proved equivalent, known survivors, new survivors and errors are
@@ -1266,11 +1332,29 @@ CI time
 -------
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` first, each in a
-process group of its own, the proofs on half the cores (at least two) and the
-planted faults on a quarter (at least one), and runs lint, the model's tests,
-``make test``, ``make elab`` and ``make coverage`` beside them. Their logs are
-printed at the end, and their results decide the run like any other step. Each step prints its time on the clock and its processor time. Lint
-builds its five builds side by side. The unit testbenches build and run side by
+process group of its own, and runs lint, the model's tests, ``make test``,
+``make elab`` and ``make coverage`` beside them. From four cores on, the proofs
+take half the cores and the planted faults a quarter. On two or three cores
+each side step takes one job, so the steps in sequence keep at least half the
+machine, and their stretches of one busy job (the model's tests, the long
+single builds) are filled by proofs and planted faults instead of leaving a
+core idle after the side steps have ended. Proofs still running when ``make
+coverage`` ends take every core from then on (``formal/run.py --later-jobs``
+with a marker file that ``.ci/run`` writes). The whole run cannot end before its
+processor time over the cores found, and this packing aims at that floor. On
+eight cores the proofs take four jobs and the planted faults two. The side
+steps' logs are printed at the end, and their results decide the run like any
+other step. Each step prints its time on the clock and its processor time.
+
+Lint builds its five builds side by side. Verilator takes nearly all of its
+time, because its lint runs the whole conversion without writing a model. In
+``make lint`` on two shared cores the default build took 29 s of processor
+time in Verilator with its optimizations and 16 s at ``-O0``, against under
+1 s for slang and 3.5 s for the upset-site list, so lint runs Verilator at
+``-O0``. The five builds differ in their defines, so none can reuse another's
+elaboration.
+
+The unit testbenches build and run side by
 side, each C++ compile taking its job slots from the calling make, and ``make
 coverage`` runs the unit and top-level tests together. The top-level runner
 shares make's job slots between Verilator builds, model runs and simulations,
@@ -1340,6 +1424,26 @@ Run to the end, the 30 planted faults of release 1.0 took 528 s of processor
 time on one core in the team simulator, most of it in the six faults of the
 ingest and buffer unit, whose testbench reports every failing cycle. Each
 fault's run now ends at its first error.
+
+In the team simulator a fault's time is nearly all simulation: a unit
+testbench compiles in under a second, and a second run of an unchanged design
+from the simulator's cache saved nothing (``tb_up_framer``, 5.7 s and 8.3 s
+of processor time on two loaded cores). The faults of the control unit take
+the longest, as its test alone runs for about 30 s of processor time. The model step of the encoder and check-unit
+tests (``rs_ref.py`` and ``check_ref.py``, about 15 s and 13 s of processor
+time) depends on the model and the seed alone, so ``make mutants`` runs it
+once per unit test in the unfaulted tree, and every faulted copy runs its whole
+test on those files instead of writing them again. ``make mutants JOBS=2`` on
+two cores of the shared machine (``taskset -c 3-4``) took 1,044 s of processor
+time before this change, beside ``make formal JOBS=2`` and single proof tasks
+on the same cores, and 874 s after it, beside lint and single proof tasks. Both
+runs killed 52 of the 58 faults, with two waived and four proved equivalent.
+
+``make lint`` took 133 s of processor time on the same two cores before
+Verilator's optimizations were turned off for lint, and 77 s after, with every
+build clean in both. A combinational loop planted on an unused net was
+reported with ``-O0`` and not without it, because the optimizations remove the
+net before the loop check.
 
 The runs below were made on clean clones with an empty home folder, two at a
 time on the shared eight-core machine: one restricted to cores 0 and 1 with
