@@ -936,7 +936,8 @@ steps) in less processor time.
    * - ``up_rs_enc:update_root3``
      - smtbmc bitwuzla: 73
      - smtbmc boolector: no verdict after 102 s of solver time; abc bmc3: no
-       verdict after 66 s of solver time; both stopped
+       verdict after 66 s of solver time; smtbmc yices: no verdict after 80 s;
+       all stopped
      - smtbmc bitwuzla
 
 The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
