@@ -695,204 +695,198 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - Wall time (s)
      - Processor time (s)
    * - ``tmr_reg``, ``tmr_counter``, ``tmr_fsm`` (eight tasks)
-     - prove, abc pdr, and cover, smtbmc yices
-     - unbounded, covers 6 to 16 cycles
+     - cover, prove, abc pdr and smtbmc yices
+     - 16 cycles (6 cycles, 8 cycles, unbounded)
      - 120
-     - 1 each
-     - under 1 each
+     - 0 to 1
+     - 0 to 0 (0 in all)
    * - ``up_rs_enc:facts_root0`` to ``facts_root7``
      - bmc, smtbmc bitwuzla
      - every state
      - 600
-     - 15 to 68
-     - 4 to 20 (107 in all)
+     - 4 to 18
+     - 4 to 17 (95 in all)
    * - ``up_rs_enc:steps_root0`` to ``steps_root7``
      - bmc, smtbmc bitwuzla
      - every state
      - 600
-     - 13 to 29
-     - 8 to 16 (86 in all)
+     - 9 to 17
+     - 8 to 17 (92 in all)
    * - ``up_rs_enc:update_root0`` to ``update_root7``
      - bmc, smtbmc bitwuzla
      - every state
      - 600
-     - 15 to 135
-     - 7 to 73 (215 in all)
+     - 7 to 68
+     - 7 to 67 (220 in all)
    * - ``up_rs_enc:prove_root0`` to ``prove_root7``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 10 to 22
-     - 4 to 10 (53 in all)
+     - 5 to 11
+     - 5 to 10 (52 in all)
    * - ``up_rs_enc:cover``
      - cover, smtbmc yices
      - 16 cycles
      - 300
-     - 30
      - 19
+     - 18
    * - ``dl_aligner:lock``
      - bmc, smtbmc yices
      - 38 cycles (4.2 frames)
      - 600
-     - 79
-     - 46
+     - 60
+     - 60
    * - ``dl_aligner:lock_zero``
      - bmc, smtbmc yices
      - 29 cycles (3.2 frames)
      - 600
-     - 70
-     - 50
+     - 53
+     - 53
    * - ``dl_aligner:hold``
      - prove, abc pdr
      - unbounded
      - 300
-     - 27
-     - 18
+     - 23
+     - 22
    * - ``dl_aligner:lock_start``
      - prove, abc pdr
      - unbounded
      - 300
-     - 35
-     - 23
+     - 27
+     - 26
    * - ``dl_aligner:unlock``
      - bmc, smtbmc yices
      - 70 cycles (7.8 frames)
      - 600
-     - 23
-     - 23
+     - 27
+     - 27
    * - ``dl_aligner:hold_cover``
      - cover, smtbmc yices
      - 64 cycles (7.1 frames)
      - 300
-     - 31
-     - 21
+     - 29
+     - 28
    * - ``dl_aligner:unlock_cover``
      - cover, smtbmc yices
      - 56 cycles (6.2 frames)
      - 300
-     - 27
-     - 16
+     - 23
+     - 22
    * - ``readout:safety``
      - bmc, abc bmc3
      - 60 cycles (6.7 frames)
      - 2400
-     - 277
-     - 209
+     - 318
+     - 188
    * - ``readout:service``
      - bmc, abc bmc3
      - 30 cycles (3.3 frames)
      - 2400
-     - 66
-     - 45
+     - 46
+     - 33
    * - ``readout:service_2``
      - bmc, abc bmc3
      - 39 cycles (4.3 frames)
      - 2400
-     - 130
-     - 75
+     - 62
+     - 61
    * - ``readout:service_3``
      - bmc, abc bmc3
      - 48 cycles (5.3 frames)
      - 2400
-     - 167
-     - 113
+     - 100
+     - 99
    * - ``readout:cover``
      - cover, smtbmc yices
      - 36 cycles (4.0 frames)
      - 1800
-     - 45
-     - 29
+     - 31
+     - 30
    * - ``readout:service_cover``
      - cover, smtbmc yices
      - 60 cycles (6.7 frames)
      - 1800
-     - 199
-     - 135
+     - 128
+     - 127
    * - ``readout:damage_cover``
      - cover, smtbmc yices
      - 58 cycles (6.4 frames)
      - 2400
-     - 371
-     - 245
+     - 221
+     - 220
    * - ``readout:records_cover``
      - cover, smtbmc boolector
      - 60 cycles (6.7 frames)
      - 3600
-     - 411
+     - 270
      - 247
    * - ``ingest:pointer``
      - prove, smtbmc yices
      - unbounded
      - 300
      - 2
-     - 1
+     - 2
    * - ``ingest:bytes``
      - prove, smtbmc bitwuzla
      - unbounded
      - 300
-     - 75
-     - 53
+     - 60
+     - 60
    * - ``ingest:cover``
      - cover, smtbmc yices
      - 20 cycles
      - 300
-     - 13
+     - 7
      - 7
    * - ``up_find:lock``
      - prove, abc pdr
      - unbounded
      - 300
-     - 38
+     - 25
      - 24
    * - ``up_find:exact``
      - prove, abc pdr
      - unbounded
      - 300
-     - 77
-     - 51
+     - 48
+     - 47
    * - ``up_find:unlock``
      - prove, abc pdr
      - unbounded
      - 300
-     - 72
-     - 48
+     - 60
+     - 59
    * - ``up_find:cover``
      - cover, smtbmc yices
      - 72 cycles (8.0 frames)
      - 300
-     - 43
-     - 37
+     - 33
+     - 32
    * - ``up_rs_dec:standard_after``
      - bmc, smtbmc bitwuzla
      - result step 52 of 53 cycles
      - 600
-     - 163
-     - 107
+     - 120
+     - 119
    * - ``up_rs_dec:fec8_after``
      - bmc, smtbmc bitwuzla
      - result step 52 of 53 cycles
      - 600
-     - 193
-     - 131
+     - 138
+     - 137
    * - ``up_rs_dec:cover``
      - cover, smtbmc bitwuzla
      - result step 43 of 44 cycles
      - 600
-     - 76
+     - 47
      - 46
 
 The times were measured with ``make formal JOBS=2`` on two cores of the shared
-machine (``taskset -c 3-4``), beside ``make mutants JOBS=2`` and single proof
-tasks on the same two cores, five to six busy processes in all. The run
-passed its 66 tasks in 1998 s with 2577 s of processor time. Under that load
-``up_rs_dec:fec8_after`` took 32% of its limit, ``standard_after`` 27% and
-``up_find:exact`` 26%, and every other task less than a quarter. The field
-facts of the encoder, ``dl_aligner:unlock`` and ``readout:records_cover`` then
-used abc bmc3, bitwuzla and yices. Their rows give the times of the engines now
-in use, each measured in a run of that task by itself, beside other work on
-the same two cores.
-With those engines the proofs take about 2,310 s of processor time on these
-cores, and no whole run of ``make formal`` with them was made.
+machine (``taskset -c 3-4``), with little else on them. The run passed its 66
+tasks in 1239 s with 2283 s of processor time, every task within a quarter of
+its limit (``up_rs_dec:fec8_after`` at 23%). Before the engine changes below,
+the same target passed in 1998 s with 2577 s of processor time, beside ``make
+mutants JOBS=2`` and single proof tasks on the same two cores.
 
 For the largest tasks the other engines that work here were tried on the same
 property, depth and skip, one task at a time on the same two loaded cores.
