@@ -695,11 +695,11 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - Wall time (s)
      - Processor time (s)
    * - ``tmr_reg``, ``tmr_counter``, ``tmr_fsm`` (eight tasks)
-     - cover, prove, abc pdr and smtbmc yices
-     - 16 cycles (6 cycles, 8 cycles, unbounded)
+     - prove, abc pdr, and cover, smtbmc yices
+     - unbounded, covers 6 to 16 cycles
      - 120
-     - 0 to 1
-     - 0 to 0 (0 in all)
+     - 1 or less each
+     - under 1 each
    * - ``up_rs_enc:facts_root0`` to ``facts_root7``
      - bmc, smtbmc bitwuzla
      - every state
