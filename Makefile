@@ -52,9 +52,11 @@ help:
 # lint: Verilator -Wall and slang on every shipped build, and the upset site list
 lint: $(addprefix lint-,$(BUILDS)) check-upset-sites
 
+# Verilator's lint runs its whole conversion, and -O0 leaves out the optimizations, which serve
+# only a model that lint never writes, for about half the processor time
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
-	$(VERILATOR) --lint-only -Wall --assert -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
+	$(VERILATOR) --lint-only -Wall --assert -O0 -f rtl/build_$*.f rtl/lint.vlt --top-module $(TOP) \
 	  --Mdir $(BUILD_DIR)/lint/$*
 	$(SLANG) -f rtl/build_$*.f --top $(TOP) -Wextra --error-limit=50
 
@@ -141,8 +143,10 @@ model:
 	$(MAKE) -C model/murphi BUILD=$(CURDIR)/$(BUILD_DIR)/murphi
 
 # formal proofs
+FORMAL_OPTIONS ?=
+
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(JOBS)
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(JOBS) $(FORMAL_OPTIONS)
 
 # the same with the proofs that take longer than CI allows
 formal-long:
