@@ -59,8 +59,9 @@ and a window of 16.
 Ports
 -----
 
-Every output is driven from a voted register. Every input is sampled on the
-rising edge of ``clk_i``.
+Every output is driven from a voted register. Every input except ``rst_ni``
+and ``clk_mon_i`` is sampled on the rising edge of ``clk_i``. Those two are
+asynchronous and reach the logic through synchronizers only.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +126,10 @@ rising edge of ``clk_i``.
      - in
      - 32
      - loopback words for the uplink check unit, aligned as on ``up_data_o``
+   * - ``clk_mon_i``
+     - in
+     - 1
+     - front ends' 40 MHz clock for the clock-phase monitor, asynchronous
 
 Reset and cycle numbering
 -------------------------
@@ -1324,7 +1329,9 @@ changes). The status sequence number counts status messages from zero after
      - a code change is pending after the steps of enable n
    * - 4
      - code of the pending change, 0 while none is pending
-   * - 7:5
+   * - 5
+     - clock alarm of the clock-phase monitor in the cycle of enable n
+   * - 7:6
      - zero
 
 The switch frame bytes hold F of the pending change, and zero while none is
@@ -1475,6 +1482,289 @@ after. It keeps counting while the downlink is unlocked.
 ``dl_locked_o`` changes in cycle ``t_last + 10`` of a delivered frame and then
 shows the lock state after that frame's verdict. It rises with the first locked
 frame and falls with the frame whose verdict dropped the lock.
+
+Clock-phase monitor
+-------------------
+
+The clock-phase monitor (``kk_clk_mon``) measures two phases against the local
+frame: the rising edges of the front ends' 40 MHz clock, which arrives on
+``clk_mon_i``, and the bit offset at which the downlink aligner is locked. Each
+phase is kept as a wrapped difference from a programmed reference, with its
+current value, its range since the last clear, a count of changes and an alarm
+window. The edges also feed a nine-bin histogram over a window of frames, from
+which software finds the edge position to a fraction of a cycle, and a fault
+check on the spacing of successive edges. The monitor has no effect on the
+uplink, the downlink or any output other than the status message flag given
+below.
+
+Input synchronizer
+~~~~~~~~~~~~~~~~~~
+
+``clk_mon_i`` is frequency-locked to ``clk_i`` at one ninth of its rate, with
+an unknown phase and a jitter of a fraction of a cycle, and it is high and low
+for at least two cycles of ``clk_i`` each. It passes the synchronizer wrapper
+``kk_sync_tmr``: three separate two-flop synchronizers on ``clk_i``, each reset
+by its own copy of the synchronized reset to 1, followed by a majority vote.
+``kk_sync_tmr`` is the only synchronizer of the block besides the reset
+synchronizers.
+
+Let x(t) be the value of ``clk_mon_i`` captured by the first flops at the
+rising edge of ``clk_i`` that ends cycle t. The voted output in cycle t + 2
+equals x(t) for t >= 0, and it is 1 in cycles 0 and 1. An edge is a sample t
+>= 1 with x(t - 1) = 0 and x(t) = 1. It is found by the monitor in cycle
+t + 2, and the monitor records it at sample cycle t, which removes the fixed
+delay of two cycles. Its edge cycle is ``p = t mod 9`` (0 to 8), the cycle of
+the frame in which ``clk_mon_i`` rose: frame enable n is in cycle 9n, so
+p = 0 is the cycle of a frame enable. A rising edge of ``clk_mon_i`` that lies
+between the ``clk_i`` edges that start and end cycle t, clear of the first
+flops' setup and hold window, thus has sample t. Because the synchronizers
+reset to 1, a ``clk_mon_i`` that is already high when reset ends gives no
+edge.
+
+A rising edge of ``clk_mon_i`` inside the setup and hold window of the edge
+that ends cycle t may be captured as 0 or 1 by each first flop on its own. A
+copy that captures 0 captures 1 one cycle later, because the input stays high
+for at least two cycles, so each copy rises once, at sample t or t + 1, and
+stays high. The majority of three such copies also rises exactly once, at t
+or t + 1, and never returns to 0 in between, so the edge is found in one of
+two adjacent cycles and is never lost or doubled. The same holds if any one
+copy takes an arbitrary value, whether from an upset or from a first flop that
+has not resolved within its cycle, because the other two copies then decide
+the vote alone. The limit is that of any two-flop synchronizer: two copies
+that both fail to resolve in the same cycle can give a wrong vote, at a rate
+given by the flops' resolution time constant. The copies of the wrapper differ
+for a cycle around edges in normal operation, so their disagreement is not
+counted as an upset.
+
+``clk_mon_i`` is an asynchronous input. It has no input delay, and the path
+from the port to the three first flops is a false path, the only timing
+exception on an input port other than ``rst_ni``, because the input has no
+timing relation to ``clk_i``. Every path after the first flops is timed as
+usual.
+
+Configuration and frames
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CLKMON_CONTROL`` (except its write-one bits 8 and 9), ``CLKMON_EDGE_REF``,
+``CLKMON_EDGE_LIMIT``, ``CLKMON_OFFSET_REF`` and ``CLKMON_OFFSET_LIMIT`` are
+shadow registers. Their active copies load at the first frame enable e after
+the write access (9e > w for an access in cycle w), as every shadow register
+does, and apply to the edges of
+samples t >= 9e and to the offset record of enable e and later. An edge is
+thus judged with the configuration active in the frame of its sample, even
+though it is found two cycles later.
+
+The edge monitor runs in the frames in which the active bit 0 of
+``CLKMON_CONTROL`` (edge enable) is set. Edges of other frames are ignored
+entirely. The offset monitor runs at the frame enables at which the active
+bit 1 (offset enable) is set. Both are clear after ``rst_ni``.
+
+Edge histogram
+~~~~~~~~~~~~~~
+
+The window exponent W (bits 7:4 of ``CLKMON_CONTROL``, 0 to 15) sets a window
+of 2^W frames, from one frame (25 ns) for tests to 32,768 frames (819.2 us).
+A window starting at enable e covers the edges of samples 9e to
+9(e + 2^W) - 1. Bin p of the window counts its edges with edge cycle p. A
+sample cycle holds at most one edge and edge cycle p occurs once per frame, so
+a bin never exceeds 2^W and its 16 bits never saturate.
+
+A window starts at an enable e at which the edge enable is set, in these
+cases:
+
+* the edge enable was clear at e - 1 (it is clear before the first enable
+  after ``rst_ni``);
+* the active W at e differs from that at e - 1;
+* the previous window ended with the frame before e.
+
+In the first two cases a window in progress is abandoned: its bins are
+discarded, it gets no window number and it is not counted. A load that takes
+effect at the enable at which a window ends (enable e + 2^W) does not abandon
+it, because all its frames were judged under the old configuration. Clearing
+the edge enable abandons the window in progress at the first frame with the
+enable clear.
+
+A window starting at e finishes in cycle f = 9(e + 2^W) + 1, when its last
+possible edge is found. Finished windows are numbered from 0 after ``rst_ni``
+in the order in which they finish, wrapping from 65535 to 0. At the edge that
+ends cycle f the finished window, with any edge found in cycle f, is copied
+into the held copy if the held copy is empty in cycle f or a release access is
+in cycle f. Otherwise the finished window is discarded and counted in
+``CLKMON_WINDOWS_LOST``, and its number is used up. The held copy
+(``CLKMON_BIN0`` to ``CLKMON_BIN8``, the window number in
+``CLKMON_HELD_WINDOW`` and its W in ``CLKMON_STATUS`` bits 15:12) shows a newly
+held window from cycle f + 1, with ``CLKMON_STATUS`` bit 3 (held) set.
+
+The held copy never changes while it is held. Software reads a consistent
+histogram by waiting for bit 3, reading the nine bins and the window number
+in any order and over as many frames as it needs, and then writing
+``CLKMON_CONTROL`` with bit 8 (release) set. A release whose access is in
+cycle w empties the held copy from cycle w + 1: bit 3 reads 0 and the bins
+and window number keep their values until the next window is held. The next
+window to finish after that is held. Windows that finish while software reads
+are discarded and counted. A request takes at least five frames, so ten reads
+back to back span at least 50 frames, and windows shorter than that are
+expected to be lost in part.
+
+Edge faults
+~~~~~~~~~~~
+
+Successive edges of a good clock are 9 samples apart, or 8 or 10 where the edge
+dithers across a cycle boundary, including from edge cycle 8 of one frame to
+edge cycle 0 of the next. Faults are judged on that spacing, never on the
+count of edges in a frame.
+
+The monitor keeps the sample r of the last reference event, which is an edge or
+a missing-edge event, and whether that event was an edge. When the edge monitor
+starts (the edge enable set at e and clear at e - 1), r is set to 9e - 1 as a
+missing-edge event without counting it. Then, for every sample t at which the
+edge monitor runs:
+
+* An edge at t after an edge at r has spacing d = t - r. A spacing of 8, 9 or
+  10 is good. A spacing of 2 to 4 is a doubled edge and counts in
+  ``CLKMON_DOUBLED``. A spacing of 5 to 7 is an early edge and counts in
+  ``CLKMON_EARLY``. The edge becomes the reference event.
+* An edge at t after a missing-edge event is not judged and becomes the
+  reference event.
+* A sample t = r + 10 that is not an edge is a missing edge, because every
+  edge in between would have become the reference event. It counts in
+  ``CLKMON_MISSING`` and becomes the reference event.
+
+A spacing of 1 cannot occur, because an edge needs a 0 sample before it, and a
+spacing of 11 or more is always preceded by a missing-edge event. A stopped
+clock counts one missing edge every 10 cycles. A lost edge, or a phase jump
+later by two cycles or more, counts one missing edge, and the edge after it is
+not judged. A phase jump earlier by two to four cycles counts one early edge,
+and one earlier by five to seven cycles counts one doubled edge. An extra edge
+at a spacing of 2 to 7 after a good edge, with the next edge 9 samples after
+that good edge, counts one doubled and one early edge. Each fault event also
+sets the fault alarm. An event of sample t is counted at the edge that ends
+cycle t + 2 and is read from cycle t + 3.
+
+Edge phase
+~~~~~~~~~~
+
+The edge reference R_e (``CLKMON_EDGE_REF``, 0 to 8) is the expected edge
+cycle. Every edge of a frame in which the edge monitor runs, judged or not, has
+the difference ``D_e = ((p - R_e + 4) mod 9) - 4``, from -4 to 4. An edge
+dithering between cycle 8 of one frame and cycle 0 of the next, with R_e = 8,
+has differences 0 and 1. For an edge of sample t, at the ``clk_i`` edge that
+ends cycle t + 2:
+
+* ``CLKMON_EDGE_PHASE`` takes D_e and p as the current value;
+* the edge range (``CLKMON_EDGE_RANGE``) takes D_e as both minimum and maximum
+  if it is empty, and otherwise widens to include it;
+* the change rule below is applied;
+* if the magnitude of D_e exceeds the limit L_e (``CLKMON_EDGE_LIMIT``, 0 to
+  4), the edge alarm is set. L_e = 4, the reset value, never sets it.
+
+The change rule works on the edge cycle itself, so it does not depend on the
+reference. The monitor keeps a settled cycle S, which is cleared when the edge
+monitor starts. The first edge after that sets S and counts no change. A later
+edge whose cycle p is at a circular distance of two or more from S, that is
+``min((p - S) mod 9, (S - p) mod 9) >= 2``, counts one change in
+``CLKMON_EDGE_CHANGES`` and sets S to p. An edge at S or next to it changes nothing, so an edge that
+dithers between two adjacent cycles counts no change, however often it dithers.
+A drift counts one change for every two cycles of movement. A move of one cycle
+shows in the current value, the range and the histogram, but not in the change
+count. ``CLKMON_EDGE_PHASE`` bits 11:8 show S.
+
+Downlink offset
+~~~~~~~~~~~~~~~
+
+At every frame enable n at which the offset monitor runs, the monitor takes
+the voted lock state and locked offset o of the aligner in cycle 9n, which are
+the values that ``DL_STATUS`` returns to a read whose access is in cycle 9n.
+With the offset reference R_o (``CLKMON_OFFSET_REF``, 0 to 71) the difference
+is ``D_o = ((o - R_o + 36) mod 72) - 36``, from -36 to 35. A slip from offset
+71 to offset 0 moves D_o by one step.
+
+If the aligner is locked in cycle 9n, at the edge that ends cycle 9n:
+
+* ``CLKMON_OFFSET`` takes D_o and o;
+* the offset range (``CLKMON_OFFSET_RANGE``) takes D_o or widens to include it;
+* if a last locked offset exists and differs from o, one change counts in
+  ``CLKMON_OFFSET_CHANGES``, and o then becomes the last locked offset;
+* if the magnitude of D_o exceeds the limit L_o (``CLKMON_OFFSET_LIMIT``, 0
+  to 36), the offset alarm is set. L_o = 36, the reset value, never sets it.
+
+If the aligner is unlocked in cycle 9n, nothing is recorded and every value
+stays as it was, so the frames of an unlock and of the hunt that follows set
+no alarm and count no change. The first locked record after a relock compares
+its offset with the last locked offset before the unlock: a relock at another
+offset counts exactly one change, and a relock at the same offset counts none.
+The last locked offset is kept while the offset monitor is disabled, and it is
+cleared only by ``rst_ni``, so the first locked record after reset counts no
+change. The offset changes only at a lock, so no hysteresis is applied.
+
+Ranges and alarms
+~~~~~~~~~~~~~~~~~
+
+Each range holds a minimum, a maximum and a valid bit (``CLKMON_STATUS`` bits
+5 and 6), and reads zero while empty. Any write to ``CLKMON_EDGE_RANGE`` or
+``CLKMON_OFFSET_RANGE`` empties that range at the edge that ends the cycle of
+the access. A value recorded in the same cycle is lost, as a counter event is.
+A range keeps values computed with the reference that was active when each
+was recorded, so software empties it after it changes a reference.
+
+The edge alarm, the offset alarm and the fault alarm (``CLKMON_STATUS`` bits 0
+to 2) are sticky. Each is set at the edge that ends the cycle of its event
+(t + 2 for an edge or a missing edge, 9n for an offset record) and reads high
+from the next cycle. A write of ``CLKMON_CONTROL`` with bit 9 set, whose
+access is in cycle w, clears all three at the edge that ends cycle w, and an
+event in cycle w sets its alarm again at the same edge. The clock alarm is the
+OR of the three. It is flag bit 5 of every status message, taken in the cycle
+of the message's enable n like the other flags. The monitor drives no port.
+
+Counters
+~~~~~~~~
+
+The six counters are 16 bits, saturate at ``0xFFFF`` and clear on any write to
+them, like every counter of the block. An event of cycle c is read from cycle
+c + 1, and a clear and an event in one cycle leave zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``CLKMON_MISSING``
+     - missing-edge events
+   * - ``CLKMON_DOUBLED``
+     - edges at a spacing of 2 to 4 from the previous edge
+   * - ``CLKMON_EARLY``
+     - edges at a spacing of 5 to 7 from the previous edge
+   * - ``CLKMON_EDGE_CHANGES``
+     - changes of the settled edge cycle
+   * - ``CLKMON_OFFSET_CHANGES``
+     - locked records at an offset other than the last locked one
+   * - ``CLKMON_WINDOWS_LOST``
+     - finished windows discarded because the held copy was full
+
+Resets of the monitor
+~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` sets every register of the monitor to its reset value in the table,
+empties the held copy and both ranges, clears the settled cycle, the last
+locked offset and the window number, and abandons the window in progress. A
+read whose access is in cycle 0 or later, before any edge or offset record,
+returns those reset values. The synchronizer copies restart at 1, so the first
+edge found is a rise of ``clk_mon_i`` seen after cycle 0.
+
+The monitor is outside the uplink core reset, as the downlink, the
+slow-control agent and the register file are, and the channel and priority
+resets do not reach it. A core reset in mid-window leaves the window, the held
+copy, every counter, range and alarm as they are, and a read in the cycle
+after it takes effect returns the same values as a read before it. Clearing
+the edge enable is the monitor's own restart.
+
+Upsets in the monitor
+~~~~~~~~~~~~~~~~~~~~~
+
+The monitor's state, bins, held copy and counters are voted cells of unit 13
+(``SEU_CLKMON``). An upset of one copy is masked and counted like any other.
+The synchronizer copies of ``kk_sync_tmr`` are voted but not counted, as given
+under Input synchronizer.
 
 Slow control
 ------------
@@ -1681,6 +1971,75 @@ Global registers
      - counter
      - 0
      - see below and under Uplink check unit
+   * - ``0x0040``
+     - ``CLKMON_CONTROL``
+     - shadow, W1
+     - 0
+     - 0 edge enable, 1 offset enable, 7:4 window exponent W, 8 release the
+       held histogram (W1), 9 alarm clear (W1)
+   * - ``0x0041``
+     - ``CLKMON_EDGE_REF``
+     - shadow
+     - 0
+     - 3:0 edge reference R_e; above 8 stores 8
+   * - ``0x0042``
+     - ``CLKMON_EDGE_LIMIT``
+     - shadow
+     - 4
+     - 2:0 edge limit L_e; above 4 stores 4
+   * - ``0x0043``
+     - ``CLKMON_OFFSET_REF``
+     - shadow
+     - 0
+     - 6:0 offset reference R_o; above 71 stores 71
+   * - ``0x0044``
+     - ``CLKMON_OFFSET_LIMIT``
+     - shadow
+     - 36
+     - 5:0 offset limit L_o; above 36 stores 36
+   * - ``0x0045``
+     - ``CLKMON_STATUS``
+     - RO
+     - 0
+     - 0 edge alarm, 1 offset alarm, 2 fault alarm, 3 held, 4 settled cycle
+       valid, 5 edge range valid, 6 offset range valid, 7 last locked offset
+       valid, 15:12 W of the held window
+   * - ``0x0046``
+     - ``CLKMON_EDGE_PHASE``
+     - RO
+     - 0
+     - 3:0 current D_e, 7:4 edge cycle p of the last edge, 11:8 settled cycle
+       S
+   * - ``0x0047``
+     - ``CLKMON_EDGE_RANGE``
+     - RO, clear
+     - 0
+     - 3:0 minimum D_e, 11:8 maximum D_e
+   * - ``0x0048``
+     - ``CLKMON_OFFSET``
+     - RO
+     - 0
+     - 6:0 current D_o, 14:8 last locked offset o
+   * - ``0x0049``
+     - ``CLKMON_OFFSET_RANGE``
+     - RO, clear
+     - 0
+     - 6:0 minimum D_o, 14:8 maximum D_o
+   * - ``0x004A``
+     - ``CLKMON_HELD_WINDOW``
+     - RO
+     - 0
+     - number of the held window
+   * - ``0x0050`` + p
+     - ``CLKMON_BIN0`` to ``8``
+     - RO
+     - 0
+     - edges of the held window in edge cycle p (p = 0 to 8)
+   * - ``0x0060`` + k
+     - clock-phase counters
+     - counter
+     - 0
+     - see below and under Clock-phase monitor
 
 .. list-table::
    :header-rows: 1
@@ -1753,10 +2112,41 @@ Global registers
      - ``CHECK_LOCK_LOSS``
      - unlocks of the frame finder
 
+.. list-table::
+   :header-rows: 1
+
+   * - Offset k
+     - Counter
+     - Counts
+   * - 0
+     - ``CLKMON_MISSING``
+     - missing edges
+   * - 1
+     - ``CLKMON_DOUBLED``
+     - edges at a spacing of 2 to 4
+   * - 2
+     - ``CLKMON_EARLY``
+     - edges at a spacing of 5 to 7
+   * - 3
+     - ``CLKMON_EDGE_CHANGES``
+     - changes of the settled edge cycle
+   * - 4
+     - ``CLKMON_OFFSET_CHANGES``
+     - locked offset changes
+   * - 5
+     - ``CLKMON_WINDOWS_LOST``
+     - finished windows that found the held copy full
+
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
-9 slow control, 10 register file, 11 monitor and reset tree, 12 check unit. The frame
-timer's cells count as the frame builder's.
+9 slow control, 10 register file, 11 monitor and reset tree, 12 check unit,
+13 clock-phase monitor. The frame timer's cells count as the frame builder's.
+
+The signed fields of the clock-phase monitor (D_e and its range in four bits,
+D_o and its range in seven) are two's complement, and the bits above each
+field read zero. A write of any value to a register marked clear empties it at
+the edge that ends the cycle of the access and is answered with status
+``0x00``.
 
 Upset monitor
 ~~~~~~~~~~~~~
@@ -2036,7 +2426,7 @@ cycle t_w = w + 1, and is said below to be written in that cycle.
        bursts, staging ring and queue, frame builder records
      - downlink, slow-control agent, register file, priority queue, code
        announcement, code in force and pending change, encoder state, frame
-       phase and frame number
+       phase and frame number, clock-phase monitor
    * - channel reset
      - first frame enable T' after the write at which the channel holds no
        burst
@@ -2182,6 +2572,28 @@ Concurrent requests
        is active
      - the unit goes on decoding the words it takes, because no soft reset
        reaches it
+   * - clock-phase window finishing and a release access in one cycle
+     - the finished window is held
+   * - clock-phase window finishing while the held copy is full
+     - the window is discarded and counted in ``CLKMON_WINDOWS_LOST``, and its
+       number is used up
+   * - load of W or of the edge enable at the enable that ends a window
+     - the window finishes and is held or discarded as usual, and the next
+       window starts at that enable with the new value
+   * - clock-phase alarm event and alarm clear in one cycle
+     - the alarm stays set
+   * - edge or offset record and a write of its range register in one cycle
+     - the range is empty and the recorded value is lost
+   * - reference or limit load and an edge whose sample lies in the frame before
+       the load
+     - the edge is judged with the old values, although it is found after the
+       load
+   * - aligner unlock and relock between two offset records
+     - the next locked record is compared with the last locked offset, so a
+       relock at another offset counts one change
+   * - uplink core reset, priority reset or channel reset during a clock-phase
+       window
+     - the monitor goes on, because no soft reset reaches it
 
 Internal interfaces
 -------------------
@@ -2350,6 +2762,34 @@ disagreement of the three synchronized resets separately.
      - check unit
      - ``kk_payload_t``, valid, ``kk_up_code_e``
      - the encoder's input, payload n and its code in cycle 9n + 9
+   * - ``kk_sync_tmr``
+     - clock-phase monitor
+     - voted ``clk_mon_i``
+     - in cycle c the value of ``clk_mon_i`` captured at the edge that ends
+       cycle c - 2, and 1 in cycles 0 and 1
+   * - frame timer
+     - clock-phase monitor
+     - ``frame_en``
+     - high in cycles 9n from cycle 0
+   * - aligner
+     - clock-phase monitor
+     - ``locked``, locked offset
+     - voted state, the values that ``DL_STATUS`` returns in the same cycle,
+       taken in cycles 9n
+   * - register file
+     - clock-phase monitor
+     - ``kk_clkmon_reg2hw_t``
+     - active copies from enable e, for samples from 9e; release, alarm clear,
+       one range clear per range and one ``counter_clear`` bit per counter,
+       for one cycle, in the cycle of the write access
+   * - clock-phase monitor
+     - register file
+     - ``kk_clkmon_hw2reg_t``
+     - status, current values, ranges, held copy and counters, read directly
+   * - clock-phase monitor
+     - slow-control agent
+     - clock alarm
+     - OR of the three alarms, taken at the enable of each status message
    * - check unit
      - its decoder core
      - word valid, index, word; solve, code; ``kk_chk_dec_t``
