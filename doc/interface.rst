@@ -1509,7 +1509,8 @@ by its own copy of the synchronized reset to 1, followed by a majority vote.
 synchronizers.
 
 Let x(t) be the value of ``clk_mon_i`` captured by the first flops at the
-rising edge of ``clk_i`` that ends cycle t. The voted output in cycle t + 2
+rising edge of ``clk_i`` that ends cycle t, or the majority of the three
+captures where they differ (see below). The voted output in cycle t + 2
 equals x(t) for t >= 0, and it is 1 in cycles 0 and 1. An edge is a sample t
 >= 1 with x(t - 1) = 0 and x(t) = 1. It is found by the monitor in cycle
 t + 2, and the monitor records it at sample cycle t, which removes the fixed
