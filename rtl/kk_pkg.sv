@@ -252,6 +252,87 @@ package kk_pkg;
     logic [KK_CHK_COUNTERS-1:0][KK_CNT_W-1:0] counter;
   } kk_chk_hw2reg_t;
 
+  // clock-phase monitor
+  localparam int unsigned KK_CLKMON_SYNC_DELAY = 2;
+  localparam int unsigned KK_CLKMON_BINS = 9;
+  localparam int unsigned KK_CLKMON_EXP_W = 4;
+  localparam int unsigned KK_CLKMON_SPACING_MIN = 8;
+  localparam int unsigned KK_CLKMON_SPACING_MAX = 10;
+  localparam int unsigned KK_CLKMON_DOUBLED_MAX = 4;
+  localparam int unsigned KK_CLKMON_MISSING_SPACING = 10;
+  localparam int unsigned KK_CLKMON_SETTLE_DISTANCE = 2;
+  localparam int unsigned KK_CLKMON_EDGE_REF_MAX = 8;
+  localparam int unsigned KK_CLKMON_EDGE_LIMIT_MAX = 4;
+  localparam int unsigned KK_CLKMON_OFFSET_REF_MAX = 71;
+  localparam int unsigned KK_CLKMON_OFFSET_LIMIT_MAX = 36;
+  localparam int unsigned KK_CLKMON_COUNTERS = 6;
+  localparam int unsigned KK_CLKMON_WINDOW_NUM_W = 16;
+
+  typedef logic [3:0] kk_edge_cycle_t;
+  typedef logic signed [3:0] kk_edge_diff_t;
+  typedef logic [KK_DL_OFFSET_W-1:0] kk_dl_offset_t;
+  typedef logic signed [KK_DL_OFFSET_W-1:0] kk_offset_diff_t;
+
+  // clock-phase counters, offsets from KK_ADDR_CLKMON_COUNTER_BASE
+  typedef enum logic [2:0] {
+    KK_CLKMON_CNT_MISSING        = 3'd0,
+    KK_CLKMON_CNT_DOUBLED        = 3'd1,
+    KK_CLKMON_CNT_EARLY          = 3'd2,
+    KK_CLKMON_CNT_EDGE_CHANGES   = 3'd3,
+    KK_CLKMON_CNT_OFFSET_CHANGES = 3'd4,
+    KK_CLKMON_CNT_WINDOWS_LOST   = 3'd5
+  } kk_clkmon_counter_e;
+
+  // register file to clock-phase monitor, active copies and pulses
+  typedef struct packed {
+    logic                          edge_enable;
+    logic                          offset_enable;
+    logic [KK_CLKMON_EXP_W-1:0]    window_exp;
+    kk_edge_cycle_t                edge_ref;
+    logic [2:0]                    edge_limit;
+    kk_dl_offset_t                 offset_ref;
+    logic [5:0]                    offset_limit;
+    logic                          release_held;
+    logic                          alarm_clear;
+    logic                          edge_range_clear;
+    logic                          offset_range_clear;
+    logic [KK_CLKMON_COUNTERS-1:0] counter_clear;
+  } kk_clkmon_reg2hw_t;
+
+  // minimum and maximum since the last clear
+  typedef struct packed {
+    logic          valid;
+    kk_edge_diff_t minimum;
+    kk_edge_diff_t maximum;
+  } kk_edge_range_t;
+
+  typedef struct packed {
+    logic            valid;
+    kk_offset_diff_t minimum;
+    kk_offset_diff_t maximum;
+  } kk_offset_range_t;
+
+  // clock-phase monitor to register file
+  typedef struct packed {
+    logic                                        edge_alarm;
+    logic                                        offset_alarm;
+    logic                                        fault_alarm;
+    logic                                        held;
+    logic [KK_CLKMON_EXP_W-1:0]                  held_exp;
+    logic [KK_CLKMON_WINDOW_NUM_W-1:0]           held_window;
+    logic [KK_CLKMON_BINS-1:0][KK_CNT_W-1:0]     held_bins;
+    kk_edge_diff_t                               edge_diff;
+    kk_edge_cycle_t                              edge_cycle;
+    logic                                        settled_valid;
+    kk_edge_cycle_t                              settled_cycle;
+    kk_edge_range_t                              edge_range;
+    logic                                        offset_valid;
+    kk_offset_diff_t                             offset_diff;
+    kk_dl_offset_t                               offset;
+    kk_offset_range_t                            offset_range;
+    logic [KK_CLKMON_COUNTERS-1:0][KK_CNT_W-1:0] counter;
+  } kk_clkmon_hw2reg_t;
+
   // slow control words
   localparam logic [3:0] KK_SC_START_TAG = 4'hA;
   localparam logic [3:0] KK_SC_CMD_WRITE = 4'h1;
@@ -316,6 +397,19 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_CHECK_MASK = 16'h0033;
   localparam logic [15:0] KK_ADDR_CHECK_STATUS = 16'h0034;
   localparam logic [15:0] KK_ADDR_CHECK_COUNTER_BASE = 16'h0038;
+  localparam logic [15:0] KK_ADDR_CLKMON_CONTROL = 16'h0040;
+  localparam logic [15:0] KK_ADDR_CLKMON_EDGE_REF = 16'h0041;
+  localparam logic [15:0] KK_ADDR_CLKMON_EDGE_LIMIT = 16'h0042;
+  localparam logic [15:0] KK_ADDR_CLKMON_OFFSET_REF = 16'h0043;
+  localparam logic [15:0] KK_ADDR_CLKMON_OFFSET_LIMIT = 16'h0044;
+  localparam logic [15:0] KK_ADDR_CLKMON_STATUS = 16'h0045;
+  localparam logic [15:0] KK_ADDR_CLKMON_EDGE_PHASE = 16'h0046;
+  localparam logic [15:0] KK_ADDR_CLKMON_EDGE_RANGE = 16'h0047;
+  localparam logic [15:0] KK_ADDR_CLKMON_OFFSET = 16'h0048;
+  localparam logic [15:0] KK_ADDR_CLKMON_OFFSET_RANGE = 16'h0049;
+  localparam logic [15:0] KK_ADDR_CLKMON_HELD_WINDOW = 16'h004A;
+  localparam logic [15:0] KK_ADDR_CLKMON_BIN_BASE = 16'h0050;
+  localparam logic [15:0] KK_ADDR_CLKMON_COUNTER_BASE = 16'h0060;
   localparam logic [15:0] KK_ADDR_CHANNEL_BASE = 16'h0100;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
@@ -335,6 +429,30 @@ package kk_pkg;
   localparam int unsigned KK_CHK_CTRL_INJECT_EVERY = 2;
   localparam int unsigned KK_CHK_CTRL_PRBS_CHECK = 3;
   localparam int unsigned KK_CHK_CTRL_INJECT_ONCE = 8;
+
+  // clock-phase control register bits
+  localparam int unsigned KK_CLKMON_CTRL_EDGE_ENABLE = 0;
+  localparam int unsigned KK_CLKMON_CTRL_OFFSET_ENABLE = 1;
+  localparam int unsigned KK_CLKMON_CTRL_EXP_LSB = 4;
+  localparam int unsigned KK_CLKMON_CTRL_RELEASE = 8;
+  localparam int unsigned KK_CLKMON_CTRL_ALARM_CLEAR = 9;
+
+  localparam logic [15:0] KK_CLKMON_EDGE_LIMIT_RESET = 16'd4;
+  localparam logic [15:0] KK_CLKMON_OFFSET_LIMIT_RESET = 16'd36;
+
+  // clock-phase status register bits
+  localparam int unsigned KK_CLKMON_STAT_EDGE_ALARM = 0;
+  localparam int unsigned KK_CLKMON_STAT_OFFSET_ALARM = 1;
+  localparam int unsigned KK_CLKMON_STAT_FAULT_ALARM = 2;
+  localparam int unsigned KK_CLKMON_STAT_HELD = 3;
+  localparam int unsigned KK_CLKMON_STAT_SETTLED_VALID = 4;
+  localparam int unsigned KK_CLKMON_STAT_EDGE_RANGE_VALID = 5;
+  localparam int unsigned KK_CLKMON_STAT_OFFSET_RANGE_VALID = 6;
+  localparam int unsigned KK_CLKMON_STAT_OFFSET_VALID = 7;
+  localparam int unsigned KK_CLKMON_STAT_HELD_EXP_LSB = 12;
+
+  // status message flag bits
+  localparam int unsigned KK_STATUS_FLAG_CLOCK_ALARM = 5;
 
   // global counters, offsets from KK_ADDR_COUNTER_BASE
   typedef enum logic [3:0] {
@@ -368,7 +486,8 @@ package kk_pkg;
     KK_UNIT_SC      = 4'd9,
     KK_UNIT_REGFILE = 4'd10,
     KK_UNIT_MONITOR = 4'd11,
-    KK_UNIT_CHECK   = 4'd12
+    KK_UNIT_CHECK   = 4'd12,
+    KK_UNIT_CLKMON  = 4'd13
   } kk_unit_e;
   localparam int unsigned KK_NUM_UNITS = 13;
 
