@@ -1526,16 +1526,17 @@ A rising edge of ``clk_mon_i`` inside the setup and hold window of the edge
 that ends cycle t may be captured as 0 or 1 by each first flop on its own. A
 copy that captures 0 captures 1 one cycle later, because the input stays high
 for at least two cycles, so each copy rises once, at sample t or t + 1, and
-stays high. The majority of three such copies also rises exactly once, at t
-or t + 1, and never returns to 0 in between, so the edge is found in one of
-two adjacent cycles and is never lost or doubled. The same holds if any one
-copy takes an arbitrary value, whether from an upset or from a first flop that
-has not resolved within its cycle, because the other two copies then decide
-the vote alone. The limit is that of any two-flop synchronizer: two copies
-that both fail to resolve in the same cycle can give a wrong vote, at a rate
-given by the flops' resolution time constant. The copies of the wrapper differ
-for a cycle around edges in normal operation, so their disagreement is not
-counted as an upset.
+stays high. The majority of three such copies also rises exactly once, at t or
+t + 1, and never returns to 0 in between, so the edge is found in one of two
+adjacent cycles and is never lost or doubled. A falling edge is captured in the
+same way, so it never makes a rising edge of the vote. The same holds if any
+one copy takes an arbitrary value, whether from an upset or from a first flop
+that has not resolved within its cycle, because the other two copies then
+decide the vote alone. The limit is that of any two-flop synchronizer: two
+copies that both fail to resolve in the same cycle can give a wrong vote, at a
+rate given by the flops' resolution time constant. The copies of the wrapper
+differ for a cycle around edges in normal operation, so their disagreement is
+not counted as an upset.
 
 ``clk_mon_i`` is an asynchronous input. It has no input delay, and the path
 from the port to the three first flops is a false path, the only timing
@@ -1550,8 +1551,8 @@ Configuration and frames
 ``CLKMON_EDGE_LIMIT``, ``CLKMON_OFFSET_REF`` and ``CLKMON_OFFSET_LIMIT`` are
 shadow registers. Their active copies load at the first frame enable e after
 the write access (9e > w for an access in cycle w), as every shadow register
-does, and apply to the edges of
-samples t >= 9e and to the offset record of enable e and later. An edge is
+does, and apply to the edges of samples t >= 9e and to the offset record of
+enable e and later. An edge is
 thus judged with the configuration active in the frame of its sample, even
 though it is found two cycles later.
 
