@@ -647,3 +647,146 @@ was found by the top-level tests of the feature.
        after it, as the interfaces state.
      - top-level ``suppress_resets`` (packets ending at t_w and t_w + 1 for
        both resets)
+
+Clock-phase monitor
+-------------------
+
+The plan of the clock-phase monitor carried row 13 of the review of the plan,
+given here as row 63. Its specification was then reviewed on its own, by a
+reader who had not written it and who worked concrete cases through the text.
+Rows 64 to 79 are the findings of that review and the gaps it found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 63
+     - The planned monitor counted edges per frame and kept phases as plain
+       numbers. An edge dithering between cycle 8 and cycle 0 of the next
+       frame gave false missing and doubled edges, a range of 0 to 8, a change
+       at every dither and a false alarm, and a downlink slip from offset 71 to
+       0 read as 71 steps.
+     - medium
+     - Faults are judged on the spacing of successive edges (8 to 10 is good),
+       and both phases are kept as wrapped differences from a reference.
+     - top-level ``clkmon_dither``, ``clkmon_offset``
+   * - 64
+     - The package kept 13 units while the header gave 14, so the
+       disagreement counter of unit 13 had no bit and no register.
+     - medium
+     - The package gives 14 units, and the register file and the upset
+       monitor follow.
+     - top-level ``clkmon_seu``
+   * - 65
+     - Release and alarm clear were write-one bits of the shadow register
+       ``CLKMON_CONTROL``. A release written as 0x0100 also cleared both
+       enables and W at the next enable, which stopped the monitor.
+     - low
+     - The two commands moved to the write-one register ``CLKMON_COMMAND``,
+       and ``CLKMON_CONTROL`` holds only settings.
+     - top-level ``clkmon_windows``
+   * - 66
+     - The text said that a copy left unresolved is outvoted. Around an edge
+       the other two copies often differ, so the vote itself could be
+       unresolved and reach the edge detector, the bins and the spacing logic
+       as different values.
+     - low
+     - The vote is taken into a voted register that feeds every use, the
+       delay becomes three cycles, and the limit is stated as two copies of
+       that register failing to resolve in one cycle.
+     - top-level ``clkmon_drift``, ``clkmon_windows`` (window ends and event
+       cycles at a delay of three)
+   * - 67
+     - The cycle in which a loaded limit reached the offset record was
+       ambiguous, so an offset alarm could rise a frame earlier or later than
+       a model predicted.
+     - low
+     - The edges of frame n and the record of enable n use the settings as
+       they stand in cycle 9n, before that enable's load, and the interface
+       row gives the active copies from cycle 9e + 1.
+     - top-level ``clkmon_offset``
+   * - 68
+     - A single glitch counted two phase changes, set the edge alarm and left
+       an outlier in the range although the phase never moved.
+     - low
+     - Only edges at a good spacing record a phase. Every edge still enters
+       the histogram.
+     - top-level ``clkmon_faults``
+   * - 69
+     - A row of the concurrent requests started a new window at an enable at
+       which the edge enable had been cleared, against the window start rule.
+     - low
+     - The row says that the window finishes as usual and that the next one
+       starts only if the edge enable is still set.
+     - top-level ``clkmon_windows``
+   * - 70
+     - The reset section gave the majority reset to every flop outside a
+       voted cell, while the synchronizer copies take one reset each.
+     - low
+     - The synchronizer copies are named as the exception.
+     - top-level ``clkmon_resets``
+   * - 71
+     - The input was declared a false path with no input delay, against the
+       rule that every port has both delays, and a long route would add a
+       corner-dependent offset to every measured edge cycle.
+     - low
+     - The port keeps its delays, and a maximum delay bounds its route to the
+       three first flops.
+     - none; the constraint is read by synthesis and the router
+   * - 72
+     - The text said that a read after a core reset returns the same values
+       as a read before it, which fails when an edge or an offset record
+       falls in between.
+     - low
+     - A soft reset changes nothing in the monitor, and every read after it
+       returns what it would return without the reset.
+     - top-level ``clkmon_resets``
+   * - 73
+     - The cycle in which the aligner's voted lock state and offset change
+       was not given, so the offset record at an enable next to a lock or an
+       unlock could not be predicted.
+     - low
+     - The lock reads from the cycle after its check, and a dropped lock
+       reads from the cycle after the verdict, t_last + 5.
+     - top-level ``clkmon_offset``
+   * - 74
+     - The jitter was given as a fraction of a cycle, and with more than one
+       cycle a good clock gives spacings of 7 or 11.
+     - low
+     - Jitter plus the first flops' aperture must stay below one cycle
+       (2.778 ns).
+     - top-level ``clkmon_dither``
+   * - 75
+     - The cycle in which the settled cycle clears at a restart, and what
+       ``CLKMON_EDGE_PHASE`` then reads, were not given.
+     - low
+     - S and its valid bit clear at the edge that ends cycle 9e + 2, S reads
+       0, and the current value is kept.
+     - top-level ``clkmon_drift``
+   * - 76
+     - What ``CLKMON_STATUS`` bits 15:12 read after a release was not given.
+     - low
+     - They keep the W of the last held window, like the bins.
+     - top-level ``clkmon_windows``
+   * - 77
+     - Pulses of the input shorter than a cycle had no defined outcome.
+     - low
+     - They are outside the input's specification and may be seen or missed,
+       and tests use glitches of whole cycles.
+     - top-level ``clkmon_faults``
+   * - 78
+     - Whether the global alarm clear and the counter and range clears reach
+       the monitor's alarms was left to inference.
+     - low
+     - They leave the alarms alone.
+     - top-level ``clkmon_faults``
+   * - 79
+     - A release with nothing held had no stated outcome.
+     - low
+     - It has no effect.
+     - top-level ``clkmon_windows``

@@ -139,7 +139,9 @@ two-flop synchronizers, one for each copy of every voted register. A single
 upset in one synchronizer therefore resets one copy only, which the vote masks
 and the next edge repairs. The few flops outside voted cells (SEC-DED holding
 registers and the datapath of the uplink check unit) take the bitwise majority
-of the three synchronized resets.
+of the three synchronized resets. The copies of ``kk_sync_tmr`` are the
+exception: they take one synchronized reset each, like the copies of a voted
+cell.
 
 Cycle 0 begins at the second rising edge of ``clk_i`` after ``rst_ni`` rises,
 when the synchronized reset has been released. Inputs are first sampled at the
@@ -1501,26 +1503,33 @@ Input synchronizer
 ~~~~~~~~~~~~~~~~~~
 
 ``clk_mon_i`` is frequency-locked to ``clk_i`` at one ninth of its rate, with
-an unknown phase and a jitter of a fraction of a cycle, and it is high and low
-for at least two cycles of ``clk_i`` each. It passes the synchronizer wrapper
-``kk_sync_tmr``: three separate two-flop synchronizers on ``clk_i``, each reset
-by its own copy of the synchronized reset to 1, followed by a majority vote.
+an unknown phase, and it is high and low for at least two cycles of ``clk_i``
+each. Its peak-to-peak jitter plus the setup and hold window of the first flops
+must stay below one cycle (2.778 ns). The two-adjacent-cycle rule below and the
+spacings of a good clock under Edge faults hold only within that bound. A pulse
+of ``clk_mon_i`` shorter than one cycle is outside this specification. It may be
+seen as one sample or not at all, so faults are tested with glitches that last
+whole cycles.
+
+``clk_mon_i`` passes the synchronizer wrapper ``kk_sync_tmr``: three separate
+two-flop synchronizers on ``clk_i``, each reset to 1 by its own copy of the
+synchronized reset, followed by a majority vote. The vote is taken into one
+voted register of the monitor, the vote register, which feeds every other use.
 ``kk_sync_tmr`` is the only synchronizer of the block besides the reset
 synchronizers.
 
 Let x(t) be the value of ``clk_mon_i`` captured by the first flops at the
 rising edge of ``clk_i`` that ends cycle t, or the majority of the three
-captures where they differ (see below). The voted output in cycle t + 2
-equals x(t) for t >= 0, and it is 1 in cycles 0 and 1. An edge is a sample t
->= 1 with x(t - 1) = 0 and x(t) = 1. It is found by the monitor in cycle
-t + 2, and the monitor records it at sample cycle t, which removes the fixed
-delay of two cycles. Its edge cycle is ``p = t mod 9`` (0 to 8), the cycle of
-the frame in which ``clk_mon_i`` rose: frame enable n is in cycle 9n, so
-p = 0 is the cycle of a frame enable. A rising edge of ``clk_mon_i`` that lies
-between the ``clk_i`` edges that start and end cycle t, clear of the first
-flops' setup and hold window, thus has sample t. Because the synchronizers
-reset to 1, a ``clk_mon_i`` that is already high when reset ends gives no
-edge.
+captures where they differ (see below). The vote register reads x(t) in cycle
+t + 3 for t >= 0, and 1 in cycles 0 to 2. An edge is a sample t >= 1 with
+x(t - 1) = 0 and x(t) = 1. It is found by the monitor in cycle t + 3, and the
+monitor records it at sample cycle t, which removes the fixed delay of three
+cycles. Its edge cycle is ``p = t mod 9`` (0 to 8), the cycle of the frame in
+which ``clk_mon_i`` rose: frame enable n is in cycle 9n, so p = 0 is the cycle
+of a frame enable. A rising edge of ``clk_mon_i`` that lies between the
+``clk_i`` edges that start and end cycle t, clear of the first flops' setup and
+hold window, thus has sample t. Because the synchronizers and the vote register
+reset to 1, a ``clk_mon_i`` that is already high when reset ends gives no edge.
 
 A rising edge of ``clk_mon_i`` inside the setup and hold window of the edge
 that ends cycle t may be captured as 0 or 1 by each first flop on its own. A
@@ -1530,69 +1539,84 @@ stays high. The majority of three such copies also rises exactly once, at t or
 t + 1, and never returns to 0 in between, so the edge is found in one of two
 adjacent cycles and is never lost or doubled. A falling edge is captured in the
 same way, so it never makes a rising edge of the vote. The same holds if any
-one copy takes an arbitrary value, whether from an upset or from a first flop
-that has not resolved within its cycle, because the other two copies then
-decide the vote alone. The limit is that of any two-flop synchronizer: two
-copies that both fail to resolve in the same cycle can give a wrong vote, at a
-rate given by the flops' resolution time constant. The copies of the wrapper
-differ for a cycle around edges in normal operation, so their disagreement is
-not counted as an upset.
+one copy takes an arbitrary value from an upset, because the other two copies
+then decide the vote.
 
-``clk_mon_i`` is an asynchronous input. It has no input delay, and the path
-from the port to the three first flops is a false path, the only timing
-exception on an input port other than ``rst_ni``, because the input has no
-timing relation to ``clk_i``. Every path after the first flops is timed as
-usual.
+A copy whose flops have not resolved within their cycles leaves the vote
+unresolved when the other two copies captured different values, which happens
+around every edge. That vote feeds only the vote register. Its three flops may
+resolve to different values, but they are voted again before any use, so the
+edge detector, the histogram and the spacing logic all see the same sample,
+which is one of the two adjacent values above. A wrong or inconsistent sample
+therefore needs two copies of the vote register to fail to resolve within the
+same cycle. The rate of this is negligible at 360 MHz. Copies of the vote
+register that resolved apart are counted as one disagreement of unit 13. The
+copies of ``kk_sync_tmr`` differ for a cycle around edges in normal operation,
+so their disagreement is not counted.
+
+``clk_mon_i`` has the minimum and maximum input delays of every input port. In
+addition, the path from the port to the three first flops has a maximum delay
+of 500 ps beyond the input delay. An unbounded route would add an offset that
+depends on the corner to every measured edge cycle, which is the value from
+which software sets the broadcast launch cycle. Every path after the first
+flops is timed as usual.
 
 Configuration and frames
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``CLKMON_CONTROL`` (except its write-one bits 8 and 9), ``CLKMON_EDGE_REF``,
-``CLKMON_EDGE_LIMIT``, ``CLKMON_OFFSET_REF`` and ``CLKMON_OFFSET_LIMIT`` are
-shadow registers. Their active copies load at the first frame enable e after
-the write access (9e > w for an access in cycle w), as every shadow register
-does, and apply to the edges of samples t >= 9e and to the offset record of
-enable e and later. An edge is
-thus judged with the configuration active in the frame of its sample, even
-though it is found two cycles later.
+``CLKMON_CONTROL``, ``CLKMON_EDGE_REF``, ``CLKMON_EDGE_LIMIT``,
+``CLKMON_OFFSET_REF`` and ``CLKMON_OFFSET_LIMIT`` are shadow registers. Their
+active copies load at the first frame enable e after the write access
+(9e > w for an access in cycle w), as every shadow register does, and hold the
+new values from cycle 9e + 1. The settings of frame n are the active copies as
+they stand in cycle 9n, before the load of enable n. They apply to the edges of
+frame n (samples 9n to 9n + 8) and to the offset record of enable n. A load at
+enable e therefore applies from frame e + 1. An edge is judged with the
+settings of the frame of its sample, even though it is found three cycles
+later.
 
-The edge monitor runs in the frames in which the active bit 0 of
-``CLKMON_CONTROL`` (edge enable) is set. Edges of other frames are ignored
-entirely. The offset monitor runs at the frame enables at which the active
-bit 1 (offset enable) is set. Both are clear after ``rst_ni``.
+The edge monitor runs in the frames whose settings have bit 0 of
+``CLKMON_CONTROL`` (edge enable) set. Edges of other frames are ignored
+entirely. The offset monitor runs at the frame enables whose settings have bit
+1 (offset enable) set. Both are clear after ``rst_ni``.
+
+``CLKMON_COMMAND`` is a write-one register. Bit 0 releases the held histogram
+and bit 1 clears the monitor's alarms, each in the cycle of the write access.
+It reads zero.
 
 Edge histogram
 ~~~~~~~~~~~~~~
 
 The window exponent W (bits 7:4 of ``CLKMON_CONTROL``, 0 to 15) sets a window
 of 2^W frames, from one frame (25 ns) for tests to 32,768 frames (819.2 us).
-A window starting at enable e covers the edges of samples 9e to
-9(e + 2^W) - 1. Bin p of the window counts its edges with edge cycle p. A
-sample cycle holds at most one edge and edge cycle p occurs once per frame, so
-a bin never exceeds 2^W and its 16 bits never saturate.
+A window starting at frame e covers the edges of samples 9e to
+9(e + 2^W) - 1. Bin p of the window counts its edges with edge cycle p, every
+edge of a frame in which the edge monitor runs. A sample cycle holds at most
+one edge and edge cycle p occurs once per frame, so a bin never exceeds 2^W and
+its 16 bits never saturate.
 
-A window starts at an enable e at which the edge enable is set, in these
-cases:
+A window starts with a frame e whose settings have the edge enable set, in
+these cases:
 
-* the edge enable was clear at e - 1 (it is clear before the first enable
-  after ``rst_ni``);
-* the active W at e differs from that at e - 1;
-* the previous window ended with the frame before e.
+* the settings of frame e - 1 have the edge enable clear (as before the first
+  enable after ``rst_ni``);
+* the W of frame e differs from that of frame e - 1;
+* the previous window ended with frame e - 1.
 
 In the first two cases a window in progress is abandoned: its bins are
-discarded, it gets no window number and it is not counted. A load that takes
-effect at the enable at which a window ends (enable e + 2^W) does not abandon
-it, because all its frames were judged under the old configuration. Clearing
-the edge enable abandons the window in progress at the first frame with the
+discarded, it gets no window number and it is not counted. Settings that first
+apply to the frame after a window's last frame do not abandon it, because all
+its frames were judged under the old settings. Clearing the edge enable
+abandons the window in progress with the first frame whose settings have the
 enable clear.
 
-A window starting at e finishes in cycle f = 9(e + 2^W) + 1, when its last
-possible edge is found. Finished windows are numbered from 0 after ``rst_ni``
-in the order in which they finish, wrapping from 65535 to 0. At the edge that
-ends cycle f the finished window, with any edge found in cycle f, is copied
-into the held copy if the held copy is empty in cycle f or a release access is
-in cycle f. Otherwise the finished window is discarded and counted in
-``CLKMON_WINDOWS_LOST``, and its number is used up. The held copy
+A window starting with frame e finishes in cycle f = 9(e + 2^W) + 2, when its
+last possible edge is found. Finished windows are numbered from 0 after
+``rst_ni`` in the order in which they finish, wrapping from 65535 to 0. At the
+edge that ends cycle f the finished window, with any edge found in cycle f, is
+copied into the held copy if the held copy is empty in cycle f or a release
+access is in cycle f. Otherwise the finished window is discarded and counted
+in ``CLKMON_WINDOWS_LOST``, and its number is used up. The held copy
 (``CLKMON_BIN0`` to ``CLKMON_BIN8``, the window number in
 ``CLKMON_HELD_WINDOW`` and its W in ``CLKMON_STATUS`` bits 15:12) shows a newly
 held window from cycle f + 1, with ``CLKMON_STATUS`` bit 3 (held) set.
@@ -1600,12 +1624,13 @@ held window from cycle f + 1, with ``CLKMON_STATUS`` bit 3 (held) set.
 The held copy never changes while it is held. Software reads a consistent
 histogram by waiting for bit 3, reading the nine bins and the window number
 in any order and over as many frames as it needs, and then writing
-``CLKMON_CONTROL`` with bit 8 (release) set. A release whose access is in
-cycle w empties the held copy from cycle w + 1: bit 3 reads 0 and the bins
-and window number keep their values until the next window is held. The next
-window to finish after that is held. Windows that finish while software reads
-are discarded and counted. A request takes at least five frames, so ten reads
-back to back span at least 50 frames, and windows shorter than that are
+``CLKMON_COMMAND`` with bit 0 (release) set. A release whose access is in
+cycle w empties the held copy from cycle w + 1: bit 3 reads 0, and the bins,
+the window number and ``CLKMON_STATUS`` bits 15:12 keep their values until the
+next window is held. The next window to finish after that is held. A release
+while the held copy is empty has no effect. Windows that finish while software
+reads are discarded and counted. A request takes at least five frames, so ten
+reads back to back span at least 50 frames, and windows shorter than that are
 expected to be lost in part.
 
 Edge faults
@@ -1618,7 +1643,7 @@ count of edges in a frame.
 
 The monitor keeps the sample r of the last reference event, which is an edge or
 a missing-edge event, and whether that event was an edge. When the edge monitor
-starts (the edge enable set at e and clear at e - 1), r is set to 9e - 1 as a
+starts (frame e runs it and frame e - 1 does not), r is set to 9e - 1 as a
 missing-edge event without counting it. Then, for every sample t at which the
 edge monitor runs:
 
@@ -1641,17 +1666,22 @@ and one earlier by five to seven cycles counts one doubled edge. An extra edge
 at a spacing of 2 to 7 after a good edge, with the next edge 9 samples after
 that good edge, counts one doubled and one early edge. Each fault event also
 sets the fault alarm. An event of sample t is counted at the edge that ends
-cycle t + 2 and is read from cycle t + 3.
+cycle t + 3 and is read from cycle t + 4.
 
 Edge phase
 ~~~~~~~~~~
 
+Only an edge at a good spacing (8 to 10) from the edge before it records a
+phase. Doubled and early edges, the first edge after the edge monitor starts
+and the first edge after a missing edge record none, although every edge goes
+into the histogram. A glitch therefore changes no phase record, and after a real
+phase jump the next edge at a good spacing records the new phase.
+
 The edge reference R_e (``CLKMON_EDGE_REF``, 0 to 8) is the expected edge
-cycle. Every edge of a frame in which the edge monitor runs, judged or not, has
-the difference ``D_e = ((p - R_e + 4) mod 9) - 4``, from -4 to 4. An edge
-dithering between cycle 8 of one frame and cycle 0 of the next, with R_e = 8,
-has differences 0 and 1. For an edge of sample t, at the ``clk_i`` edge that
-ends cycle t + 2:
+cycle. A recorded edge has the difference ``D_e = ((p - R_e + 4) mod 9) - 4``,
+from -4 to 4. An edge dithering between cycle 8 of one frame and cycle 0 of
+the next, with R_e = 8, has differences 0 and 1. For a recorded edge of sample
+t, at the ``clk_i`` edge that ends cycle t + 3:
 
 * ``CLKMON_EDGE_PHASE`` takes D_e and p as the current value;
 * the edge range (``CLKMON_EDGE_RANGE``) takes D_e as both minimum and maximum
@@ -1661,15 +1691,22 @@ ends cycle t + 2:
   4), the edge alarm is set. L_e = 4, the reset value, never sets it.
 
 The change rule works on the edge cycle itself, so it does not depend on the
-reference. The monitor keeps a settled cycle S, which is cleared when the edge
-monitor starts. The first edge after that sets S and counts no change. A later
-edge whose cycle p is at a circular distance of two or more from S, that is
+reference. The monitor keeps a settled cycle S with a valid bit
+(``CLKMON_STATUS`` bit 4). The first recorded edge after the edge monitor
+starts sets S and counts no change. A later recorded edge whose cycle p is at
+a circular distance of two or more from S, that is
 ``min((p - S) mod 9, (S - p) mod 9) >= 2``, counts one change in
-``CLKMON_EDGE_CHANGES`` and sets S to p. An edge at S or next to it changes nothing, so an edge that
-dithers between two adjacent cycles counts no change, however often it dithers.
-A drift counts one change for every two cycles of movement. A move of one cycle
-shows in the current value, the range and the histogram, but not in the change
-count. ``CLKMON_EDGE_PHASE`` bits 11:8 show S.
+``CLKMON_EDGE_CHANGES`` and sets S to p. An edge at S or next to it changes
+nothing, so an edge that dithers between two adjacent cycles counts no change,
+however often it dithers. A drift counts one change for every two cycles of
+movement. A move of one cycle shows in the current value, the range and the
+histogram, but not in the change count. ``CLKMON_EDGE_PHASE`` bits 11:8 show
+S.
+
+When the edge monitor starts with frame e, S and its valid bit clear at the
+edge that ends cycle 9e + 2, so ``CLKMON_EDGE_PHASE`` bits 11:8 and
+``CLKMON_STATUS`` bit 4 read 0 from cycle 9e + 3. The current value in
+``CLKMON_EDGE_PHASE`` bits 7:0 is kept until the next recorded edge.
 
 Downlink offset
 ~~~~~~~~~~~~~~~
@@ -1677,6 +1714,13 @@ Downlink offset
 At every frame enable n at which the offset monitor runs, the monitor takes
 the voted lock state and locked offset o of the aligner in cycle 9n, which are
 the values that ``DL_STATUS`` returns to a read whose access is in cycle 9n.
+The aligner's voted state changes at the edge that ends the cycle of the step
+that changes it. A lock found by the header check in cycle t_c reads as locked
+at its offset from cycle t_c + 1. A verdict that drops the lock, applied in
+cycle ``t_last + 4`` of its frame, reads as unlocked from cycle
+``t_last + 5``. The record of enable n thus sees a lock if t_c < 9n and an
+unlock if t_last + 4 < 9n.
+
 With the offset reference R_o (``CLKMON_OFFSET_REF``, 0 to 71) the difference
 is ``D_o = ((o - R_o + 36) mod 72) - 36``, from -36 to 35. A slip from offset
 71 to offset 0 moves D_o by one step.
@@ -1711,12 +1755,14 @@ was recorded, so software empties it after it changes a reference.
 
 The edge alarm, the offset alarm and the fault alarm (``CLKMON_STATUS`` bits 0
 to 2) are sticky. Each is set at the edge that ends the cycle of its event
-(t + 2 for an edge or a missing edge, 9n for an offset record) and reads high
-from the next cycle. A write of ``CLKMON_CONTROL`` with bit 9 set, whose
-access is in cycle w, clears all three at the edge that ends cycle w, and an
-event in cycle w sets its alarm again at the same edge. The clock alarm is the
-OR of the three. It is flag bit 5 of every status message, taken in the cycle
-of the message's enable n like the other flags. The monitor drives no port.
+(t + 3 for an edge or a missing edge of sample t, 9n for an offset record) and
+reads high from the next cycle. A write of ``CLKMON_COMMAND`` with bit 1 set,
+whose access is in cycle w, clears all three at the edge that ends cycle w, and
+an event in cycle w sets its alarm again at the same edge. Nothing else clears
+them: the alarm clear of ``CONTROL`` (bit 2), the counter clears and the range
+clears leave them as they are. The clock alarm is the OR of the three. It is
+flag bit 5 of every status message, taken in the cycle of the message's enable
+n like the other flags. The monitor drives no port.
 
 Counters
 ~~~~~~~~
@@ -1750,23 +1796,22 @@ Resets of the monitor
 empties the held copy and both ranges, clears the settled cycle, the last
 locked offset and the window number, and abandons the window in progress. A
 read whose access is in cycle 0 or later, before any edge or offset record,
-returns those reset values. The synchronizer copies restart at 1, so the first
-edge found is a rise of ``clk_mon_i`` seen after cycle 0.
+returns those reset values. The synchronizer copies and the vote register
+restart at 1, so the first edge found is a rise of ``clk_mon_i`` seen after
+cycle 0.
 
-The monitor is outside the uplink core reset, as the downlink, the
-slow-control agent and the register file are, and the channel and priority
-resets do not reach it. A core reset in mid-window leaves the window, the held
-copy, every counter, range and alarm as they are, and a read in the cycle
-after it takes effect returns the same values as a read before it. Clearing
-the edge enable is the monitor's own restart.
+A soft reset changes nothing in the monitor. The uplink core reset, the channel
+resets and the priority reset do not reach it, and every read after one of them
+returns what it would return without the reset. Clearing the edge enable is the
+monitor's own restart.
 
 Upsets in the monitor
 ~~~~~~~~~~~~~~~~~~~~~
 
-The monitor's state, bins, held copy and counters are voted cells of unit 13
-(``SEU_CLKMON``). An upset of one copy is masked and counted like any other.
-The synchronizer copies of ``kk_sync_tmr`` are voted but not counted, as given
-under Input synchronizer.
+The monitor's state, vote register, bins, held copy and counters are voted
+cells of unit 13 (``SEU_CLKMON``). An upset of one copy is masked and counted
+like any other. The synchronizer copies of ``kk_sync_tmr`` are voted but not
+counted, as given under Input synchronizer.
 
 Slow control
 ------------
@@ -1975,10 +2020,9 @@ Global registers
      - see below and under Uplink check unit
    * - ``0x0040``
      - ``CLKMON_CONTROL``
-     - shadow, W1
+     - shadow
      - 0
-     - 0 edge enable, 1 offset enable, 7:4 window exponent W, 8 release the
-       held histogram (W1), 9 alarm clear (W1)
+     - 0 edge enable, 1 offset enable, 7:4 window exponent W
    * - ``0x0041``
      - ``CLKMON_EDGE_REF``
      - shadow
@@ -2032,6 +2076,11 @@ Global registers
      - RO
      - 0
      - number of the held window
+   * - ``0x004B``
+     - ``CLKMON_COMMAND``
+     - W1
+     - 0
+     - 0 release the held histogram, 1 alarm clear
    * - ``0x0050`` + p
      - ``CLKMON_BIN0`` to ``8``
      - RO
@@ -2579,15 +2628,16 @@ Concurrent requests
    * - clock-phase window finishing while the held copy is full
      - the window is discarded and counted in ``CLKMON_WINDOWS_LOST``, and its
        number is used up
-   * - load of W or of the edge enable at the enable that ends a window
-     - the window finishes and is held or discarded as usual, and the next
-       window starts at that enable with the new value
+   * - new W or edge enable first applying to the frame after a window's last
+       frame
+     - the window finishes and is held or discarded as usual. If the edge
+       enable is still set, the next window starts with the new W
    * - clock-phase alarm event and alarm clear in one cycle
      - the alarm stays set
    * - edge or offset record and a write of its range register in one cycle
      - the range is empty and the recorded value is lost
-   * - reference or limit load and an edge whose sample lies in the frame before
-       the load
+   * - reference or limit load at enable e and an edge whose sample lies in
+       frame e
      - the edge is judged with the old values, although it is found after the
        load
    * - aligner unlock and relock between two offset records
@@ -2781,7 +2831,7 @@ disagreement of the three synchronized resets separately.
    * - register file
      - clock-phase monitor
      - ``kk_clkmon_reg2hw_t``
-     - active copies from enable e, for samples from 9e; release, alarm clear,
+     - active copies from cycle 9e + 1; release, alarm clear,
        one range clear per range and one ``counter_clear`` bit per counter,
        for one cycle, in the cycle of the write access
    * - clock-phase monitor

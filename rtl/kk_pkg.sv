@@ -253,7 +253,7 @@ package kk_pkg;
   } kk_chk_hw2reg_t;
 
   // clock-phase monitor
-  localparam int unsigned KK_CLKMON_SYNC_DELAY = 2;
+  localparam int unsigned KK_CLKMON_SYNC_DELAY = 3;
   localparam int unsigned KK_CLKMON_BINS = 9;
   localparam int unsigned KK_CLKMON_EXP_W = 4;
   localparam int unsigned KK_CLKMON_SPACING_MIN = 8;
@@ -408,6 +408,7 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_CLKMON_OFFSET = 16'h0048;
   localparam logic [15:0] KK_ADDR_CLKMON_OFFSET_RANGE = 16'h0049;
   localparam logic [15:0] KK_ADDR_CLKMON_HELD_WINDOW = 16'h004A;
+  localparam logic [15:0] KK_ADDR_CLKMON_COMMAND = 16'h004B;
   localparam logic [15:0] KK_ADDR_CLKMON_BIN_BASE = 16'h0050;
   localparam logic [15:0] KK_ADDR_CLKMON_COUNTER_BASE = 16'h0060;
   localparam logic [15:0] KK_ADDR_CHANNEL_BASE = 16'h0100;
@@ -434,8 +435,10 @@ package kk_pkg;
   localparam int unsigned KK_CLKMON_CTRL_EDGE_ENABLE = 0;
   localparam int unsigned KK_CLKMON_CTRL_OFFSET_ENABLE = 1;
   localparam int unsigned KK_CLKMON_CTRL_EXP_LSB = 4;
-  localparam int unsigned KK_CLKMON_CTRL_RELEASE = 8;
-  localparam int unsigned KK_CLKMON_CTRL_ALARM_CLEAR = 9;
+
+  // clock-phase command register bits, write one
+  localparam int unsigned KK_CLKMON_CMD_RELEASE = 0;
+  localparam int unsigned KK_CLKMON_CMD_ALARM_CLEAR = 1;
 
   localparam logic [15:0] KK_CLKMON_EDGE_LIMIT_RESET = 16'd4;
   localparam logic [15:0] KK_CLKMON_OFFSET_LIMIT_RESET = 16'd36;
@@ -489,7 +492,7 @@ package kk_pkg;
     KK_UNIT_CHECK   = 4'd12,
     KK_UNIT_CLKMON  = 4'd13
   } kk_unit_e;
-  localparam int unsigned KK_NUM_UNITS = 13;
+  localparam int unsigned KK_NUM_UNITS = 14;
 
   // per-channel register offsets
   localparam logic [3:0] KK_CH_CONTROL = 4'd0;

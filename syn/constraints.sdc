@@ -26,6 +26,14 @@ if {[llength [get_ports -quiet {rst_ni[*]}]] == 0} {
   set_false_path -from [get_ports rst_ni]
 }
 
+# monitored clock
+# clk_mon_i is asynchronous but keeps the port delays above. Its route to the three first flops of
+# the synchronizer is bounded instead of cut, because a route that grew at one corner would move
+# every measured edge cycle by an offset that depends on the corner.
+if {[llength [get_ports -quiet clk_mon_i]] > 0} {
+  set_max_delay [expr {$input_max + 500}] -from [get_ports clk_mon_i]
+}
+
 # The reset nets reach the asynchronous pins of the registers with no buffers until placement
 # repairs them, so their recovery and removal checks wait for placement. The floorplan hook
 # takes this exception back.
