@@ -82,6 +82,13 @@ def write_vectors(run, out):
         for cycle, kind, argument in events:
             handle.write(f"{cycle:08x}{kind:02x}{argument & 0xFFFFFFFF:08x}\n")
 
+    # clk_mon_i: transitions in ps from the start of cycle 0, behind their count
+    changes = run.clock.transitions() if run.clock is not None else []
+    with open(os.path.join(out, "clk.hex"), "w") as handle:
+        handle.write(f"{len(changes):08x}\n")
+        for time, level in changes:
+            handle.write(f"{time:012x}{level:02x}\n")
+
     meta = [run.cycles, build.channels, build.region, len(uplink), len(timeline.fc_events),
             len(timeline.lock_changes), len(actions), build.lock, build.unlock, build.window,
             build.orbit, run.seed]

@@ -6,6 +6,7 @@ import numpy as np
 from fel_codes import crc8, up_scrambler
 from fel_dl import FIELDS_LATENCY, Transmitter
 from fel_fec import ENCODERS, FRAME_BYTES, FRAME_CYCLES, HEADERS, PAYLOAD_SIZES, STANDARD
+from fel_clkmon import ADDRESSES as CLKMON_ADDRESSES
 from fel_prbs import EVENT_GUARD, DownlinkPrbsCheck
 
 SC_LATENCY = 16
@@ -54,7 +55,7 @@ CHANNEL_STRIDE = 16
 COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLICATE",
             "SC_LOST", "SRAM_SBE", "SRAM_DED", "DL_PRBS", "WATCHDOG",
             "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
-SEU_UNITS = 13
+SEU_UNITS = 14
 
 CHECK_COUNTERS = ["CHECK_FRAMES", "CHECK_HEADER", "CHECK_CORRECTED", "CHECK_SYMBOLS",
                   "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS", "CHECK_LOCK_LOSS"]
@@ -132,8 +133,8 @@ def reply_message(sequence, command, address, data, status):
                   data >> 8, data & 0xFF, status])
 
 
-def status_message(sequence, frame, locked, alarm=False, code=0, pending=None):
-    flags = int(locked) | (int(alarm) << 1) | (code << 2)
+def status_message(sequence, frame, locked, alarm=False, code=0, pending=None, clock_alarm=False):
+    flags = int(locked) | (int(alarm) << 1) | (code << 2) | (int(clock_alarm) << 5)
     switch = 0
     if pending is not None:
         flags |= (1 << 3) | (pending[0] << 4)
@@ -341,12 +342,18 @@ class RegisterFile:
         self.monitor = None
         self.seu_clears = [-1] * SEU_UNITS
         self.check_tap = None
+        self.clock_monitor = None
 
     def _check(self, cycle):
         if self.check_tap is None:
             raise UnmodelledRegister("check register access without the check unit model")
         self.check_tap.advance(cycle - 1)
         return self.check_tap.unit
+
+    def _clock_monitor(self):
+        if self.clock_monitor is None:
+            raise UnmodelledRegister("clock-phase monitor access without its model")
+        return self.clock_monitor
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -424,6 +431,8 @@ class RegisterFile:
             return self.monitor.count(unit, self.seu_clears[unit], cycle)
         if address in CHECK_ADDRESSES:
             return self._check(cycle).read(address, cycle)
+        if address in CLKMON_ADDRESSES:
+            return self._clock_monitor().read(address, cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             return self.uplink.channel_register(channel, offset, cycle)
@@ -471,6 +480,8 @@ class RegisterFile:
         if address in CHECK_ADDRESSES:
             self._check(cycle).write(address, data, cycle)
             return True
+        if address in CLKMON_ADDRESSES:
+            return self._clock_monitor().write(address, data, cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             self.uplink.write_channel_register(channel, offset, data, cycle)

@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from fel_clkmon import ClockMonitor
 from fel_codes import DL_CORRECTED, crc16
 from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
                     DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
@@ -86,6 +87,8 @@ class Run:
         self.restarts = {}
         self.delays = {}
         self.check = None
+        self.clock = None
+        self.clock_monitor = None
         self.upsets = list(upsets)
         late = [upset for upset in self.upsets if upset.cycle >= self.cycles]
         if late:
@@ -200,9 +203,16 @@ class Run:
 
             self.check = CheckUnit()
             self.registers.check_tap = CheckTap(self.check, self.uplink, LoopSource(self.loop_events))
+        self.clock_monitor = ClockMonitor(self.clock.edges(self.cycles) if self.clock is not None else (),
+                                          self._aligner_state)
+        self.registers.clock_monitor = self.clock_monitor
+        self.uplink.clock_monitor = self.clock_monitor
         self.uplink.run(self.frames)
         if self.check is not None:
             self.registers.check_tap.advance(self.cycles - 1)
+
+    def _aligner_state(self, cycle):
+        return self.timeline.locked_internal(cycle, self.receiver.periods)
 
     def execute(self, attempts=40):
         for _ in range(attempts):
@@ -367,6 +377,7 @@ class Scenario:
         run.word_flips = []
         run.loop_events = []
         run.restarts = {}
+        run.clock = None
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
         if run.fec == 8:
             run.write_code(FEC8_WRITE_FRAME, FEC8, "FEC8 from reset")

@@ -284,6 +284,7 @@ class Uplink:
         self.status_interval = STATUS_INTERVAL_RESET
         self.status_write = None
         self.monitor = None
+        self.clock_monitor = None
         self.statuses = []
         self.payloads = []
         self.frame_bytes = []
@@ -1156,9 +1157,10 @@ class Uplink:
         cycle = FRAME_CYCLES * n
         if self.status_timer >= self.status_interval - 1:
             alarm = self.monitor.alarm(cycle) if self.monitor is not None else False
+            clock_alarm = self.clock_monitor.alarm(cycle) if self.clock_monitor is not None else False
             codes = self.codes
             message = status_message(self.status_sequence, n % 65536, self.timeline.locked(cycle), alarm,
-                                     codes.payload_codes[-1], codes.pending)
+                                     codes.payload_codes[-1], codes.pending, clock_alarm)
             self.statuses.append((n, message))
             self.queue.push(cycle, message)
             self.status_sequence += 1
