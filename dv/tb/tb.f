@@ -2,6 +2,7 @@ tb_pkg.sv
 tb_fe_source.sv
 tb_dl_source.sv
 tb_loop_source.sv
+tb_clk_source.sv
 tb_up_sink.sv
 tb_fc_monitor.sv
 tb_lock_monitor.sv

@@ -67,6 +67,7 @@ module tb_top;
   logic                      dl_user_valid_o;
   logic                      dl_locked_o;
   logic                      seu_alarm_o;
+  logic                      clk_mon_i;
   logic                      checking;
 
   // the netlist is synthesized at the default configuration and takes no parameter
@@ -90,7 +91,8 @@ module tb_top;
       .dl_user_o(dl_user_o),
       .dl_user_valid_o(dl_user_valid_o),
       .dl_locked_o(dl_locked_o),
-      .seu_alarm_o(seu_alarm_o)
+      .seu_alarm_o(seu_alarm_o),
+      .clk_mon_i(clk_mon_i)
   );
 
   tb_fe_source #(
@@ -103,6 +105,8 @@ module tb_top;
   tb_dl_source u_dl (.dl_data(dl_data_i));
 
   tb_loop_source u_loop (.loop_data(up_loop_i));
+
+  tb_clk_source u_clk (.clk_mon(clk_mon_i));
 
   tb_up_sink u_up (
       .clk(clk_i),
@@ -364,6 +368,7 @@ module tb_top;
       u_dl.quiet();
     end
     u_loop.quiet();
+    u_clk.quiet();
     for (int i = 0; i < ResetCycles; i++) begin
       @(negedge clk_i);
       if (traffic_from >= 0) begin
@@ -399,6 +404,7 @@ module tb_top;
     alarm_changes.delete();
     alarm_values.delete();
     power_up(traffic_from);
+    u_clk.restart();
     checking = 1'b1;
     for (cycle = 0; cycle < last; cycle++) begin
       @(negedge clk_i);
@@ -556,6 +562,7 @@ module tb_top;
     u_fe.load(vec_dir, cycles);
     u_dl.load(vec_dir, cycles);
     u_loop.load(vec_dir);
+    u_clk.load(vec_dir);
     u_up.load(vec_dir, int'(meta[MetaFrames]));
     u_fc.load(vec_dir, int'(meta[MetaFcEvents]));
     u_lock.load(vec_dir, int'(meta[MetaLockEvents]));
