@@ -98,6 +98,11 @@ def write_vectors(run, out):
         for cycle, value in run.monitor.changes(run.cycles):
             handle.write(f"{cycle} {value}\n")
 
+    if hasattr(run.scenario, "clock_check"):
+        with open(os.path.join(out, "clkmon.json"), "w") as handle:
+            json.dump(run.scenario.clock_check(run), handle, indent=1)
+            handle.write("\n")
+
     if getattr(run.scenario, "losses", False):
         from fel_loss import expected_losses
 
@@ -181,6 +186,18 @@ def command_losses(args):
     return 0 if ok else 1
 
 
+def command_clkmon(args):
+    from fel_clkmon import compare_captured
+    from fel_decode import decode_frames, read_hex
+
+    with open(args.expected) as handle:
+        expected = json.load(handle)
+    ok, lines = compare_captured(expected, decode_frames(read_hex(args.file, 36))["messages"])
+    for line in lines:
+        print(line)
+    return 0 if ok else 1
+
+
 def command_sc(args):
     address = int(args.address, 0)
     if args.command == "write":
@@ -233,6 +250,12 @@ def main(argv=None):
     losses.add_argument("expected", help="losses.json written with the vectors")
     losses.add_argument("file")
     losses.set_defaults(handler=command_losses)
+
+    clkmon = commands.add_parser("clkmon", help="compare the clock-phase monitor's reads and alarm flags in "
+                                 "captured uplink frames with those predicted, and estimate the edge phases")
+    clkmon.add_argument("expected", help="clkmon.json written with the vectors")
+    clkmon.add_argument("file")
+    clkmon.set_defaults(handler=command_clkmon)
 
     sc = commands.add_parser("sc", help="downlink frames of a slow-control request")
     sc.add_argument("command", choices=["write", "read"])

@@ -33,6 +33,16 @@ COUNTERS = ["CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY", "CLKMON_EDGE_CHA
             "CLKMON_OFFSET_CHANGES", "CLKMON_WINDOWS_LOST"]
 MISSING, DOUBLED, EARLY, EDGE_CHANGES, OFFSET_CHANGES, WINDOWS_LOST = range(len(COUNTERS))
 
+NAMES = {ADDR_CONTROL: "CLKMON_CONTROL", ADDR_EDGE_REF: "CLKMON_EDGE_REF", ADDR_EDGE_LIMIT: "CLKMON_EDGE_LIMIT",
+         ADDR_OFFSET_REF: "CLKMON_OFFSET_REF", ADDR_OFFSET_LIMIT: "CLKMON_OFFSET_LIMIT", ADDR_STATUS: "CLKMON_STATUS",
+         ADDR_EDGE_PHASE: "CLKMON_EDGE_PHASE", ADDR_EDGE_RANGE: "CLKMON_EDGE_RANGE", ADDR_OFFSET: "CLKMON_OFFSET",
+         ADDR_OFFSET_RANGE: "CLKMON_OFFSET_RANGE", ADDR_HELD_WINDOW: "CLKMON_HELD_WINDOW",
+         ADDR_COMMAND: "CLKMON_COMMAND"}
+NAMES.update({ADDR_BIN_BASE + p: f"CLKMON_BIN{p}" for p in range(BINS)})
+NAMES.update({ADDR_COUNTER_BASE + index: name for index, name in enumerate(COUNTERS)})
+# unit of the monitor's voted cells in the upset monitor
+UNIT = 13
+
 CONTROL_EDGE = 0x0001
 CONTROL_OFFSET = 0x0002
 CONTROL_EXP_SHIFT = 4
@@ -119,6 +129,8 @@ class ClockWave:
             nominal = phase + drift * (k - first)
             offset = float(self.rng.uniform(-jitter, jitter)) if jitter else 0.0
             rise = clear_of_clock(int(round((FRAME_CYCLES * k + nominal + offset) * CYCLE_PS)))
+            if rise < CYCLE_PS:
+                continue
             fall = clear_of_clock(rise + int(round(high * CYCLE_PS)))
             self.pulses.append((rise, fall))
             self.phases.append((k, nominal))
@@ -500,3 +512,83 @@ class ClockMonitor:
         exponent = self.settings(frame).exponent
         if not previous or exponent != self.settings(frame - 1).exponent or self.window is None:
             self.window = Window(frame, exponent)
+
+
+# checks on captured frames
+
+MSG_REPLY = 0x01
+MSG_STATUS = 0x02
+CMD_READ = 0x2
+
+
+def estimate_phase(bins):
+    """Edge position in cycles from the frame start: the mean edge cycle around the fullest bin,
+    plus half a cycle. It is unbiased for a jitter that spans at most one cycle."""
+    total = sum(bins)
+    if total == 0:
+        raise ValueError("an empty histogram")
+    mode = max(range(BINS), key=lambda p: bins[p])
+    mean = sum(count * ((p - mode + 4) % 9 - 4) for p, count in enumerate(bins)) / total
+    return (mode + mean + 0.5) % 9
+
+
+def phase_error(estimate, phase):
+    return ((estimate - phase + 4.5) % 9 - 4.5) * CYCLE_PS
+
+
+def compare_captured(expected, messages):
+    """Monitor reads and clock-alarm flags of the captured priority messages against the model."""
+    lines = []
+    replies = []
+    flags = []
+    for message in messages:
+        if message[0] == MSG_REPLY and len(message) >= 8 and message[2] == CMD_READ:
+            address = (message[3] << 8) | message[4]
+            if address in ADDRESSES:
+                replies.append((address, (message[5] << 8) | message[6]))
+        elif message[0] == MSG_STATUS and len(message) >= 7:
+            flags.append([(message[2] << 8) | message[3], message[4] >> 5 & 1])
+
+    seen = {}
+    reads = expected["reads"]
+    if len(replies) != len(reads):
+        lines.append(f"FAIL {len(replies)} monitor reads in the frames, {len(reads)} predicted")
+    for (address, value, label), got in zip(reads, replies):
+        seen[label] = got[1]
+        if (address, value) != got:
+            lines.append(f"FAIL {label}: expected {address:#06x} = {value:#06x}, seen {got[0]:#06x} = {got[1]:#06x}")
+
+    predicted = expected["flags"]
+    if not flags:
+        lines.append("FAIL no status message in the frames")
+    elif flags != predicted[:len(flags)]:
+        first = next(i for i, (a, b) in enumerate(zip(flags, predicted + [None] * len(flags))) if a != b)
+        lines.append(f"FAIL status message {first}: clock alarm flag {flags[first]}, predicted "
+                     f"{predicted[first] if first < len(predicted) else 'none'}")
+    raised = [frame for frame, flag in flags if flag]
+    rule = expected.get("flag_rule")
+    if rule == "clear" and raised:
+        lines.append(f"FAIL clock alarm flag set in {len(raised)} status messages")
+    cleared = raised and any(not flag for frame, flag in flags if frame > raised[0])
+    if rule == "set and cleared" and not cleared:
+        lines.append("FAIL clock alarm flag not set and then cleared in the status messages")
+    lines.append(f"FIGURE clkmon_status_flags {len(raised)} of {len(flags)} set")
+
+    phases = expected.get("phases") or []
+    if phases:
+        worst = 0.0
+        edges = 0
+        for entry in phases:
+            bins = [seen.get(label) for label in entry["labels"]]
+            if None in bins:
+                lines.append(f"FAIL histogram of phase {entry['phase']} not read back")
+                worst = None
+                break
+            edges = max(edges, sum(bins))
+            worst = max(worst, abs(phase_error(estimate_phase(bins), entry["phase"])))
+        if worst is not None:
+            lines.append(f"FIGURE clkmon_phase_error {worst:.0f} ps at W {expected['window']} "
+                         f"({edges} edges a window, {len(phases)} phases)")
+            if worst >= CYCLE_PS / 2:
+                lines.append("FAIL an edge phase estimated half a cycle or more from the source")
+    return not any(line.startswith("FAIL") for line in lines), lines

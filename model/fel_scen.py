@@ -2,7 +2,25 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from fel_clkmon import ClockMonitor
+from fel_clkmon import ADDR_BIN_BASE as CLKMON_ADDR_BIN_BASE
+from fel_clkmon import ADDR_COMMAND as CLKMON_ADDR_COMMAND
+from fel_clkmon import ADDR_CONTROL as CLKMON_ADDR_CONTROL
+from fel_clkmon import ADDR_COUNTER_BASE as CLKMON_COUNTER_BASE
+from fel_clkmon import ADDR_EDGE_LIMIT as CLKMON_ADDR_EDGE_LIMIT
+from fel_clkmon import ADDR_EDGE_PHASE as CLKMON_ADDR_EDGE_PHASE
+from fel_clkmon import ADDR_EDGE_RANGE as CLKMON_ADDR_EDGE_RANGE
+from fel_clkmon import ADDR_EDGE_REF as CLKMON_ADDR_EDGE_REF
+from fel_clkmon import ADDR_HELD_WINDOW as CLKMON_ADDR_HELD_WINDOW
+from fel_clkmon import ADDR_OFFSET as CLKMON_ADDR_OFFSET
+from fel_clkmon import ADDR_OFFSET_LIMIT as CLKMON_ADDR_OFFSET_LIMIT
+from fel_clkmon import ADDR_OFFSET_RANGE as CLKMON_ADDR_OFFSET_RANGE
+from fel_clkmon import ADDR_OFFSET_REF as CLKMON_ADDR_OFFSET_REF
+from fel_clkmon import ADDR_STATUS as CLKMON_ADDR_STATUS
+from fel_clkmon import ADDRESSES as CLKMON_ADDRESSES
+from fel_clkmon import COUNTERS as CLKMON_COUNTERS
+from fel_clkmon import NAMES as CLKMON_NAMES
+from fel_clkmon import UNIT as CLKMON_UNIT
+from fel_clkmon import ClockMonitor, ClockWave
 from fel_codes import DL_CORRECTED, crc16
 from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
                     DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
@@ -2996,3 +3014,519 @@ class SeuSuppress(SeuAlarm):
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
     SuppressMix, SuppressResets, EfficiencySuppress, SeuSuppress)})
+
+
+# clock-phase monitor
+
+CLKMON_EDGE = 0x0001
+CLKMON_OFFSET = 0x0002
+CLKMON_RELEASE = 0x0001
+CLKMON_ALARM_CLEAR = 0x0002
+# uniform jitter of a dithering clock, in cycles: its edges span just under one cycle
+DITHER_JITTER = 0.49
+# largest phase step of a drift between settings of clkmon_dither, in cycles
+DITHER_STEP = 0.45
+
+
+def clkmon_counter(name):
+    return CLKMON_COUNTER_BASE + CLKMON_COUNTERS.index(name)
+
+
+class ClkmonScenario(Scenario):
+    """Requests placed one after another from a cursor, and a clock wave built alongside."""
+    frames = 600
+    first_frame = 30
+    drop = None
+
+    def profile(self, run, channel):
+        return "light" if channel == 0 else "quiet"
+
+    def setup(self, run):
+        if self.drop is not None:
+            run.drop = self.drop
+        run.clock = ClockWave(run.seed)
+        self.cursor = self.first_frame
+        self.flag_rule = None
+        self.phase_reads = []
+        self.stimulus(run)
+        if self.cursor > run.frames - 10:
+            raise ValueError(f"{self.name} needs {self.cursor + 10} frames, not {run.frames}")
+
+    def stimulus(self, run):
+        pass
+
+    def write(self, run, address, data, label=None, frame=None):
+        frame = self.cursor if frame is None else max(frame, self.cursor)
+        request = run.write(frame, address, data, label)
+        self.cursor = frame + REQUEST_FRAMES
+        return request
+
+    def read(self, run, address, label, frame=None):
+        frame = self.cursor if frame is None else max(frame, self.cursor)
+        request = run.read(frame, address, label)
+        self.cursor = frame + REQUEST_FRAMES
+        return request
+
+    def reads(self, run, addresses, tag, frame=None):
+        for address in addresses:
+            self.read(run, address, f"{CLKMON_NAMES[address]} {tag}", frame)
+            frame = None
+
+    def applies(self, run, request):
+        """First frame whose settings hold a write: the load is at the next enable."""
+        return self.applies_from(run, request.frame)
+
+    def applies_from(self, run, frame):
+        return run.access_cycle(frame) // FRAME_CYCLES + 2
+
+    def after(self, run, cycle, frame=None):
+        """First free request frame whose access lies after cycle."""
+        frame = self.cursor if frame is None else max(frame, self.cursor)
+        while run.access_cycle(frame) <= cycle:
+            frame += 1
+        return frame
+
+    def expect(self, run, rules):
+        values = read_values(run)
+        for label, wanted in rules:
+            test = wanted if callable(wanted) else (lambda value, wanted=wanted: value == wanted)
+            if values.get(label) is None or not test(values[label]):
+                raise RuntimeError(f"{self.name}: {label} reads {values.get(label)}, not as the stimulus intends")
+
+    def clock_check(self, run):
+        """What the captured frames must show: every monitor read and the clock-alarm flags."""
+        reads = []
+        values = read_values(run)
+        for request in run.requests:
+            address = request.words[1]
+            if request.words[0] >> 8 & 0xF == CMD_READ and address in CLKMON_ADDRESSES:
+                reads.append([address, values[request.label], request.label])
+        flags = [[(message[2] << 8) | message[3], message[4] >> 5 & 1] for _, message in run.uplink.statuses]
+        return {"reads": reads, "flags": flags, "flag_rule": self.flag_rule, "phases": self.phase_reads,
+                "window": getattr(self, "exponent", None)}
+
+    def summary(self, run):
+        monitor = run.clock_monitor
+        return {"measured": {"clkmon_reads": {label: value for label, value in read_values(run).items()
+                                              if label and label.startswith("CLKMON")},
+                             "clkmon_windows": len(monitor.windows),
+                             "clkmon_records": len(monitor.records)}}
+
+
+class ClkmonDither(ClkmonScenario):
+    name = "clkmon_dither"
+    frames = 1320
+    exponent = 6
+    # one setting in each edge cycle, at fractions of a cycle; the first and last dither
+    # between cycle 8 and cycle 0 of the next frame
+    settings = (0.1, 1.35, 2.5, 3.8, 4.62, 5.2, 6.45, 7.7, 8.95)
+
+    def stimulus(self, run):
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        start = self.applies(run, self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | self.exponent << 4,
+                                             "edge monitor on"))
+        length = 1 << self.exponent
+        clock = run.clock
+        phase = self.settings[0]
+        clock.run(0, start, phase, DITHER_JITTER)
+        for index, target in enumerate(self.settings):
+            # a drift without jitter opens the first of two windows, and the second is read
+            first = start + 2 * length * index
+            steps = int(np.ceil(abs(target - phase) / DITHER_STEP))
+            if steps:
+                step = (target - phase) / steps
+                clock.run(first, first + steps, phase + step, 0.0, step)
+            clock.run(first + steps, first + 2 * length, target, DITHER_JITTER)
+            phase = target
+            self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, f"release of mixed window {index}",
+                       self.after(run, FRAME_CYCLES * (first + length) + 2))
+            if index == len(self.settings) - 1:
+                self.write(run, CLKMON_ADDR_EDGE_REF, 8, "edge reference 8")
+                self.write(run, CLKMON_ADDR_EDGE_LIMIT, 1, "edge limit 1")
+                self.write(run, CLKMON_ADDR_EDGE_RANGE, 0, "edge range clear")
+            frame = self.after(run, FRAME_CYCLES * (first + 2 * length) + 2)
+            labels = [f"CLKMON_BIN{p} setting {index}" for p in range(9)]
+            self.read(run, CLKMON_ADDR_HELD_WINDOW, f"CLKMON_HELD_WINDOW setting {index}", frame)
+            for p, label in enumerate(labels):
+                self.read(run, CLKMON_ADDR_BIN_BASE + p, label)
+            self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, f"release of setting {index}")
+            self.phase_reads.append({"phase": target, "labels": labels})
+        clock.run(start + 2 * length * len(self.settings), run.frames + 2, phase, DITHER_JITTER)
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE]
+                   + [clkmon_counter(name) for name in CLKMON_COUNTERS[:4]], "end")
+        self.flag_rule = "clear"
+
+    def retry(self, run):
+        self.expect(run, [("CLKMON_MISSING end", 0), ("CLKMON_DOUBLED end", 0), ("CLKMON_EARLY end", 0),
+                          ("CLKMON_STATUS end", lambda value: value & 0x7 == 0),
+                          ("CLKMON_EDGE_RANGE end", 0x0100),
+                          ("CLKMON_EDGE_CHANGES end", lambda value: value > 0)])
+        values = read_values(run)
+        for index, reads in enumerate(self.phase_reads):
+            bins = [values[label] for label in reads["labels"]]
+            if abs(sum(bins) - (1 << self.exponent)) > 1 or sum(1 for count in bins if count) > 2:
+                raise RuntimeError(f"setting {index} holds bins {bins}")
+        return None
+
+
+class ClkmonDrift(ClkmonScenario):
+    name = "clkmon_drift"
+    frames = 540
+
+    def stimulus(self, run):
+        clock = run.clock
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        self.write(run, CLKMON_ADDR_EDGE_REF, 3, "edge reference 3")
+        self.write(run, CLKMON_ADDR_EDGE_LIMIT, 1, "edge limit 1")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 4 << 4, "edge monitor on")
+
+        # out to cycle 6 and back, then down across the frame boundary to cycle 8 and back
+        phase = clock.run(0, 120, 3.5, 0.3)
+        phase = clock.run(120, 132, phase + 0.25, 0.0, 0.25)
+        clock.run(132, 180, 6.5, 0.3)
+        phase = clock.run(180, 192, 6.25, 0.0, -0.25)
+        clock.run(192, 230, 3.5, 0.3)
+        clock.run(230, 246, 3.25, 0.0, -0.25)
+        clock.run(246, 280, -0.5, 0.3)
+        clock.run(280, 296, -0.25, 0.0, 0.25)
+        clock.run(296, 400, 3.5, 0.3)
+        self.reads(run, [CLKMON_ADDR_EDGE_PHASE, CLKMON_ADDR_STATUS], "at cycle 6", 150)
+        self.reads(run, [CLKMON_ADDR_EDGE_PHASE], "at cycle 8", 262)
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE,
+                         clkmon_counter("CLKMON_EDGE_CHANGES")], "after the drift", 305)
+
+        # only the monitor's own command clears its alarms
+        self.write(run, ADDR_CONTROL, 0x0004, "global alarm clear")
+        self.reads(run, [CLKMON_ADDR_STATUS], "after the global clear")
+        self.write(run, CLKMON_ADDR_EDGE_RANGE, 0, "edge range clear")
+        self.write(run, clkmon_counter("CLKMON_EDGE_CHANGES"), 0, "edge change clear")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, clkmon_counter("CLKMON_EDGE_CHANGES")],
+                   "after the clears")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "alarm clear")
+        self.reads(run, [CLKMON_ADDR_STATUS], "after the alarm clear")
+
+        # a restart with the clock stopped clears the settled cycle and keeps the current value
+        self.write(run, CLKMON_ADDR_CONTROL, 0, "edge monitor off", 405)
+        restart = self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 4 << 4, "edge monitor on again")
+        self.reads(run, [CLKMON_ADDR_EDGE_PHASE, CLKMON_ADDR_STATUS], "after the restart",
+                   self.applies(run, restart))
+        resume = self.cursor + 2
+        clock.run(resume, run.frames + 2, 3.5, 0.3)
+        self.reads(run, [CLKMON_ADDR_EDGE_PHASE, clkmon_counter("CLKMON_MISSING")], "after the resume",
+                   resume + 6)
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "second alarm clear")
+        self.reads(run, [CLKMON_ADDR_STATUS], "at the end")
+        self.flag_rule = "set and cleared"
+
+    def retry(self, run):
+        self.expect(run, [
+            ("CLKMON_EDGE_PHASE at cycle 6", lambda value: value & 0xFF == 0x63),
+            ("CLKMON_STATUS at cycle 6", lambda value: value & 0x7 == 0x1),
+            ("CLKMON_EDGE_PHASE at cycle 8", lambda value: value & 0xFF == 0x8C),
+            ("CLKMON_EDGE_RANGE after the drift", 0x030C),
+            ("CLKMON_STATUS after the global clear", lambda value: value & 0x7 == 0x1),
+            ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0x1),
+            ("CLKMON_EDGE_CHANGES after the clears", 0),
+            ("CLKMON_STATUS after the alarm clear", lambda value: value & 0x7 == 0),
+            ("CLKMON_EDGE_PHASE after the restart", lambda value: value >> 8 == 0 and value & 0xFF == 0x30),
+            ("CLKMON_STATUS after the restart", lambda value: value & 0x10 == 0),
+            ("CLKMON_EDGE_PHASE after the resume", 0x330),
+            ("CLKMON_MISSING after the resume", lambda value: value > 0),
+            ("CLKMON_STATUS at the end", lambda value: value & 0x7 == 0)])
+        values = read_values(run)
+        if values["CLKMON_EDGE_CHANGES after the drift"] < 4:
+            raise RuntimeError("the drift counted fewer than four changes")
+        return None
+
+
+class ClkmonFaults(ClkmonScenario):
+    name = "clkmon_faults"
+    frames = 600
+
+    def stimulus(self, run):
+        clock = run.clock
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        self.write(run, CLKMON_ADDR_EDGE_REF, 4, "edge reference 4")
+        self.write(run, CLKMON_ADDR_EDGE_LIMIT, 0, "edge limit 0")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 5 << 4, "edge monitor on")
+
+        # a lost edge, then whole-cycle glitches at every spacing from 2 to 7
+        clock.run(0, 330, 4.5)
+        clock.drop(100)
+        for index, spacing in enumerate(range(2, 8)):
+            clock.extra(120 + 20 * index, spacing)
+        self.reads(run, [clkmon_counter(name) for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY",
+                                                           "CLKMON_EDGE_CHANGES")]
+                   + [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE], "after the glitches", 245)
+
+        # the global alarm clear and the counter and range clears leave the fault alarm set
+        self.write(run, ADDR_CONTROL, 0x0004, "global alarm clear")
+        self.write(run, clkmon_counter("CLKMON_DOUBLED"), 0, "doubled clear")
+        self.write(run, CLKMON_ADDR_EDGE_RANGE, 0, "edge range clear")
+        self.reads(run, [CLKMON_ADDR_STATUS, clkmon_counter("CLKMON_DOUBLED")], "after the clears")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "alarm clear")
+        self.reads(run, [CLKMON_ADDR_STATUS], "after the alarm clear")
+
+        # a stopped clock, then phase jumps: later by 3, earlier by 3, earlier by 6, later by 2
+        clock.run(340, 380, 4.5)
+        clock.run(380, 420, 7.5)
+        clock.run(420, 459, 4.5)
+        clock.run(459, 460, 4.5, high=1.5)
+        clock.run(460, 500, -1.5)
+        clock.run(500, run.frames + 2, 0.5)
+        self.reads(run, [clkmon_counter(name) for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY",
+                                                           "CLKMON_EDGE_CHANGES")]
+                   + [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE], "at the end", 530)
+        self.flag_rule = "set and cleared"
+
+    def retry(self, run):
+        self.expect(run, [
+            ("CLKMON_MISSING after the glitches", 1), ("CLKMON_DOUBLED after the glitches", 6),
+            ("CLKMON_EARLY after the glitches", 6), ("CLKMON_EDGE_CHANGES after the glitches", 0),
+            ("CLKMON_STATUS after the glitches", lambda value: value & 0x7 == 0x4),
+            ("CLKMON_EDGE_RANGE after the glitches", 0),
+            ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0x4),
+            ("CLKMON_DOUBLED after the clears", 0),
+            ("CLKMON_STATUS after the alarm clear", lambda value: value & 0x7 == 0),
+            ("CLKMON_DOUBLED at the end", 1), ("CLKMON_EARLY at the end", 7),
+            ("CLKMON_EDGE_CHANGES at the end", 4),
+            ("CLKMON_STATUS at the end", lambda value: value & 0x7 == 0x5)])
+        values = read_values(run)
+        if values["CLKMON_MISSING at the end"] < values["CLKMON_MISSING after the glitches"] + 5:
+            raise RuntimeError("the stopped clock and the late jumps counted too few missing edges")
+        return None
+
+
+class ClkmonOffset(ClkmonScenario):
+    name = "clkmon_offset"
+    frames = 520
+    # the aligner locks at offset 71
+    drop = 1
+
+    def stimulus(self, run):
+        run.clock.run(0, run.frames + 2, 2.5, 0.3)
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        self.write(run, CLKMON_ADDR_OFFSET_REF, 70, "offset reference 70")
+        self.write(run, CLKMON_ADDR_OFFSET_LIMIT, 2, "offset limit 2")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_OFFSET, "offset monitor on")
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_STATUS], "at 71", 60)
+
+        # one bit gained moves the lock from 71 to 0, five lost move it to 67, and a burst unlocks
+        run.slips.append((run.bit_of_frame(90) + 30, -1))
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS,
+                         clkmon_counter("CLKMON_OFFSET_CHANGES")], "at 0", 150)
+        run.slips.append((run.bit_of_frame(200) + 1 + 30, 5))
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_STATUS, clkmon_counter("CLKMON_OFFSET_CHANGES")],
+                   "at 67", 260)
+        self.write(run, CLKMON_ADDR_OFFSET_LIMIT, 3, "offset limit 3")
+        self.write(run, CLKMON_ADDR_OFFSET_RANGE, 0, "offset range clear")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "alarm clear")
+        self.reads(run, [CLKMON_ADDR_STATUS], "after the clears")
+        run.bursts.append((run.bit_of_frame(330) - 4 + 30, 12 * FRAME_BITS))
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS,
+                         clkmon_counter("CLKMON_OFFSET_CHANGES")], "after the unlock", 400)
+        self.flag_rule = "set and cleared"
+
+    def retry(self, run):
+        offsets = [period.offset for period in run.receiver.periods]
+        if offsets != [71, 0, 67, 67] or not run.receiver.periods[2].unlocked:
+            raise RuntimeError(f"the aligner locked at {offsets}")
+        self.expect(run, [
+            ("CLKMON_OFFSET at 71", 71 << 8 | 1), ("CLKMON_STATUS at 71", lambda value: value & 0xC7 == 0xC0),
+            ("CLKMON_OFFSET at 0", 2), ("CLKMON_OFFSET_RANGE at 0", 0x0201),
+            ("CLKMON_STATUS at 0", lambda value: value & 0x7 == 0), ("CLKMON_OFFSET_CHANGES at 0", 1),
+            ("CLKMON_OFFSET at 67", 67 << 8 | 0x7D), ("CLKMON_STATUS at 67", lambda value: value & 0x7 == 0x2),
+            ("CLKMON_OFFSET_CHANGES at 67", 2), ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0),
+            ("CLKMON_OFFSET after the unlock", 67 << 8 | 0x7D), ("CLKMON_OFFSET_RANGE after the unlock", 0x7D7D),
+            ("CLKMON_STATUS after the unlock", lambda value: value & 0x7 == 0),
+            ("CLKMON_OFFSET_CHANGES after the unlock", 2)])
+        return None
+
+
+class ClkmonWindows(ClkmonScenario):
+    name = "clkmon_windows"
+    frames = 560
+    # every access is in cycle 9m + 2, in which a one-frame window finishes
+    drop = 36
+
+    def stimulus(self, run):
+        run.clock.run(0, run.frames + 2, 8.5)
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+
+        # one-frame windows: the first is held while the next ones fill and are lost
+        self.reads(run, [CLKMON_ADDR_STATUS], "after reset")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release with nothing held")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE, "edge monitor on, W 0")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_BIN_BASE + 8,
+                         CLKMON_ADDR_BIN_BASE, clkmon_counter("CLKMON_WINDOWS_LOST")], "W 0")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release at a finish")
+        self.reads(run, [CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_STATUS], "after the release")
+        self.write(run, clkmon_counter("CLKMON_WINDOWS_LOST"), 0, "lost clear at a finish")
+        self.reads(run, [clkmon_counter("CLKMON_WINDOWS_LOST")], "after the clear")
+
+        # eight-frame windows from a change of W, then the enable cleared after a window's last
+        # frame, with a release during that window
+        change = self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 3 << 4, "W 3")
+        start = self.applies(run, change)
+        frame = self.cursor + REQUEST_FRAMES
+        while (self.applies_from(run, frame) - start) % 8:
+            frame += 1
+        release = self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release in the last window",
+                             frame - REQUEST_FRAMES)
+        boundary = self.write(run, CLKMON_ADDR_CONTROL, 0, "edge monitor off after a window", frame)
+        self.stopped = self.applies(run, boundary)
+        if run.access_cycle(release.frame) <= FRAME_CYCLES * (self.stopped - 8) + 2:
+            raise ValueError("the release of clkmon_windows is not in the last window")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_BIN_BASE + 8],
+                   "after the stop", self.after(run, FRAME_CYCLES * self.stopped + 2))
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release after the stop")
+
+        # a window abandoned by a new W and one abandoned by the enable take no number
+        again = self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 3 << 4, "W 3 after the stop")
+        change = self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 4 << 4, "W 4 in mid-window")
+        stop = self.write(run, CLKMON_ADDR_CONTROL, 0, "edge monitor off in mid-window", self.cursor + 4)
+        first, second, third = (self.applies(run, request) for request in (again, change, stop))
+        if not (0 < second - first < 8 and 0 < third - second < 16):
+            raise ValueError("the window changes of clkmon_windows are not in mid-window")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, clkmon_counter("CLKMON_WINDOWS_LOST")],
+                   "after the abandoned windows", self.cursor + 30)
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release while empty")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_BIN_BASE + 8],
+                   "after the empty release")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 3 << 4, "W 3 again")
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_BIN_BASE + 8],
+                   "W 3 again", self.cursor + 12)
+        self.flag_rule = "clear"
+
+    def retry(self, run):
+        values = read_values(run)
+        self.expect(run, [
+            ("CLKMON_STATUS after reset", 0),
+            ("CLKMON_STATUS W 0", lambda value: value & 0xF008 == 0x0008), ("CLKMON_HELD_WINDOW W 0", 0),
+            ("CLKMON_BIN8 W 0", 1), ("CLKMON_BIN0 W 0", 0), ("CLKMON_WINDOWS_LOST W 0", lambda value: value > 5),
+            ("CLKMON_HELD_WINDOW after the release", lambda value: value > 5),
+            ("CLKMON_WINDOWS_LOST after the clear", lambda value: 0 < value < 10),
+            ("CLKMON_STATUS after the stop", lambda value: value & 0xF008 == 0x3008),
+            ("CLKMON_BIN8 after the stop", 8),
+            ("CLKMON_STATUS after the abandoned windows", lambda value: value & 0xF008 == 0x3000),
+            ("CLKMON_STATUS after the empty release", lambda value: value & 0xF008 == 0x3000),
+            ("CLKMON_BIN8 after the empty release", 8),
+            ("CLKMON_STATUS W 3 again", lambda value: value & 0xF008 == 0x3008),
+            ("CLKMON_BIN8 W 3 again", 8),
+            ("CLKMON_HELD_WINDOW W 3 again", (values["CLKMON_HELD_WINDOW after the stop"] + 1) & 0xFFFF)])
+        finishes = [window[4] for window in run.clock_monitor.windows]
+        accesses = {access.cycle for access in run.accesses}
+        if not accesses.intersection(finishes):
+            raise RuntimeError("no access fell in the cycle of a window finish")
+        return None
+
+
+class ClkmonWindowMax(ClkmonScenario):
+    name = "clkmon_window_max"
+    frames = 32_900
+
+    def stimulus(self, run):
+        run.clock.run(0, run.frames + 2, 5.5)
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        start = self.applies(run, self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 15 << 4, "W 15"))
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_BIN_BASE + 5], "while filling", 16_000)
+        finish = FRAME_CYCLES * (start + (1 << 15)) + 2
+        self.reads(run, [CLKMON_ADDR_STATUS, CLKMON_ADDR_HELD_WINDOW, CLKMON_ADDR_BIN_BASE + 5,
+                         CLKMON_ADDR_BIN_BASE + 4, CLKMON_ADDR_BIN_BASE + 6], "held", self.after(run, finish))
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, "release")
+        self.reads(run, [CLKMON_ADDR_STATUS], "released")
+        self.flag_rule = "clear"
+
+    def retry(self, run):
+        self.expect(run, [("CLKMON_STATUS while filling", 0x0030), ("CLKMON_BIN5 while filling", 0),
+                          ("CLKMON_STATUS held", lambda value: value & 0xF008 == 0xF008),
+                          ("CLKMON_HELD_WINDOW held", 0), ("CLKMON_BIN5 held", 0x8000), ("CLKMON_BIN4 held", 0),
+                          ("CLKMON_BIN6 held", 0), ("CLKMON_STATUS released", lambda value: value & 0xF008 == 0xF000)])
+        return None
+
+
+class ClkmonResets(ClkmonScenario):
+    name = "clkmon_resets"
+    frames = 520
+    first_frame = 14
+    # every access is in cycle 9m + 1, the first cycle after a frame enable
+    drop = 40
+    channel = 1
+
+    def profile(self, run, channel):
+        return ("backlogged", "random", "light", "quiet")[channel % 4]
+
+    def stimulus(self, run):
+        run.clock.run(0, run.frames + 2, 1.5, 0.3)
+        every = [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_PHASE, CLKMON_ADDR_OFFSET, CLKMON_ADDR_HELD_WINDOW,
+                 CLKMON_ADDR_BIN_BASE + 1, clkmon_counter("CLKMON_WINDOWS_LOST")]
+        self.reads(run, every + [CLKMON_ADDR_EDGE_LIMIT, CLKMON_ADDR_OFFSET_LIMIT], "after rst_ni")
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | CLKMON_OFFSET | 4 << 4, "monitor on")
+        for address, data, name, frame in ((ADDR_CONTROL, 0x0001, "core reset", 120),
+                                           (channel_address(self.channel, CH_CONTROL), 0x0003, "channel reset", 220),
+                                           (ADDR_CONTROL, 0x0002, "priority reset", 320)):
+            self.reads(run, every, f"before the {name}", frame - 6 * len(every))
+            self.write(run, address, data, name, frame)
+            self.reads(run, every, f"after the {name}")
+        self.flag_rule = "clear"
+
+    def retry(self, run):
+        self.expect(run, [(f"{CLKMON_NAMES[address]} after rst_ni", value) for address, value in (
+            (CLKMON_ADDR_STATUS, 0), (CLKMON_ADDR_EDGE_PHASE, 0), (CLKMON_ADDR_OFFSET, 0),
+            (CLKMON_ADDR_HELD_WINDOW, 0), (CLKMON_ADDR_BIN_BASE + 1, 0),
+            (clkmon_counter("CLKMON_WINDOWS_LOST"), 0), (CLKMON_ADDR_EDGE_LIMIT, 4),
+            (CLKMON_ADDR_OFFSET_LIMIT, 36))])
+        uplink = run.uplink
+        if not (uplink.core_resets and uplink.channel_resets and uplink.priority_resets):
+            raise RuntimeError("a reset of the stimulus did not take effect")
+        values = read_values(run)
+        for name in ("core reset", "channel reset", "priority reset"):
+            if values[f"CLKMON_HELD_WINDOW after the {name}"] <= values[f"CLKMON_HELD_WINDOW before the {name}"] \
+                    and values[f"CLKMON_WINDOWS_LOST after the {name}"] <= \
+                    values[f"CLKMON_WINDOWS_LOST before the {name}"]:
+                raise RuntimeError(f"no window finished across the {name}")
+        return None
+
+
+class ClkmonSeu(SeuAlarm):
+    name = "clkmon_seu"
+
+    def free_frame(self, run, frame):
+        while any(request.frame - 5 < frame < request.frame + 5 for request in run.requests):
+            frame += 1
+        return frame
+
+    def setup(self, run):
+        run.clock = ClockWave(run.seed)
+        run.clock.run(0, run.frames + 2, 8.95, DITHER_JITTER)
+        run.write(25, CLKMON_ADDR_CONTROL, CLKMON_EDGE | CLKMON_OFFSET | 4 << 4, "monitor on")
+        run.write(31, CLKMON_ADDR_EDGE_REF, 8, "edge reference 8")
+        super().setup(run)
+        frame = run.frames - 150
+        addresses = sorted(address for address in CLKMON_ADDRESSES if address != CLKMON_ADDR_COMMAND)
+        for address in addresses + [ADDR_SEU_BASE + CLKMON_UNIT]:
+            frame = self.free_frame(run, frame)
+            run.read(frame, address, f"{CLKMON_NAMES.get(address, 'SEU_CLKMON')} end")
+            frame += REQUEST_FRAMES
+
+    def retry(self, run):
+        late = super().retry(run)
+        if late is not None:
+            return late
+        values = read_values(run)
+        for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY", "CLKMON_EDGE_CHANGES",
+                     "CLKMON_OFFSET_CHANGES"):
+            if values[f"{name} end"] != 0:
+                raise RuntimeError(f"{name} is {values[name + ' end']} with a steady clock")
+        if values["CLKMON_STATUS end"] & 0x7:
+            raise RuntimeError("a clock-phase alarm with a steady clock")
+        return None
+
+    def clock_check(self, run):
+        return ClkmonScenario.clock_check(self, run)
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (
+    ClkmonDither, ClkmonDrift, ClkmonFaults, ClkmonOffset, ClkmonWindows, ClkmonWindowMax, ClkmonResets,
+    ClkmonSeu)})
