@@ -758,6 +758,25 @@ def run_one(test, args, binaries, slots, position):
             loss_ok = False
             lines.append("FAIL lost-packet check gave no result after %d s" % PLAN_TIMEOUT)
 
+    # clock-phase monitor reads, alarm flags and phase estimates in the captured frames
+    clkmon_ok = True
+    if test.plusarg("CLKMON_CHECK") is not None:
+        command = [sys.executable, MODEL, "clkmon", os.path.join(vec, "clkmon.json"), os.path.join(out, "up.hex")]
+        try:
+            with open(os.path.join(folder, "clkmon.log"), "w") as output:
+                check = run_timed(command, "clkmon", slots.spent, PLAN_TIMEOUT, cwd=ROOT, stdout=output,
+                                  stderr=subprocess.STDOUT)
+            with open(os.path.join(folder, "clkmon.log")) as handle:
+                report = handle.read().splitlines()
+            clkmon_ok = check.returncode == 0
+            found = [line for line in report if line.startswith(("FIGURE ", "FAIL "))]
+            lines += found
+            if not clkmon_ok and not any(line.startswith("FAIL ") for line in found):
+                lines.append("FAIL clock-phase check did not run: " + (report or ["no output"])[-1])
+        except subprocess.TimeoutExpired:
+            clkmon_ok = False
+            lines.append("FAIL clock-phase check gave no result after %d s" % PLAN_TIMEOUT)
+
     alarm_ok = True
     if plan is not None and result.returncode == 0:
         try:
@@ -784,6 +803,8 @@ def run_one(test, args, binaries, slots, position):
         return finish(False, "lost packets differ from the model")
     if not alarm_ok:
         return finish(False, "seu_alarm_o differs from the model")
+    if not clkmon_ok:
+        return finish(False, "clock-phase monitor reads or flags differ from the model")
     return finish(True)
 
 
