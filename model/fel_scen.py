@@ -20,6 +20,7 @@ from fel_clkmon import ADDRESSES as CLKMON_ADDRESSES
 from fel_clkmon import COUNTERS as CLKMON_COUNTERS
 from fel_clkmon import NAMES as CLKMON_NAMES
 from fel_clkmon import UNIT as CLKMON_UNIT
+from fel_clkmon import CYCLE_PS as CLKMON_CYCLE_PS
 from fel_clkmon import ClockMonitor, ClockWave
 from fel_codes import DL_CORRECTED, crc16
 from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
@@ -3267,6 +3268,15 @@ class ClkmonFaults(ClkmonScenario):
         self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "alarm clear")
         self.reads(run, [CLKMON_ADDR_STATUS], "after the alarm clear")
 
+        # a doubled edge just before the clock stops leaves the phase of the edge before it
+        glitch = FRAME_CYCLES * 329 + 4.5
+        clock.pulses[-1] = (int(glitch * CLKMON_CYCLE_PS), int((glitch + 2) * CLKMON_CYCLE_PS))
+        clock.pulses.append((int((glitch + 4) * CLKMON_CYCLE_PS), int((glitch + 6) * CLKMON_CYCLE_PS)))
+        frame = self.after(run, FRAME_CYCLES * 329 + 8 + 3)
+        if run.access_cycle(frame) >= FRAME_CYCLES * 340:
+            raise ValueError("the read of clkmon_faults misses the stopped clock")
+        self.reads(run, [CLKMON_ADDR_EDGE_PHASE], "after a glitch", frame)
+
         # a stopped clock, then phase jumps: later by 3, earlier by 3, earlier by 6, later by 2
         clock.run(340, 380, 4.5)
         clock.run(380, 420, 7.5)
@@ -3288,7 +3298,8 @@ class ClkmonFaults(ClkmonScenario):
             ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0x4),
             ("CLKMON_DOUBLED after the clears", 0),
             ("CLKMON_STATUS after the alarm clear", lambda value: value & 0x7 == 0),
-            ("CLKMON_DOUBLED at the end", 1), ("CLKMON_EARLY at the end", 7),
+            ("CLKMON_EDGE_PHASE after a glitch", 0x440),
+            ("CLKMON_DOUBLED at the end", 2), ("CLKMON_EARLY at the end", 7),
             ("CLKMON_EDGE_CHANGES at the end", 4),
             ("CLKMON_STATUS at the end", lambda value: value & 0x7 == 0x5)])
         values = read_values(run)
@@ -3469,6 +3480,7 @@ class ClkmonResets(ClkmonScenario):
             self.reads(run, every, f"before the {name}", frame - 6 * len(every))
             self.write(run, address, data, name, frame)
             self.reads(run, every, f"after the {name}")
+            self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, f"release after the {name}")
         self.flag_rule = "clear"
 
     def retry(self, run):
@@ -3482,10 +3494,11 @@ class ClkmonResets(ClkmonScenario):
             raise RuntimeError("a reset of the stimulus did not take effect")
         values = read_values(run)
         for name in ("core reset", "channel reset", "priority reset"):
-            if values[f"CLKMON_HELD_WINDOW after the {name}"] <= values[f"CLKMON_HELD_WINDOW before the {name}"] \
-                    and values[f"CLKMON_WINDOWS_LOST after the {name}"] <= \
-                    values[f"CLKMON_WINDOWS_LOST before the {name}"]:
+            if values[f"CLKMON_WINDOWS_LOST after the {name}"] <= values[f"CLKMON_WINDOWS_LOST before the {name}"]:
                 raise RuntimeError(f"no window finished across the {name}")
+        if len({values[f"CLKMON_HELD_WINDOW before the {name}"] for name in ("core reset", "channel reset",
+                                                                               "priority reset")}) != 3:
+            raise RuntimeError("the held window did not move between the resets")
         return None
 
 
