@@ -400,6 +400,105 @@ its event count for KEEP of 1 to 3.
      - The upset campaign's CI variant (600 upsets in 3,000 frames) with
        suppression on and empty packets mixed in, every frame as predicted.
 
+Top-level tests of the clock-phase monitor
+------------------------------------------
+
+The monitor's model, ``model/fel_clkmon.py``, turns ``clk_mon_i`` into samples
+and edges as the specification defines them and evaluates the monitor cycle by
+cycle up to each register access. It applies the settings of each frame, the
+spacing rule, the recorded edges and the settled cycle, the histogram windows
+with their hold, loss and release, the ranges, alarms and counters, and the
+offset record taken from the aligner's voted state in cycle 9n. It answers
+every read of the monitor's registers and gives the clock-alarm flag of every
+status message. Its tests (``model/test_fel_clkmon.py``) work the rules through
+on edge lists written by hand: the spacing classes, a dither from cycle 8 to
+cycle 0 of the next frame, the change rule around the settled cycle and across
+the frame boundary, the wrap of both differences, the window finish three
+cycles after its last frame, hold, loss and release, the restart of the
+settled cycle, and an offset slip from 71 to 0.
+
+The testbench drives ``clk_mon_i`` from ``dv/tb/tb_clk_source.sv``, which plays
+a list of transitions that the model writes (``clk.hex``), timed in ps from the
+start of cycle 0. The model therefore knows the sample cycle of every rising
+edge. No transition comes within 25 ps of a rising edge of ``clk_i``, so both
+simulators capture the same samples, and glitches last whole cycles, as the
+specification requires. The monitor is read back through slow control, and
+every uplink frame is compared as in every other test. ``fel.py clkmon`` then
+decodes the captured frames and compares every monitor read and the
+clock-alarm flag of every status message with the model.
+
+For a jitter that spans less than one cycle, the mean edge cycle of a window
+plus half a cycle is an unbiased estimate of the edge position.
+``clkmon_dither`` estimates each of its nine phases so from the bins read back
+and reports the worst error against the source's phase. The error is
+statistical, about 170 ps for one standard deviation at 64 edges a window in
+the worst case, and it halves for every two steps of W. The requirements set no
+target for it, so the check fails only if a histogram is missing or an
+estimate is half a cycle or more from the source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``clkmon_dither``
+     - The edge at a phase in each of the nine cycles (0.1, 1.35, 2.5, 3.8,
+       4.62, 5.2, 6.45, 7.7 and 8.95 cycles) with a uniform jitter of +-0.49
+       cycle, so that every phase but 2.5 dithers across a cycle boundary and
+       the first and last dither from cycle 8 to cycle 0 of the next frame.
+       The phase moves between settings by drifts of at most 0.45 cycle a
+       frame. W = 6, two windows a setting, the second read whole and the
+       first released. No fault, no alarm, the changes that the change rule
+       gives, and an edge range of 0 to 1 with R_e = 8 and L_e = 1 at the
+       last phase (1,320 frames).
+   * - ``clkmon_drift``
+     - A drift from cycle 3 out to cycle 6 and back, and down across the frame
+       boundary to cycle 8 of the frame before and back, with R_e = 3 and
+       L_e = 1. The edge alarm in ``CLKMON_STATUS`` and in the status messages,
+       the range of -4 to 3 and the changes, the alarm kept through the global
+       alarm clear, a range clear and a counter clear, and cleared by
+       ``CLKMON_COMMAND``. A restart with the clock stopped, with the settled
+       cycle read as cleared and the current value kept, then the clock
+       resumed (540 frames).
+   * - ``clkmon_faults``
+     - A lost edge, whole-cycle glitches at spacings 2 to 7 (one doubled and one
+       early edge each, no phase record, no edge alarm with L_e = 0), the
+       fault alarm kept through the global, counter and range clears, a
+       doubled edge just before the clock stops (``CLKMON_EDGE_PHASE`` still
+       shows the edge before it), a stopped clock, and phase jumps later by 3, earlier by 3, earlier by 6 and later
+       by 2 cycles with their counts and changes (600 frames).
+   * - ``clkmon_offset``
+     - The aligner locked at offset 71, a slip of one bit to offset 0 read as
+       one step of D_o and one change, a slip of five bits to offset 67 with
+       the offset alarm, and a burst that unlocks the aligner and relocks it at
+       the same offset with no change and no alarm (520 frames).
+   * - ``clkmon_windows``
+     - Every access in the cycle in which a one-frame window finishes. W = 0
+       with the held copy read while later windows are lost, a release and a
+       counter clear in the cycle of a finish, the enable cleared from the
+       frame after a window's last frame with that window held, windows
+       abandoned by a new W and by the enable, a release with nothing held,
+       and the next window numbered on (560 frames).
+   * - ``clkmon_window_max``
+     - W = 15 on the 8-channel build: one window of 32,768 frames with every
+       edge in one cycle, its bin read as 32,768, then released (32,900
+       frames).
+   * - ``clkmon_resets``
+     - Every access in the first cycle after a frame enable and every edge in
+       cycle 1. The reset values read first after ``rst_ni``, then an uplink
+       core reset, a channel reset and a priority reset, each alone in
+       mid-window with the monitor's registers read before and after it, and
+       ``rst_ni`` in mid-window (``+RESET_AT``), after which the whole run is
+       repeated from reset (520 frames). A slow-control access cannot come in
+       the cycle after ``rst_ni`` ends, because the downlink must lock first,
+       so the first access after it is the first request after the lock.
+   * - ``clkmon_seu``
+     - ``seu_alarm`` with the monitor running (edge and offset, W = 4, an
+       edge dithering from cycle 8 to cycle 0) and 600 upsets over the sites
+       that include the monitor's voted cells, with every monitor register
+       and ``SEU_CLKMON`` read at the end (3,000 frames).
+
 Unit testbenches
 ----------------
 
