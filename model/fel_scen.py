@@ -3511,6 +3511,8 @@ class ClkmonSeu(SeuAlarm):
         return frame
 
     def setup(self, run):
+        self.flag_rule = "clear"
+        self.phase_reads = []
         run.clock = ClockWave(run.seed)
         run.clock.run(0, run.frames + 2, 8.95, DITHER_JITTER)
         run.write(25, CLKMON_ADDR_CONTROL, CLKMON_EDGE | CLKMON_OFFSET | 4 << 4, "monitor on")
