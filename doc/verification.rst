@@ -463,7 +463,9 @@ estimate is half a cycle or more from the source.
        resumed (540 frames).
    * - ``clkmon_faults``
      - A lost edge, whole-cycle glitches at spacings 2 to 7 (one doubled and one
-       early edge each, no phase record, no edge alarm with L_e = 0), the
+       early edge each, no phase record, no edge alarm with L_e = 0), with
+       counters read in cycle t + 3 of the missing edge's sample t (not yet
+       counted) and in cycle t + 4 of an early edge's (counted), the
        fault alarm kept through the global, counter and range clears, a
        doubled edge just before the clock stops (``CLKMON_EDGE_PHASE`` still
        shows the edge before it), a stopped clock, and phase jumps later by 3, earlier by 3, earlier by 6 and later

@@ -3243,19 +3243,34 @@ class ClkmonDrift(ClkmonScenario):
 class ClkmonFaults(ClkmonScenario):
     name = "clkmon_faults"
     frames = 600
+    # every access is in cycle 9m + 6, and every edge at sample 9k + 2
+    drop = 0
+
+    def at_access(self, run, cycle):
+        frame = self.after(run, cycle - 1)
+        if run.access_cycle(frame) != cycle:
+            raise ValueError(f"no access of clkmon_faults in cycle {cycle}")
+        return frame
 
     def stimulus(self, run):
         clock = run.clock
         self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
-        self.write(run, CLKMON_ADDR_EDGE_REF, 4, "edge reference 4")
+        self.write(run, CLKMON_ADDR_EDGE_REF, 2, "edge reference 2")
         self.write(run, CLKMON_ADDR_EDGE_LIMIT, 0, "edge limit 0")
         self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | 5 << 4, "edge monitor on")
 
         # a lost edge, then whole-cycle glitches at every spacing from 2 to 7
-        clock.run(0, 330, 4.5)
+        clock.run(0, 330, 2.5)
         clock.drop(100)
         for index, spacing in enumerate(range(2, 8)):
             clock.extra(120 + 20 * index, spacing)
+
+        # The missing edge of sample 9 * 99 + 12 is counted at the edge that ends cycle t + 3, and
+        # the early edge of sample 9 * 121 + 2 after the glitch of spacing 2 is read from t + 4.
+        self.reads(run, [clkmon_counter("CLKMON_MISSING")], "in cycle t + 3",
+                   self.at_access(run, FRAME_CYCLES * 99 + 12 + 3))
+        self.reads(run, [clkmon_counter("CLKMON_EARLY")], "in cycle t + 4",
+                   self.at_access(run, FRAME_CYCLES * 121 + 2 + 4))
         self.reads(run, [clkmon_counter(name) for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY",
                                                            "CLKMON_EDGE_CHANGES")]
                    + [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE], "after the glitches", 245)
@@ -3269,21 +3284,21 @@ class ClkmonFaults(ClkmonScenario):
         self.reads(run, [CLKMON_ADDR_STATUS], "after the alarm clear")
 
         # a doubled edge just before the clock stops leaves the phase of the edge before it
-        glitch = FRAME_CYCLES * 329 + 4.5
+        glitch = FRAME_CYCLES * 329 + 2.5
         clock.pulses[-1] = (int(glitch * CLKMON_CYCLE_PS), int((glitch + 2) * CLKMON_CYCLE_PS))
         clock.pulses.append((int((glitch + 4) * CLKMON_CYCLE_PS), int((glitch + 6) * CLKMON_CYCLE_PS)))
-        frame = self.after(run, FRAME_CYCLES * 329 + 8 + 3)
+        frame = self.after(run, FRAME_CYCLES * 329 + 6 + 3)
         if run.access_cycle(frame) >= FRAME_CYCLES * 340:
             raise ValueError("the read of clkmon_faults misses the stopped clock")
         self.reads(run, [CLKMON_ADDR_EDGE_PHASE], "after a glitch", frame)
 
         # a stopped clock, then phase jumps: later by 3, earlier by 3, earlier by 6, later by 2
-        clock.run(340, 380, 4.5)
-        clock.run(380, 420, 7.5)
-        clock.run(420, 459, 4.5)
-        clock.run(459, 460, 4.5, high=1.5)
-        clock.run(460, 500, -1.5)
-        clock.run(500, run.frames + 2, 0.5)
+        clock.run(340, 380, 2.5)
+        clock.run(380, 420, 5.5)
+        clock.run(420, 459, 2.5)
+        clock.run(459, 460, 2.5, high=1.5)
+        clock.run(460, 500, -3.5)
+        clock.run(500, run.frames + 2, -1.5)
         self.reads(run, [clkmon_counter(name) for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY",
                                                            "CLKMON_EDGE_CHANGES")]
                    + [CLKMON_ADDR_STATUS, CLKMON_ADDR_EDGE_RANGE, CLKMON_ADDR_EDGE_PHASE], "at the end", 530)
@@ -3298,7 +3313,8 @@ class ClkmonFaults(ClkmonScenario):
             ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0x4),
             ("CLKMON_DOUBLED after the clears", 0),
             ("CLKMON_STATUS after the alarm clear", lambda value: value & 0x7 == 0),
-            ("CLKMON_EDGE_PHASE after a glitch", 0x440),
+            ("CLKMON_EDGE_PHASE after a glitch", 0x220),
+            ("CLKMON_MISSING in cycle t + 3", 0), ("CLKMON_EARLY in cycle t + 4", 1),
             ("CLKMON_DOUBLED at the end", 2), ("CLKMON_EARLY at the end", 7),
             ("CLKMON_EDGE_CHANGES at the end", 4),
             ("CLKMON_STATUS at the end", lambda value: value & 0x7 == 0x5)])
