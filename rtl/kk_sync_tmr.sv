@@ -1,0 +1,65 @@
+(* keep_hierarchy *)
+module kk_sync_tmr (
+    input  logic            clk_i,
+    // assertions sample the reset in disable iff, which Verilator counts as synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  kk_pkg::kk_rst_t rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic            d_i,
+    output logic            q_o
+);
+
+  localparam int unsigned Copies = 3;
+
+  logic [Copies-1:0] sync;
+
+  // three two-flop synchronizers, each reset by its own copy of the reset
+  for (genvar k = 0; k < Copies; k++) begin : g_copy
+    (* keep, async_reg *)
+    logic meta_q;
+
+    (* keep, async_reg *)
+    logic sync_q;
+
+    // testbenches force and release these flops, which Verilator takes for a second driver
+    /* verilator lint_off MULTIDRIVEN */
+    always_ff @(posedge clk_i or negedge rst_ni[k]) begin
+      if (!rst_ni[k]) begin
+        meta_q <= 1'b1;
+        sync_q <= 1'b1;
+      end else begin
+        meta_q <= d_i;
+        sync_q <= meta_q;
+      end
+    end
+    /* verilator lint_on MULTIDRIVEN */
+
+    assign sync[k] = sync_q;
+  end
+
+  // majority of the copies
+  assign q_o = (sync[0] & sync[1]) | (sync[0] & sync[2]) | (sync[1] & sync[2]);
+
+`ifndef SYNTHESIS
+  logic rst_vote_n;
+  assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+
+  // each copy follows the input two edges later
+  for (genvar k = 0; k < Copies; k++) begin : g_check
+    a_delay :
+    assert property (@(posedge clk_i) disable iff (!rst_ni[k]) $past(
+        rst_ni[k], 2
+    ) && $past(
+        rst_ni[k]
+    ) |-> sync[k] == $past(
+        d_i, 2
+    ));
+  end
+
+  // copies that all follow the input give its value two edges late
+  a_vote :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      sync[0] == sync[1] && sync[1] == sync[2] |-> q_o == sync[0]);
+`endif
+
+endmodule
