@@ -43,4 +43,7 @@ rtl/kk_up_find.sv
 rtl/kk_up_pcheck.sv
 rtl/kk_up_chk_counters.sv
 rtl/kk_up_check.sv
+rtl/kk_sync_tmr.sv
+rtl/kk_clk_mon_hist.sv
+rtl/kk_clk_mon.sv
 rtl/kk_fel_top.sv

@@ -16,7 +16,8 @@ module kk_fel_top
     output logic                           dl_user_valid_o,
     output logic                           dl_locked_o,
     output logic                           seu_alarm_o,
-    input  logic   [KK_UP_WORD_W-1:0]      up_loop_i
+    input  logic   [KK_UP_WORD_W-1:0]      up_loop_i,
+    input  logic                           clk_mon_i
 );
 
   localparam int unsigned Channels = CFG.channels;
@@ -56,6 +57,8 @@ module kk_fel_top
   kk_ch_hw2reg_t     [Channels-1:0] sched_ch_hw2reg;
   kk_chk_reg2hw_t                   chk_reg2hw;
   kk_chk_hw2reg_t                   chk_hw2reg;
+  kk_clkmon_reg2hw_t                clkmon_reg2hw;
+  kk_clkmon_hw2reg_t                clkmon_hw2reg;
 
   // channel ingest
   kk_ingest_status_t [Channels-1:0] ingest_status;
@@ -336,6 +339,23 @@ module kk_fel_top
       .mismatch_o     (fc_mismatch)
   );
 
+  // clock-phase monitor
+  logic clock_alarm;
+  logic clkmon_mismatch;
+
+  kk_clk_mon u_clk_mon (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .frame_en_i   (frame_en),
+      .clk_mon_i    (clk_mon_i),
+      .dl_locked_i  (dl_locked),
+      .dl_offset_i  (dl_offset),
+      .reg2hw_i     (clkmon_reg2hw),
+      .hw2reg_o     (clkmon_hw2reg),
+      .clock_alarm_o(clock_alarm),
+      .mismatch_o   (clkmon_mismatch)
+  );
+
   // slow control and registers
   kk_reg_req_t reg_req;
   kk_reg_rsp_t reg_rsp;
@@ -364,6 +384,7 @@ module kk_fel_top
       .status_interval_i(reg2hw.status_interval),
       .dl_locked_i      (dl_locked_o),
       .seu_alarm_i      (seu_alarm_o),
+      .clock_alarm_i    (clock_alarm),
       .code_state_i     (code_state),
       .crc_error_o      (sc_crc_error),
       .abort_o          (sc_abort),
@@ -377,18 +398,20 @@ module kk_fel_top
       .REQ_T(kk_reg_req_t),
       .RSP_T(kk_reg_rsp_t)
   ) u_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .frame_en_i  (frame_en),
-      .reg_req_i   (reg_req),
-      .reg_rsp_o   (reg_rsp),
-      .reg2hw_o    (reg2hw),
-      .ch_reg2hw_o (ch_reg2hw),
-      .chk_reg2hw_o(chk_reg2hw),
-      .hw2reg_i    (hw2reg),
-      .ch_hw2reg_i (ch_hw2reg),
-      .chk_hw2reg_i(chk_hw2reg),
-      .mismatch_o  (regfile_mismatch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .frame_en_i     (frame_en),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .reg2hw_o       (reg2hw),
+      .ch_reg2hw_o    (ch_reg2hw),
+      .chk_reg2hw_o   (chk_reg2hw),
+      .clkmon_reg2hw_o(clkmon_reg2hw),
+      .hw2reg_i       (hw2reg),
+      .ch_hw2reg_i    (ch_hw2reg),
+      .chk_hw2reg_i   (chk_hw2reg),
+      .clkmon_hw2reg_i(clkmon_hw2reg),
+      .mismatch_o     (regfile_mismatch)
   );
 
   // upset monitor
@@ -412,6 +435,7 @@ module kk_fel_top
     unit_mismatch[KK_UNIT_REGFILE] = regfile_mismatch;
     unit_mismatch[KK_UNIT_MONITOR] = monitor_mismatch;
     unit_mismatch[KK_UNIT_CHECK] = check_mismatch;
+    unit_mismatch[KK_UNIT_CLKMON] = clkmon_mismatch;
   end
 
   kk_seu_monitor #(

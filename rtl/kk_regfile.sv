@@ -5,25 +5,27 @@ module kk_regfile
     parameter type     REQ_T = kk_pkg::kk_reg_req_t,
     parameter type     RSP_T = kk_pkg::kk_reg_rsp_t
 ) (
-    input  logic                              clk_i,
-    input  kk_rst_t                           rst_ni,
-    input  logic                              frame_en_i,
-    input  REQ_T                              reg_req_i,
-    output RSP_T                              reg_rsp_o,
-    output kk_reg2hw_t                        reg2hw_o,
-    output kk_ch_reg2hw_t  [CFG.channels-1:0] ch_reg2hw_o,
-    output kk_chk_reg2hw_t                    chk_reg2hw_o,
-    input  kk_hw2reg_t                        hw2reg_i,
-    input  kk_ch_hw2reg_t  [CFG.channels-1:0] ch_hw2reg_i,
-    input  kk_chk_hw2reg_t                    chk_hw2reg_i,
-    output logic                              mismatch_o
+    input  logic                                 clk_i,
+    input  kk_rst_t                              rst_ni,
+    input  logic                                 frame_en_i,
+    input  REQ_T                                 reg_req_i,
+    output RSP_T                                 reg_rsp_o,
+    output kk_reg2hw_t                           reg2hw_o,
+    output kk_ch_reg2hw_t     [CFG.channels-1:0] ch_reg2hw_o,
+    output kk_chk_reg2hw_t                       chk_reg2hw_o,
+    output kk_clkmon_reg2hw_t                    clkmon_reg2hw_o,
+    input  kk_hw2reg_t                           hw2reg_i,
+    input  kk_ch_hw2reg_t     [CFG.channels-1:0] ch_hw2reg_i,
+    input  kk_chk_hw2reg_t                       chk_hw2reg_i,
+    input  kk_clkmon_hw2reg_t                    clkmon_hw2reg_i,
+    output logic                                 mismatch_o
 );
 
   localparam int unsigned Channels = CFG.channels;
   localparam int unsigned DataWidth = KK_REG_DATA_W;
   localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
   localparam int unsigned ChannelCounters = 4;
-  localparam int unsigned CellsGlobal = 6;
+  localparam int unsigned CellsGlobal = 8;
   localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
   localparam int unsigned NumCells =
       CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS + Channels * CellsPerChannel;
@@ -58,6 +60,16 @@ module kk_regfile
   } check_config_t;
 
   typedef struct packed {
+    logic                       edge_enable;
+    logic                       offset_enable;
+    logic [KK_CLKMON_EXP_W-1:0] window_exp;
+    kk_edge_cycle_t             edge_ref;
+    logic [2:0]                 edge_limit;
+    kk_dl_offset_t              offset_ref;
+    logic [5:0]                 offset_limit;
+  } clkmon_config_t;
+
+  typedef struct packed {
     logic       enable;
     logic       suppress;
     logic [7:0] burst;
@@ -78,6 +90,16 @@ module kk_regfile
   };
 
   localparam active_t ActiveReset = '{status_interval: KK_STATUS_INTERVAL_RESET};
+
+  localparam clkmon_config_t ClkmonConfigReset = '{
+      edge_enable: 1'b0,
+      offset_enable: 1'b0,
+      window_exp: '0,
+      edge_ref: '0,
+      edge_limit: 3'(KK_CLKMON_EDGE_LIMIT_RESET),
+      offset_ref: '0,
+      offset_limit: 6'(KK_CLKMON_OFFSET_LIMIT_RESET)
+  };
 
   localparam ch_config_t ChConfigReset = '{
       enable: 1'b1,
@@ -107,6 +129,10 @@ module kk_regfile
   check_config_t                                               check_shadow_q;
   check_config_t                                               check_active_d;
   check_config_t                                               check_active_q;
+  clkmon_config_t                                              clkmon_shadow_d;
+  clkmon_config_t                                              clkmon_shadow_q;
+  clkmon_config_t                                              clkmon_active_d;
+  clkmon_config_t                                              clkmon_active_q;
   RSP_T                                                        rsp_d;
 
   logic           [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
@@ -121,6 +147,8 @@ module kk_regfile
   data_t          [                 15:0]                      counter_table;
   data_t          [                 15:0]                      seu_table;
   data_t          [  KK_MAX_CHANNELS-1:0]                      channel_table;
+  data_t          [                 15:0]                      bin_table;
+  data_t          [                  7:0]                      clkmon_counter_table;
   data_t                                                       read_value;
   kk_code_state_t                                              code_state;
   logic                                                        pending_fec8;
@@ -280,6 +308,78 @@ module kk_regfile
         wdata[KK_CHK_CTRL_INJECT_ONCE];
     for (int j = 0; j < KK_CHK_COUNTERS; j++) begin
       chk_reg2hw_o.counter_clear[j] = write_to(write, addr, KK_ADDR_CHECK_COUNTER_BASE + 16'(j));
+    end
+  end
+
+  // clock-phase monitor configuration, each field clamped to its largest value
+  always_comb begin
+    clkmon_shadow_d = clkmon_shadow_q;
+    if (write_to(write, addr, KK_ADDR_CLKMON_CONTROL)) begin
+      clkmon_shadow_d.edge_enable = wdata[KK_CLKMON_CTRL_EDGE_ENABLE];
+      clkmon_shadow_d.offset_enable = wdata[KK_CLKMON_CTRL_OFFSET_ENABLE];
+      clkmon_shadow_d.window_exp = wdata[KK_CLKMON_CTRL_EXP_LSB+:KK_CLKMON_EXP_W];
+    end
+    if (write_to(write, addr, KK_ADDR_CLKMON_EDGE_REF)) begin
+      clkmon_shadow_d.edge_ref = wdata[3:0] > 4'(KK_CLKMON_EDGE_REF_MAX) ?
+          4'(KK_CLKMON_EDGE_REF_MAX) : wdata[3:0];
+    end
+    if (write_to(write, addr, KK_ADDR_CLKMON_EDGE_LIMIT)) begin
+      clkmon_shadow_d.edge_limit = wdata[2:0] > 3'(KK_CLKMON_EDGE_LIMIT_MAX) ?
+          3'(KK_CLKMON_EDGE_LIMIT_MAX) : wdata[2:0];
+    end
+    if (write_to(write, addr, KK_ADDR_CLKMON_OFFSET_REF)) begin
+      clkmon_shadow_d.offset_ref = wdata[6:0] > 7'(KK_CLKMON_OFFSET_REF_MAX) ?
+          7'(KK_CLKMON_OFFSET_REF_MAX) : wdata[6:0];
+    end
+    if (write_to(write, addr, KK_ADDR_CLKMON_OFFSET_LIMIT)) begin
+      clkmon_shadow_d.offset_limit = wdata[5:0] > 6'(KK_CLKMON_OFFSET_LIMIT_MAX) ?
+          6'(KK_CLKMON_OFFSET_LIMIT_MAX) : wdata[5:0];
+    end
+  end
+
+  kk_tmr_reg #(
+      .T          (clkmon_config_t),
+      .RESET_VALUE(ClkmonConfigReset)
+  ) u_clkmon_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (clkmon_shadow_d),
+      .q_o       (clkmon_shadow_q),
+      .mismatch_o(cell_mismatch[6])
+  );
+
+  assign clkmon_active_d = frame_en_i ? clkmon_shadow_q : clkmon_active_q;
+
+  kk_tmr_reg #(
+      .T          (clkmon_config_t),
+      .RESET_VALUE(ClkmonConfigReset)
+  ) u_clkmon_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (clkmon_active_d),
+      .q_o       (clkmon_active_q),
+      .mismatch_o(cell_mismatch[7])
+  );
+
+  // the monitor keeps its own counters and ranges, so its pulses leave in the cycle of the access
+  always_comb begin
+    clkmon_reg2hw_o = '0;
+    clkmon_reg2hw_o.edge_enable = clkmon_active_q.edge_enable;
+    clkmon_reg2hw_o.offset_enable = clkmon_active_q.offset_enable;
+    clkmon_reg2hw_o.window_exp = clkmon_active_q.window_exp;
+    clkmon_reg2hw_o.edge_ref = clkmon_active_q.edge_ref;
+    clkmon_reg2hw_o.edge_limit = clkmon_active_q.edge_limit;
+    clkmon_reg2hw_o.offset_ref = clkmon_active_q.offset_ref;
+    clkmon_reg2hw_o.offset_limit = clkmon_active_q.offset_limit;
+    clkmon_reg2hw_o.release_held = write_to(write, addr, KK_ADDR_CLKMON_COMMAND) &&
+        wdata[KK_CLKMON_CMD_RELEASE];
+    clkmon_reg2hw_o.alarm_clear = write_to(write, addr, KK_ADDR_CLKMON_COMMAND) &&
+        wdata[KK_CLKMON_CMD_ALARM_CLEAR];
+    clkmon_reg2hw_o.edge_range_clear = write_to(write, addr, KK_ADDR_CLKMON_EDGE_RANGE);
+    clkmon_reg2hw_o.offset_range_clear = write_to(write, addr, KK_ADDR_CLKMON_OFFSET_RANGE);
+    for (int k = 0; k < KK_CLKMON_COUNTERS; k++) begin
+      clkmon_reg2hw_o.counter_clear[k] =
+          write_to(write, addr, KK_ADDR_CLKMON_COUNTER_BASE + 16'(k));
     end
   end
 
@@ -450,6 +550,13 @@ module kk_regfile
     channel_table[Channels-1:0] = channel_read;
   end
 
+  always_comb begin
+    bin_table = '0;
+    clkmon_counter_table = '0;
+    bin_table[KK_CLKMON_BINS-1:0] = clkmon_hw2reg_i.held_bins;
+    clkmon_counter_table[KK_CLKMON_COUNTERS-1:0] = clkmon_hw2reg_i.counter;
+  end
+
   // code schedule view
   assign code_state   = hw2reg_i.code_state;
   assign pending_fec8 = code_state.pending && code_state.pending_code == KK_CODE_FEC8;
@@ -512,6 +619,52 @@ module kk_regfile
             chk_hw2reg_i.locked
           });
         end
+        KK_ADDR_CLKMON_CONTROL[7:0]: begin
+          read_value = data_t'({
+            clkmon_shadow_q.window_exp,
+            2'b00,
+            clkmon_shadow_q.offset_enable,
+            clkmon_shadow_q.edge_enable
+          });
+        end
+        KK_ADDR_CLKMON_EDGE_REF[7:0]: read_value = data_t'(clkmon_shadow_q.edge_ref);
+        KK_ADDR_CLKMON_EDGE_LIMIT[7:0]: read_value = data_t'(clkmon_shadow_q.edge_limit);
+        KK_ADDR_CLKMON_OFFSET_REF[7:0]: read_value = data_t'(clkmon_shadow_q.offset_ref);
+        KK_ADDR_CLKMON_OFFSET_LIMIT[7:0]: read_value = data_t'(clkmon_shadow_q.offset_limit);
+        KK_ADDR_CLKMON_STATUS[7:0]: begin
+          read_value = data_t'({
+            clkmon_hw2reg_i.held_exp,
+            4'b0000,
+            clkmon_hw2reg_i.offset_valid,
+            clkmon_hw2reg_i.offset_range.valid,
+            clkmon_hw2reg_i.edge_range.valid,
+            clkmon_hw2reg_i.settled_valid,
+            clkmon_hw2reg_i.held,
+            clkmon_hw2reg_i.fault_alarm,
+            clkmon_hw2reg_i.offset_alarm,
+            clkmon_hw2reg_i.edge_alarm
+          });
+        end
+        KK_ADDR_CLKMON_EDGE_PHASE[7:0]: begin
+          read_value = data_t'({
+            clkmon_hw2reg_i.settled_cycle, clkmon_hw2reg_i.edge_cycle, clkmon_hw2reg_i.edge_diff
+          });
+        end
+        KK_ADDR_CLKMON_EDGE_RANGE[7:0]: begin
+          read_value = data_t'({
+            clkmon_hw2reg_i.edge_range.maximum, 4'b0000, clkmon_hw2reg_i.edge_range.minimum
+          });
+        end
+        KK_ADDR_CLKMON_OFFSET[7:0]: begin
+          read_value = data_t'({clkmon_hw2reg_i.offset, 1'b0, clkmon_hw2reg_i.offset_diff});
+        end
+        KK_ADDR_CLKMON_OFFSET_RANGE[7:0]: begin
+          read_value = data_t'({
+            clkmon_hw2reg_i.offset_range.maximum, 1'b0, clkmon_hw2reg_i.offset_range.minimum
+          });
+        end
+        KK_ADDR_CLKMON_HELD_WINDOW[7:0]: read_value = clkmon_hw2reg_i.held_window;
+        KK_ADDR_CLKMON_COMMAND[7:0]: read_value = '0;
         default: begin
           if (global_offset >= KK_ADDR_COUNTER_BASE[7:0] &&
               global_offset < KK_ADDR_COUNTER_BASE[7:0] + 8'(KK_NUM_COUNTERS)) begin
@@ -522,6 +675,12 @@ module kk_regfile
           end else if (global_offset >= KK_ADDR_CHECK_COUNTER_BASE[7:0] &&
               global_offset < KK_ADDR_CHECK_COUNTER_BASE[7:0] + 8'(KK_CHK_COUNTERS)) begin
             read_value = chk_hw2reg_i.counter[global_offset[2:0]];
+          end else if (global_offset >= KK_ADDR_CLKMON_BIN_BASE[7:0] &&
+              global_offset < KK_ADDR_CLKMON_BIN_BASE[7:0] + 8'(KK_CLKMON_BINS)) begin
+            read_value = bin_table[global_offset[3:0]];
+          end else if (global_offset >= KK_ADDR_CLKMON_COUNTER_BASE[7:0] &&
+              global_offset < KK_ADDR_CLKMON_COUNTER_BASE[7:0] + 8'(KK_CLKMON_COUNTERS)) begin
+            read_value = clkmon_counter_table[global_offset[2:0]];
           end else begin
             hit = 1'b0;
           end
@@ -574,6 +733,18 @@ module kk_regfile
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) !frame_en_i |=> $stable(
       check_active_q
   ));
+
+  a_clkmon_active_at_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) !frame_en_i |=> $stable(
+      clkmon_active_q
+  ));
+
+  a_clkmon_clamped :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      clkmon_shadow_q.edge_ref <= 4'(KK_CLKMON_EDGE_REF_MAX) &&
+      clkmon_shadow_q.edge_limit <= 3'(KK_CLKMON_EDGE_LIMIT_MAX) &&
+      clkmon_shadow_q.offset_ref <= 7'(KK_CLKMON_OFFSET_REF_MAX) &&
+      clkmon_shadow_q.offset_limit <= 6'(KK_CLKMON_OFFSET_LIMIT_MAX));
 
   a_interval_floor :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)

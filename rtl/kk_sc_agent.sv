@@ -19,6 +19,7 @@ module kk_sc_agent
     input  logic           [                       15:0] status_interval_i,
     input  logic                                         dl_locked_i,
     input  logic                                         seu_alarm_i,
+    input  logic                                         clock_alarm_i,
     input  kk_code_state_t                               code_state_i,
     output logic                                         crc_error_o,
     output logic                                         abort_o,
@@ -373,7 +374,7 @@ module kk_sc_agent
     status_msg = '0;
     status_msg[0] = KK_MSG_STATUS;
     status_msg[1] = status_seq;
-    status_msg[4] = {6'b0, seu_alarm_i, dl_locked_i};
+    status_msg[4] = {2'b0, clock_alarm_i, 3'b0, seu_alarm_i, dl_locked_i};
   end
 
   always_comb begin

@@ -39,6 +39,7 @@ UNITS = (
     ("u_monitor", 11),
     ("u_reset", 11),
     ("u_check", 12),
+    ("u_clk_mon", 13),
 )
 
 
