@@ -6,6 +6,3 @@ lint_off -rule MULTIDRIVEN -file "*/kk_reset_sync.sv"
 
 // testbench functions take whole records and integers and read only some of their bits
 lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/*"
-
-// the clock source waits for the next transition time from the vectors, which is never now
-lint_off -rule ZERODLY -file "*/dv/tb/tb_clk_source.sv"

@@ -53,7 +53,10 @@ module tb_clk_source (
     longint due;
     foreach (changes[i]) begin
       due = origin + longint'(changes[i].time_ps);
+      // the wait is never zero, because it is taken only for a later time
+      // verilator lint_off ZERODLY
       if (due > longint'($time)) #(due - longint'($time));
+      // verilator lint_on ZERODLY
       if (generation != owner) return;
       clk_mon = changes[i].level[0];
     end
