@@ -69,8 +69,24 @@ module tb_control;
   localparam logic [15:0] AddrCheckMask = 16'h0033;
   localparam logic [15:0] AddrCheckStatus = 16'h0034;
   localparam logic [15:0] AddrCheckCounters = 16'h0038;
+  localparam logic [15:0] AddrClkmonControl = 16'h0040;
+  localparam logic [15:0] AddrClkmonEdgeRef = 16'h0041;
+  localparam logic [15:0] AddrClkmonEdgeLimit = 16'h0042;
+  localparam logic [15:0] AddrClkmonOffsetRef = 16'h0043;
+  localparam logic [15:0] AddrClkmonOffsetLimit = 16'h0044;
+  localparam logic [15:0] AddrClkmonStatus = 16'h0045;
+  localparam logic [15:0] AddrClkmonEdgePhase = 16'h0046;
+  localparam logic [15:0] AddrClkmonEdgeRange = 16'h0047;
+  localparam logic [15:0] AddrClkmonOffset = 16'h0048;
+  localparam logic [15:0] AddrClkmonOffsetRange = 16'h0049;
+  localparam logic [15:0] AddrClkmonHeldWindow = 16'h004A;
+  localparam logic [15:0] AddrClkmonCommand = 16'h004B;
+  localparam logic [15:0] AddrClkmonBins = 16'h0050;
+  localparam logic [15:0] AddrClkmonCounters = 16'h0060;
+  localparam int unsigned ClkmonBins = 9;
+  localparam int unsigned ClkmonCounters = 6;
   localparam int unsigned NumCounters = 13;
-  localparam int unsigned NumUnits = 13;
+  localparam int unsigned NumUnits = 14;
   localparam int unsigned CheckCounters = 8;
   localparam int unsigned CntDlCorrected = 0;
   localparam int unsigned CntScCrc = 2;
@@ -82,6 +98,7 @@ module tb_control;
   localparam int unsigned UnitRegfile = 10;
   localparam int unsigned UnitMonitor = 11;
   localparam int unsigned UnitCheck = 12;
+  localparam int unsigned UnitClkmon = 13;
   localparam int unsigned ChannelCounters = 4;
   localparam int unsigned SuppressChannel = Channels - 1;
   localparam logic [15:0] AddrSuppressed = AddrChannels + 16'(16 * SuppressChannel) + 16'd11;
@@ -123,6 +140,33 @@ module tb_control;
     longint unsigned cycle;
     logic [7:0]      clear;
   } clear_log_t;
+
+  // clock-phase monitor settings, as the shadow registers hold them
+  typedef struct packed {
+    logic       edge_enable;
+    logic       offset_enable;
+    logic [3:0] window_exp;
+    logic [3:0] edge_ref;
+    logic [2:0] edge_limit;
+    logic [6:0] offset_ref;
+    logic [5:0] offset_limit;
+  } clkmon_config_t;
+
+  // release, alarm clear, edge and offset range clears, counter clears
+  typedef struct packed {
+    longint unsigned cycle;
+    logic [9:0]      pulses;
+  } clkmon_log_t;
+
+  localparam clkmon_config_t ClkmonReset = '{
+      edge_enable: 1'b0,
+      offset_enable: 1'b0,
+      window_exp: 4'd0,
+      edge_ref: 4'd0,
+      edge_limit: 3'd4,
+      offset_ref: 7'd0,
+      offset_limit: 6'd36
+  };
 
   typedef enum int {
     M_WAIT,
@@ -193,6 +237,7 @@ module tb_control;
   logic prio_pop = 1'b0;
   logic status_locked = 1'b0;
   logic status_alarm = 1'b0;
+  logic status_clock = 1'b0;
   logic sc_crc_error;
   logic sc_abort;
   logic sc_duplicate;
@@ -210,6 +255,8 @@ module tb_control;
   kk_code_state_t code_state = '0;
   kk_chk_reg2hw_t chk_reg2hw;
   kk_chk_hw2reg_t chk_status = '0;
+  kk_clkmon_reg2hw_t clkmon_reg2hw;
+  kk_clkmon_hw2reg_t clkmon_status = '0;
 
   kk_sc_agent #(
       .CFG  (Cfg),
@@ -230,6 +277,7 @@ module tb_control;
       .status_interval_i(reg2hw.status_interval),
       .dl_locked_i      (status_locked),
       .seu_alarm_i      (status_alarm),
+      .clock_alarm_i    (status_clock),
       .code_state_i     (code_state),
       .crc_error_o      (sc_crc_error),
       .abort_o          (sc_abort),
@@ -255,18 +303,20 @@ module tb_control;
       .REQ_T(kk_reg_req_t),
       .RSP_T(kk_reg_rsp_t)
   ) u_regs (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .frame_en_i  (frame_en),
-      .reg_req_i   (reg_req),
-      .reg_rsp_o   (reg_rsp),
-      .reg2hw_o    (reg2hw),
-      .ch_reg2hw_o (ch_reg2hw),
-      .chk_reg2hw_o(chk_reg2hw),
-      .hw2reg_i    (hw2reg),
-      .ch_hw2reg_i (ch_hw2reg),
-      .chk_hw2reg_i(chk_status),
-      .mismatch_o  (regfile_mismatch)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .frame_en_i     (frame_en),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .reg2hw_o       (reg2hw),
+      .ch_reg2hw_o    (ch_reg2hw),
+      .chk_reg2hw_o   (chk_reg2hw),
+      .clkmon_reg2hw_o(clkmon_reg2hw),
+      .hw2reg_i       (hw2reg),
+      .ch_hw2reg_i    (ch_hw2reg),
+      .chk_hw2reg_i   (chk_status),
+      .clkmon_hw2reg_i(clkmon_status),
+      .mismatch_o     (regfile_mismatch)
   );
 
   logic [NumUnits-1:0] mon_mismatch = '0;
@@ -451,6 +501,8 @@ module tb_control;
   msg_t none[$];
   longint unsigned inject_once_cycle[$];
   clear_log_t counter_clear_log[$];
+  clkmon_log_t clkmon_log[$];
+  logic [15:0] clkmon_gaps[6] = '{16'h004C, 16'h004F, 16'h0059, 16'h005F, 16'h0066, 16'h006F};
 
   // reference model of the agent, queue, register file, fast commands and monitor
   model_state_e m_state;
@@ -491,6 +543,9 @@ module tb_control;
   check_config_t m_check_shadow;
   check_config_t m_check_active;
   check_config_t m_check_shadow_before;
+  clkmon_config_t m_clkmon_shadow;
+  clkmon_config_t m_clkmon_active;
+  clkmon_config_t m_clkmon_shadow_before;
 
   fc_out_t m_fc_pending[longint unsigned];
   fc_out_t m_fc_out;
@@ -580,6 +635,8 @@ module tb_control;
     m_pulse = '0;
     m_check_shadow = '0;
     m_check_active = '0;
+    m_clkmon_shadow = ClkmonReset;
+    m_clkmon_active = ClkmonReset;
     for (int c = 0; c < Channels; c++) begin
       m_ch_enable[c] = 1'b1;
       m_ch_suppress[c] = 1'b0;
@@ -653,6 +710,71 @@ module tb_control;
     return view;
   endfunction
 
+  function automatic clkmon_config_t clkmon_active_view();
+    return
+    '{
+        edge_enable: clkmon_reg2hw.edge_enable,
+        offset_enable: clkmon_reg2hw.offset_enable,
+        window_exp: clkmon_reg2hw.window_exp,
+        edge_ref: clkmon_reg2hw.edge_ref,
+        edge_limit: clkmon_reg2hw.edge_limit,
+        offset_ref: clkmon_reg2hw.offset_ref,
+        offset_limit: clkmon_reg2hw.offset_limit
+    }
+    ;
+  endfunction
+
+  function automatic logic [9:0] clkmon_pulse_view();
+    return {
+      clkmon_reg2hw.counter_clear,
+      clkmon_reg2hw.offset_range_clear,
+      clkmon_reg2hw.edge_range_clear,
+      clkmon_reg2hw.alarm_clear,
+      clkmon_reg2hw.release_held
+    };
+  endfunction
+
+  // clock-phase registers by the bit positions of the register map
+  function automatic bit clkmon_read(logic [15:0] addr, output logic [15:0] value);
+    kk_clkmon_hw2reg_t s;
+    s = clkmon_status;
+    value = '0;
+    case (addr)
+      AddrClkmonControl:
+      value = 16'(m_clkmon_shadow.edge_enable) | (16'(m_clkmon_shadow.offset_enable) << 1) |
+          (16'(m_clkmon_shadow.window_exp) << 4);
+      AddrClkmonEdgeRef: value = 16'(m_clkmon_shadow.edge_ref);
+      AddrClkmonEdgeLimit: value = 16'(m_clkmon_shadow.edge_limit);
+      AddrClkmonOffsetRef: value = 16'(m_clkmon_shadow.offset_ref);
+      AddrClkmonOffsetLimit: value = 16'(m_clkmon_shadow.offset_limit);
+      AddrClkmonStatus:
+      value = 16'(s.edge_alarm) | (16'(s.offset_alarm) << 1) | (16'(s.fault_alarm) << 2) |
+          (16'(s.held) << 3) | (16'(s.settled_valid) << 4) | (16'(s.edge_range.valid) << 5) |
+          (16'(s.offset_range.valid) << 6) | (16'(s.offset_valid) << 7) |
+          (16'(s.held_exp) << 12);
+      AddrClkmonEdgePhase:
+      value = 16'({s.edge_diff}) | (16'(s.edge_cycle) << 4) | (16'(s.settled_cycle) << 8);
+      AddrClkmonEdgeRange:
+      value = 16'({s.edge_range.minimum}) | (16'({s.edge_range.maximum}) << 8);
+      AddrClkmonOffset: value = 16'({s.offset_diff}) | (16'(s.offset) << 8);
+      AddrClkmonOffsetRange:
+      value = 16'({s.offset_range.minimum}) | (16'({s.offset_range.maximum}) << 8);
+      AddrClkmonHeldWindow: value = s.held_window;
+      AddrClkmonCommand: value = '0;
+      default: begin
+        if (addr >= AddrClkmonBins && addr < AddrClkmonBins + 16'(ClkmonBins)) begin
+          value = s.held_bins[addr-AddrClkmonBins];
+        end else if (addr >= AddrClkmonCounters && addr < AddrClkmonCounters + 16'(ClkmonCounters))
+        begin
+          value = s.counter[addr-AddrClkmonCounters];
+        end else begin
+          return 1'b0;
+        end
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
   function automatic bit model_read(logic [15:0] addr, output logic [15:0] value);
     int channel;
     int offset;
@@ -701,6 +823,8 @@ module tb_control;
       value = check_status_value(chk_status);
     end else if (addr >= AddrCheckCounters && addr < AddrCheckCounters + 16'(CheckCounters)) begin
       value = chk_status.counter[addr-AddrCheckCounters];
+    end else if (addr >= AddrClkmonControl && addr < AddrClkmonCounters + 16'h0010) begin
+      return clkmon_read(addr, value);
     end else if (channel_address(addr, channel, offset)) begin
       case (offset)
         0: value = 16'(m_ch_enable[channel]) | (16'(m_ch_suppress[channel]) << 2);
@@ -737,6 +861,7 @@ module tb_control;
     bit check_write;
     logic expected_once;
     logic [CheckCounters-1:0] expected_clear;
+    logic [9:0] expected_clkmon;
 
     // fast commands
     expected_fc = m_fc_out;
@@ -802,12 +927,30 @@ module tb_control;
         m_exec_req.addr < AddrCheckCounters + 16'(CheckCounters)) begin
       expected_clear[m_exec_req.addr-AddrCheckCounters] = 1'b1;
     end
-    `TB_CHECK(check_active_view() == m_check_active, $sformatf(
-              "check active copies %p, expected %p", check_active_view(), m_check_active))
-    `TB_CHECK(chk_reg2hw.inject_once == expected_once, $sformatf(
-              "inject_once %b, expected %b", chk_reg2hw.inject_once, expected_once))
-    `TB_CHECK(chk_reg2hw.counter_clear == expected_clear, $sformatf(
-              "check counter clears %b, expected %b", chk_reg2hw.counter_clear, expected_clear))
+    `TB_CHECK(check_active_view() == m_check_active,
+              $sformatf("check active copies %p, expected %p", check_active_view(), m_check_active))
+    `TB_CHECK(chk_reg2hw.inject_once == expected_once,
+              $sformatf("inject_once %b, expected %b", chk_reg2hw.inject_once, expected_once))
+    `TB_CHECK(chk_reg2hw.counter_clear == expected_clear,
+              $sformatf("check counter clears %b, expected %b", chk_reg2hw.counter_clear,
+                        expected_clear))
+
+    // clock-phase outputs, pulses in the access cycle itself
+    expected_clkmon = '0;
+    if (check_write && m_exec_req.addr == AddrClkmonCommand) begin
+      expected_clkmon[1:0] = m_exec_req.data[1:0];
+    end
+    expected_clkmon[2] = check_write && m_exec_req.addr == AddrClkmonEdgeRange;
+    expected_clkmon[3] = check_write && m_exec_req.addr == AddrClkmonOffsetRange;
+    if (check_write && m_exec_req.addr >= AddrClkmonCounters &&
+        m_exec_req.addr < AddrClkmonCounters + 16'(ClkmonCounters)) begin
+      expected_clkmon[4+m_exec_req.addr-AddrClkmonCounters] = 1'b1;
+    end
+    `TB_CHECK(clkmon_active_view() == m_clkmon_active,
+              $sformatf("clock-phase active copies %p, expected %p", clkmon_active_view(),
+                        m_clkmon_active))
+    `TB_CHECK(clkmon_pulse_view() == expected_clkmon,
+              $sformatf("clock-phase pulses %b, expected %b", clkmon_pulse_view(), expected_clkmon))
     for (int c = 0; c < Channels; c++) begin
       `TB_CHECK(
           ch_reg2hw[c].enable == m_ch_enable[c] &&
@@ -995,6 +1138,18 @@ module tb_control;
             m_check_shadow.pattern[15:0] = r.data;
           end else if (r.addr == AddrCheckMask) begin
             m_check_shadow.mask = r.data[8:0];
+          end else if (r.addr == AddrClkmonControl) begin
+            m_clkmon_shadow.edge_enable = r.data[0];
+            m_clkmon_shadow.offset_enable = r.data[1];
+            m_clkmon_shadow.window_exp = r.data[7:4];
+          end else if (r.addr == AddrClkmonEdgeRef) begin
+            m_clkmon_shadow.edge_ref = r.data[3:0] > 4'd8 ? 4'd8 : r.data[3:0];
+          end else if (r.addr == AddrClkmonEdgeLimit) begin
+            m_clkmon_shadow.edge_limit = r.data[2:0] > 3'd4 ? 3'd4 : r.data[2:0];
+          end else if (r.addr == AddrClkmonOffsetRef) begin
+            m_clkmon_shadow.offset_ref = r.data[6:0] > 7'd71 ? 7'd71 : r.data[6:0];
+          end else if (r.addr == AddrClkmonOffsetLimit) begin
+            m_clkmon_shadow.offset_limit = r.data[5:0] > 6'd36 ? 6'd36 : r.data[5:0];
           end else if (r.addr >= AddrCounters && r.addr < AddrCounters + 16'(NumCounters)) begin
             counter_clear[r.addr-AddrCounters] = 1'b1;
           end else if (r.addr >= AddrSeu && r.addr < AddrSeu + 16'(NumUnits)) begin
@@ -1076,6 +1231,7 @@ module tb_control;
           status_alarm,
           status_locked
         };
+        status.bytes[4][5] = status_clock;
         if (m_sched_after.pending) begin
           status.bytes[5] = m_sched_after.switch_frame[15:8];
           status.bytes[6] = m_sched_after.switch_frame[7:0];
@@ -1141,6 +1297,7 @@ module tb_control;
     if (frame_en) begin
       m_interval_active = m_interval_shadow_before;
       m_check_active = m_check_shadow_before;
+      m_clkmon_active = m_clkmon_shadow_before;
     end
 
     for (int e = 0; e < 4; e++) begin
@@ -1236,6 +1393,9 @@ module tb_control;
     end
     if (chk_reg2hw.counter_clear != '0) begin
       counter_clear_log.push_back('{cycle: cycle, clear: chk_reg2hw.counter_clear});
+    end
+    if (clkmon_pulse_view() != '0) begin
+      clkmon_log.push_back('{cycle: cycle, pulses: clkmon_pulse_view()});
     end
     if (mon_watchdog) begin
       dut_watchdogs++;
@@ -1334,11 +1494,30 @@ module tb_control;
         hw_status = kk_hw2reg_t'($bits(kk_hw2reg_t)'({rand32(), rand32()}));
         status_locked = chance(1, 2);
         status_alarm = chance(1, 2);
+        status_clock = chance(1, 2);
       end
       if (chance(1, 40)) begin
-        chk_status = kk_chk_hw2reg_t'($bits(kk_chk_hw2reg_t)'({
-          rand32(), rand32(), rand32(), rand32(), rand32()
+        clkmon_status = kk_clkmon_hw2reg_t'($bits(
+            kk_clkmon_hw2reg_t
+        )'({
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32(),
+          rand32()
         }));
+      end
+      if (chance(1, 40)) begin
+        chk_status = kk_chk_hw2reg_t
+            '($bits(kk_chk_hw2reg_t)'({rand32(), rand32(), rand32(), rand32(), rand32()}));
       end
       for (int c = 0; c < Channels; c++) begin
         kk_ch_hw2reg_t value;
@@ -1439,6 +1618,7 @@ module tb_control;
       m_mode_shadow_before = m_mode_shadow;
       m_interval_shadow_before = m_interval_shadow;
       m_check_shadow_before = m_check_shadow;
+      m_clkmon_shadow_before = m_clkmon_shadow;
       model_step();
       check_event_totals();
     end
@@ -1632,14 +1812,14 @@ module tb_control;
     expect_true(value == 16'h0000 && status == 8'h01, "read past SUPPRESS_KEEP");
     read_register(AddrCounters + 16'd13, value, status);
     expect_true(status == 8'h01, "read past the counters");
-    read_register(AddrSeu + 16'd13, value, status);
+    read_register(AddrSeu + 16'(NumUnits), value, status);
     expect_true(status == 8'h01, "read past the unit counters");
     for (int a = 16'h0035; a <= 16'h0037; a++) begin
       read_register(16'(a), value, status);
       expect_true(value == 16'h0000 && status == 8'h01, $sformatf("read of the gap at %h", a));
     end
     read_register(AddrCheckCounters + 16'(CheckCounters), value, status);
-    expect_true(status == 8'h01, "read past the check counters");
+    expect_true(status == 8'h00, "the clock-phase registers follow the check counters");
     read_register(AddrChannels + 16'(16 * Channels), value, status);
     expect_true(status == 8'h01, "read past the last channel");
     read_register(AddrChannels + 16'h000C, value, status);
@@ -2987,6 +3167,207 @@ module tb_control;
     end_test();
   endtask
 
+  // one clock-phase write, timed against the enable, with the active copies compared
+  task automatic clkmon_load_timing(logic [15:0] addr, logic [15:0] data, bit on_enable);
+    longint unsigned write_cycle;
+    longint unsigned change_cycle;
+    clkmon_config_t  previous;
+    previous = clkmon_active_view();
+    align_phase = on_enable ? 8 : 0;
+    wait_cycles(2 * FrameCycles);
+    mark_log();
+    send_request(4'h1, next_seq, addr, data);
+    next_seq++;
+    write_cycle  = 0;
+    change_cycle = 0;
+    while (tx_q.size() != 0 || change_cycle == 0) begin
+      @(negedge clk);
+      #2;
+      if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
+      if (write_cycle != 0 && change_cycle == 0 && clkmon_active_view() != previous) begin
+        change_cycle = cycle;
+      end
+      if (write_cycle != 0 && cycle > write_cycle + 30) break;
+    end
+    if (on_enable) begin
+      expect_true(write_cycle % FrameCycles == 0, $sformatf("write of %h on an enable", addr));
+      expect_true(change_cycle == write_cycle + FrameCycles + 1, $sformatf(
+                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
+    end else begin
+      expect_true(write_cycle % FrameCycles == 1, $sformatf(
+                  "write of %h one cycle after an enable", addr));
+      expect_true(change_cycle == write_cycle + FrameCycles, $sformatf(
+                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
+    end
+    @(posedge clk);
+    drain();
+  endtask
+
+  task automatic drive_clkmon_status(kk_clkmon_hw2reg_t value);
+    @(negedge clk);
+    #2;
+    clkmon_status = value;
+    @(posedge clk);
+  endtask
+
+  // one write and the pulses it must give, in its access cycle only
+  task automatic expect_clkmon_pulses(logic [15:0] addr, logic [15:0] data, logic [9:0] expected,
+                                      string what);
+    clkmon_log.delete();
+    write_register(addr, data);
+    if (expected == '0) begin
+      expect_true(clkmon_log.size() == 0, $sformatf("%s gives no pulse", what));
+    end else begin
+      expect_true(
+          clkmon_log.size() == 1 && clkmon_log[0].cycle == access_cycle[$] &&
+                      clkmon_log[0].pulses == expected,
+          $sformatf(
+          "%s: %0d pulse cycles, first %b, expected %b in the access cycle",
+          what,
+          clkmon_log.size(),
+          clkmon_log.size() != 0 ? clkmon_log[0].pulses : 10'h0,
+          expected
+          ));
+    end
+  endtask
+
+  task automatic test_clkmon_registers();
+    logic [15:0] value;
+    logic [7:0] status;
+    kk_clkmon_hw2reg_t driven;
+    begin_test("clkmon_registers");
+    hw_random = 1'b0;
+    drive_clkmon_status('0);
+    do_reset(2);
+    tx_q.delete();
+
+    // reset values
+    expect_read(AddrClkmonControl, 16'h0000, "CLKMON_CONTROL reset value");
+    expect_read(AddrClkmonEdgeRef, 16'h0000, "CLKMON_EDGE_REF reset value");
+    expect_read(AddrClkmonEdgeLimit, 16'h0004, "CLKMON_EDGE_LIMIT reset value");
+    expect_read(AddrClkmonOffsetRef, 16'h0000, "CLKMON_OFFSET_REF reset value");
+    expect_read(AddrClkmonOffsetLimit, 16'h0024, "CLKMON_OFFSET_LIMIT reset value");
+    expect_read(AddrClkmonStatus, 16'h0000, "CLKMON_STATUS with the monitor idle");
+    expect_read(AddrClkmonCommand, 16'h0000, "CLKMON_COMMAND reads zero");
+    expect_true(clkmon_active_view() == ClkmonReset && clkmon_pulse_view() == '0,
+                "clock-phase outputs after reset");
+
+    // shadow values and clamps on each field
+    write_register(AddrClkmonControl, 16'hFFFF);
+    expect_read(AddrClkmonControl, 16'h00F3, "CLKMON_CONTROL keeps bits 7:4, 1 and 0");
+    write_register(AddrClkmonEdgeRef, 16'h0009);
+    expect_read(AddrClkmonEdgeRef, 16'h0008, "edge reference 9 stores 8");
+    write_register(AddrClkmonEdgeRef, 16'hFFF7);
+    expect_read(AddrClkmonEdgeRef, 16'h0007, "edge reference field of 0xFFF7");
+    write_register(AddrClkmonEdgeLimit, 16'h0005);
+    expect_read(AddrClkmonEdgeLimit, 16'h0004, "edge limit 5 stores 4");
+    write_register(AddrClkmonEdgeLimit, 16'h000B);
+    expect_read(AddrClkmonEdgeLimit, 16'h0003, "edge limit field of 0x000B");
+    write_register(AddrClkmonOffsetRef, 16'h0048);
+    expect_read(AddrClkmonOffsetRef, 16'h0047, "offset reference 72 stores 71");
+    write_register(AddrClkmonOffsetRef, 16'h00C5);
+    expect_read(AddrClkmonOffsetRef, 16'h0045, "offset reference field of 0x00C5");
+    write_register(AddrClkmonOffsetLimit, 16'h0025);
+    expect_read(AddrClkmonOffsetLimit, 16'h0024, "offset limit 37 stores 36");
+    write_register(AddrClkmonOffsetLimit, 16'h0047);
+    expect_read(AddrClkmonOffsetLimit, 16'h0007, "offset limit field of 0x0047");
+    expect_true(clkmon_active_view() ==
+                '{
+                    edge_enable: 1'b1,
+                    offset_enable: 1'b1,
+                    window_exp: 4'hF,
+                    edge_ref: 4'd7,
+                    edge_limit: 3'd3,
+                    offset_ref: 7'd69,
+                    offset_limit: 6'd7
+                },
+                "clock-phase active copies after the writes");
+
+    // active copies load at the first enable after the write
+    clkmon_load_timing(AddrClkmonControl, 16'h0052, 1'b1);
+    clkmon_load_timing(AddrClkmonControl, 16'h0001, 1'b0);
+    clkmon_load_timing(AddrClkmonEdgeRef, 16'h0002, 1'b1);
+    clkmon_load_timing(AddrClkmonEdgeLimit, 16'h0001, 1'b0);
+    clkmon_load_timing(AddrClkmonOffsetRef, 16'h0011, 1'b1);
+    clkmon_load_timing(AddrClkmonOffsetLimit, 16'h0010, 1'b0);
+
+    // commands act in the access cycle and leave the settings alone
+    expect_clkmon_pulses(AddrClkmonCommand, 16'h0001, 10'b0000_00_01, "release");
+    expect_clkmon_pulses(AddrClkmonCommand, 16'h0002, 10'b0000_00_10, "alarm clear");
+    expect_clkmon_pulses(AddrClkmonCommand, 16'hFFFF, 10'b0000_00_11, "both commands");
+    expect_clkmon_pulses(AddrClkmonCommand, 16'hFFFC, '0, "command without bits 1:0");
+    expect_read(AddrClkmonCommand, 16'h0000, "CLKMON_COMMAND reads zero after writes");
+    expect_read(AddrClkmonControl, 16'h0001, "a command leaves CLKMON_CONTROL");
+    expect_clkmon_pulses(AddrClkmonControl, 16'h0301, '0, "CLKMON_CONTROL bits 9:8");
+    expect_clkmon_pulses(AddrControl, 16'h0004, '0, "global alarm clear");
+
+    // range and counter clears, one pulse each
+    expect_clkmon_pulses(AddrClkmonEdgeRange, 16'h0000, 10'b0000_01_00, "edge range clear");
+    expect_clkmon_pulses(AddrClkmonOffsetRange, 16'hFFFF, 10'b0000_10_00, "offset range clear");
+    expect_clkmon_pulses(AddrClkmonEdgePhase, 16'hFFFF, '0, "CLKMON_EDGE_PHASE write");
+    expect_clkmon_pulses(AddrClkmonStatus, 16'hFFFF, '0, "CLKMON_STATUS write");
+    expect_clkmon_pulses(AddrClkmonBins, 16'hFFFF, '0, "CLKMON_BIN0 write");
+    for (int k = 0; k < ClkmonCounters; k++) begin
+      expect_clkmon_pulses(AddrClkmonCounters + 16'(k), 16'(k * 16'h1111), 10'(1) << (4 + k),
+                           $sformatf("clock-phase counter %0d clear", k));
+    end
+
+    // status fields
+    driven = '0;
+    driven.edge_alarm = 1'b1;
+    driven.fault_alarm = 1'b1;
+    driven.settled_valid = 1'b1;
+    driven.offset_range.valid = 1'b1;
+    driven.held_exp = 4'hA;
+    driven.edge_diff = -4'sd4;
+    driven.edge_cycle = 4'd8;
+    driven.settled_cycle = 4'd7;
+    driven.edge_range = '{valid: 1'b1, minimum: -4'sd3, maximum: 4'sd4};
+    driven.offset_diff = -7'sd36;
+    driven.offset = 7'd71;
+    driven.offset_range = '{valid: 1'b1, minimum: -7'sd1, maximum: 7'sd35};
+    driven.held_window = 16'hFFFE;
+    for (int p = 0; p < ClkmonBins; p++) begin
+      driven.held_bins[p] = 16'(p == 0 ? 16'h8000 : 16'h0101 * p);
+    end
+    for (int k = 0; k < ClkmonCounters; k++) begin
+      driven.counter[k] = k == 5 ? 16'hFFFF : 16'h1000 + 16'(k);
+    end
+    drive_clkmon_status(driven);
+    expect_read(AddrClkmonStatus, 16'hA075, "CLKMON_STATUS bits");
+    expect_read(AddrClkmonEdgePhase, 16'h078C, "CLKMON_EDGE_PHASE at -4, cycle 8, settled 7");
+    expect_read(AddrClkmonEdgeRange, 16'h040D, "CLKMON_EDGE_RANGE -3 to 4");
+    expect_read(AddrClkmonOffset, 16'h475C, "CLKMON_OFFSET -36 at offset 71");
+    expect_read(AddrClkmonOffsetRange, 16'h237F, "CLKMON_OFFSET_RANGE -1 to 35");
+    expect_read(AddrClkmonHeldWindow, 16'hFFFE, "CLKMON_HELD_WINDOW");
+    for (int p = 0; p < ClkmonBins; p++) begin
+      expect_read(AddrClkmonBins + 16'(p), driven.held_bins[p], $sformatf("CLKMON_BIN%0d", p));
+    end
+    for (int k = 0; k < ClkmonCounters; k++) begin
+      expect_read(AddrClkmonCounters + 16'(k), driven.counter[k], $sformatf(
+                  "clock-phase counter %0d", k));
+    end
+    driven = '0;
+    driven.offset_alarm = 1'b1;
+    driven.held = 1'b1;
+    driven.edge_range.valid = 1'b1;
+    driven.offset_valid = 1'b1;
+    driven.held_exp = 4'h5;
+    drive_clkmon_status(driven);
+    expect_read(AddrClkmonStatus, 16'h50AA, "CLKMON_STATUS other bits");
+    write_register(AddrClkmonStatus, 16'h0000);
+    expect_read(AddrClkmonStatus, 16'h50AA, "CLKMON_STATUS write has no effect");
+
+    // gaps of the map answer with an error
+    foreach (clkmon_gaps[i]) begin
+      read_register(clkmon_gaps[i], value, status);
+      expect_true(value == 16'h0000 && status == 8'h01, $sformatf(
+                  "read of the gap at %h", clkmon_gaps[i]));
+    end
+    drive_clkmon_status('0);
+    end_test();
+  endtask
+
   // disagreements of the check unit count for unit 12 like those of any other unit
   task automatic test_check_seu_counter();
     longint unsigned t;
@@ -3039,7 +3420,7 @@ module tb_control;
   // random traffic
   function automatic logic [15:0] random_address();
     int unsigned pick;
-    pick = below(11);
+    pick = below(12);
     case (pick)
       0: return 16'(below(16));
       1, 2: return AddrCounters + 16'(below(16));
@@ -3048,6 +3429,7 @@ module tb_control;
       7: return chance(1, 2) ? AddrInterval : AddrSuppressKeep;
       8: return 16'(rand32());
       9: return AddrCheckControl + 16'(below(17));
+      10: return AddrClkmonControl + 16'(below(48));
       default: return 16'(below(8));
     endcase
   endfunction
@@ -3160,6 +3542,7 @@ module tb_control;
     test_status_messages(16'd100, 100);
     test_shadow_timing();
     test_check_registers();
+    test_clkmon_registers();
     test_enable_cycle_read();
     test_status_code_flags();
     test_counter_saturation();
