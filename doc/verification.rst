@@ -731,6 +731,18 @@ formal-long``. A frame is nine cycles.
        count of changed symbols, at exactly its result cycle
      - ``kk_up_rs_dec`` (both codes)
      - bounded, the result step 52 of 53 cycles
+   * - with the edge monitor running from the first frame and every rising
+       edge of ``clk_mon_i`` 8 to 10 samples after the one before it, no
+       missing, doubled or early edge is counted and the fault alarm stays
+       clear, whatever the other settings and commands
+     - ``kk_clk_mon`` with its synchronizer
+     - unbounded (abc pdr)
+   * - no bin of an open window exceeds 2^W, a bin counts at most one edge
+       in each frame of its window, and no held bin exceeds 2^W of its held
+       window, for any edges in the frames that run the edge monitor and any
+       settings at frame boundaries, at W of 0 to 2
+     - ``kk_clk_mon_hist``
+     - unbounded (k-induction, depth 4)
 
 The decoding core's proof checks only its result step (the skip option), with
 smtbmc and bitwuzla, which was far faster there than abc bmc3. The step from
@@ -963,6 +975,12 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - 600
      - 65
      - 66
+   * - ``clk_mon:spacing``, ``bins``
+     - prove, abc pdr, and prove, smtbmc yices
+     - unbounded
+     - 300
+     - 11, 2
+     - 8, 1
 
 The times of the ``up_find`` and ``up_rs_dec`` tasks were measured in a whole
 run of ``python3 formal/run.py --jobs 4`` on the eight-core machine at a load
@@ -975,6 +993,17 @@ processor time, and every task finished within a quarter of its limit.
 ``python3 formal/run.py --only readout:records_cover --jobs 1`` on the same
 two cores under the same load, and no whole run of ``make formal`` with it was
 made.
+
+The ``clk_mon`` tasks were measured with ``python3 formal/run.py --only
+clk_mon --jobs 2`` on three shared cores of the loaded machine. The spacing
+proof takes the whole monitor behind its synchronizer, with frame enables as
+the frame timer gives them. The bins proof takes the histogram alone, with its
+own sample phase and settings that change only at frame boundaries, and adds
+the facts that make the bound inductive (the frame index within the window and
+one edge per bin and frame). Each was run once against a planted fault. With an edge at a spacing of 8
+counted as early, the spacing proof failed with a trace at step 22. With every
+edge counted in every bin, the induction of the bins proof failed, so the task
+did not pass.
 
 The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
 with 512-byte regions from free bytes, free suppress pairs, free clears and
