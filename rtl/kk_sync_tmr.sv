@@ -44,14 +44,21 @@ module kk_sync_tmr (
   logic rst_vote_n;
   assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
-  // each copy follows the input two edges later
+  // each copy follows the input two edges later, once two edges have passed since its own reset,
+  // which an upset in a reset synchronizer can pulse between two samples of the assertion
   for (genvar k = 0; k < Copies; k++) begin : g_check
+    logic [1:0] age;
+
+    always_ff @(posedge clk_i or negedge rst_ni[k]) begin
+      if (!rst_ni[k]) begin
+        age <= '0;
+      end else if (age != 2'd2) begin
+        age <= age + 2'd1;
+      end
+    end
+
     a_delay :
-    assert property (@(posedge clk_i) disable iff (!rst_ni[k]) $past(
-        rst_ni[k], 2
-    ) && $past(
-        rst_ni[k]
-    ) |-> sync[k] == $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni[k]) age == 2'd2 |-> sync[k] == $past(
         d_i, 2
     ));
   end
