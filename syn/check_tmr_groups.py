@@ -18,7 +18,7 @@ TOKEN = re.compile(r"""
   | (?P<escaped>\\\S+)
   | (?P<string>"(?:[^"\\]|\\.)*")
   | (?P<number>\d*'[sS]?[bodhBODH][0-9a-fA-FxXzZ_?]+|\d+(?:\.\d+)?)
-  | (?P<name>[A-Za-z_][A-Za-z0-9_$]*)
+  | (?P<name>\$?[A-Za-z_][A-Za-z0-9_$]*)
   | (?P<symbol>[()\[\]{},;:.#=+\-*/?~&|^!<>@'])
 """, re.VERBOSE | re.DOTALL)
 
