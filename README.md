@@ -217,6 +217,12 @@ Every unit has every net routed and no router violation.
 | kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
 | kk_regfile | 42231 | 6205 | 466.2 | 772.4 | 55.2 | 28.2 |
 | kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
+| kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
+
+The kk_clk_mon row was measured by `make pnr-unit UNIT=kk_clk_mon`, with its
+routed netlist proved equal to its RTL. The kk_regfile and kk_sc_agent rows
+were measured before the clock-phase monitor added its registers and status
+flag to them.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
