@@ -63,7 +63,7 @@ module kk_sync_tmr (
     ));
   end
 
-  // copies that all follow the input give its value two edges late
+  // the vote follows copies that agree
   a_vote :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       sync[0] == sync[1] && sync[1] == sync[2] |-> q_o == sync[0]);

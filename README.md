@@ -176,7 +176,7 @@ gives each step.
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 58 faults: 52 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 43 minutes on five cores of a loaded machine beside a layout run, about 103 minutes on two cores estimated from the processor time (missed, see the known issues) | `.ci/run` on a clean clone |
-| Clock at the slow corner, full size before layout | 360 MHz | +35.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL this release did not change (three syntheses of successive versions of the ingest put that path at +48.8, +5.8 and +35.7 ps), and +32 ps with the estimated clock tree and wires, in the ingest | `make synth` |
+| Clock at the slow corner, full size before layout | 360 MHz | +49.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL the clock-phase monitor did not change (earlier syntheses put that path at +48.8, +5.8 and +35.7 ps), and +55 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the monitor built in (322,939 cells, 62,771 registers) | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
