@@ -117,7 +117,6 @@ class ClockWave:
     first rise. Times are kept clear of every rising edge of clk_i, so each sample is exact."""
     seed: int = 1
     pulses: list = field(default_factory=list)
-    phases: list = field(default_factory=list)
 
     def __post_init__(self):
         self.rng = np.random.default_rng([self.seed, 41])
@@ -133,14 +132,7 @@ class ClockWave:
                 continue
             fall = clear_of_clock(rise + int(round(high * CYCLE_PS)))
             self.pulses.append((rise, fall))
-            self.phases.append((k, nominal))
         return phase + drift * (last - first)
-
-    def edit(self, first_rise, replace):
-        """Replaces the pulses from the one that rises at or after first_rise by a list."""
-        self.pulses.sort()
-        index = next(i for i, (rise, _) in enumerate(self.pulses) if rise >= first_rise)
-        self.pulses[index:index + 1] = replace
 
     def pulse_at(self, frame):
         lo, hi = FRAME_PS * frame, FRAME_PS * (frame + 1)
@@ -165,9 +157,6 @@ class ClockWave:
         high = max(1, min(4, room - 2))
         self.pulses[index:index + 1] = [(rise, rise + (spacing // 2) * CYCLE_PS),
                                         (second, second + high * CYCLE_PS)]
-
-    def stop(self, first, last):
-        self.pulses = [pulse for pulse in self.pulses if not FRAME_PS * first <= pulse[0] < FRAME_PS * last]
 
     def transitions(self):
         pulses = sorted(self.pulses)
