@@ -5,25 +5,6 @@ Every failing test, missed target, missing feature and known weakness of the
 block is listed here with its reason. A test listed here runs in CI and is
 reported, but its failure does not fail the run.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``clkmon_seu``
-     - An upset of a reset synchronizer flop resets one copy of the clock
-       monitor's input synchronizer for a cycle, and the synchronizer's own
-       assertion that each copy follows ``clk_mon_i`` two edges later then
-       fails. At seed 1 it failed three times, one or two cycles after
-       upsets of the second and third reset synchronizers, while every
-       frame, fast command, alarm change and monitor read matched the model.
-       The specification has such an upset reset one copy only, masked by
-       the vote, so the assertion must allow for it.
-
 Missing features and unfinished checks
 --------------------------------------
 

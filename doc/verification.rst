@@ -501,9 +501,11 @@ estimate is half a cycle or more from the source.
        that include the monitor's voted cells, with every monitor register
        and ``SEU_CLKMON`` read at the end (3,000 frames).
 
-These tests were run at seed 1 in both simulators on the monitor's first
-design. All pass but ``clkmon_seu``, which is listed in the known issues. Each
-was also made to fail once with the model changed: the clock-alarm flag of the
+These tests were run at seed 1 in both simulators and pass. ``clkmon_seu``
+first failed on the input synchronizer's own assertion, which did not allow
+for a copy reset for one cycle by an upset of its reset synchronizer, and
+passes with that assertion corrected. Each test was also made to fail once
+with the model changed: the clock-alarm flag of the
 status messages inverted (all eight), and one rule each (the change rule
 without its wrap, D_e and D_o without their wraps, spacing 5 taken as doubled,
 no hold for a release in the cycle of a finish, the window number restarted by
