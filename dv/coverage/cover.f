@@ -1,4 +1,5 @@
 dv/coverage/cover_check.sv
+dv/coverage/cover_clk_mon.sv
 dv/coverage/cover_fc.sv
 dv/coverage/cover_ingest.sv
 dv/coverage/cover_prio_queue.sv
