@@ -80,6 +80,13 @@ Missing features and unfinished checks
        would matter, a third frame in flight and clears are checked only by
        the core's own assertions (``a_codeword``, ``a_corrected``,
        ``a_latency``) in the unit test and the top-level tests.
+   * - Monitored-clock synchronizer in the upset campaign
+     - The six flops of ``kk_sync_tmr`` are not upset sites. The sites come
+       from voted cells and reset synchronizers only, and the model has no
+       stage for a copy of the monitored clock. In simulation the three copies
+       always agree, so an upset of one copy is masked by the vote. The vote
+       register behind them is a voted cell and is a site. Metastability of
+       the copies, which the specification bounds, is not simulated.
 
 Missed targets
 --------------
