@@ -175,7 +175,7 @@ gives each step.
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
 | Clock-phase monitor at the top level | reads, status flags and counts as the specification's rules give | every frame and every monitor read and clock-alarm flag as the model predicts in both simulators: an edge dithering across cycle boundaries in all nine cycles, 8 to 0 included, with no fault, no alarm and only the changes of the change rule; a drift past the alarm window and back; a lost edge, glitches at spacings 2 to 7, a stopped clock and phase jumps; a slip from offset 71 to 0 read as one step and one change, an unlock with none; windows at W = 0 and 15 with hold, loss and release; each reset alone in mid-window | `make test TEST=clkmon_dither`, `clkmon_drift`, `clkmon_faults`, `clkmon_offset`, `clkmon_windows`, `clkmon_window_max`, `clkmon_resets` |
 | Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 (64 edges a window, jitter +-0.49 cycle) | `make test TEST=clkmon_dither` |
-| Largest window, 32,768 frames on the 8-channel build | runs in CI | 40 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
+| Largest window, 32,768 frames on the 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
 | Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells (`SEU_CLKMON` read as 15), every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` |
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 58 faults: 52 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
