@@ -174,10 +174,14 @@ gives each step.
 | Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` |
 | Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions, with the bytes of a shortened packet | `make formal` (`ingest:pointer`, `ingest:bytes`) |
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
+| Clock-phase monitor at the top level | reads, status flags and counts as the specification's rules give | every frame and every monitor read and clock-alarm flag as the model predicts in both simulators: an edge dithering across cycle boundaries in all nine cycles, 8 to 0 included, with no fault, no alarm and only the changes of the change rule; a drift past the alarm window and back; a lost edge, glitches at spacings 2 to 7, a stopped clock and phase jumps; a slip from offset 71 to 0 read as one step and one change, an unlock with none; windows at W = 0 and 15 with hold, loss and release; each reset alone in mid-window | `make test TEST=clkmon_dither`, `clkmon_drift`, `clkmon_faults`, `clkmon_offset`, `clkmon_windows`, `clkmon_window_max`, `clkmon_resets` |
+| Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 (64 edges a window, jitter +-0.49 cycle) | `make test TEST=clkmon_dither` |
+| Largest window, 32,768 frames on the 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
+| Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells (`SEU_CLKMON` read as 15), every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` |
 | Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 58 faults: 52 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 43 minutes on five cores of a loaded machine beside a layout run, about 103 minutes on two cores estimated from the processor time (missed, see the known issues) | `.ci/run` on a clean clone |
-| Clock at the slow corner, full size before layout | 360 MHz | +35.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL this release did not change (three syntheses of successive versions of the ingest put that path at +48.8, +5.8 and +35.7 ps), and +32 ps with the estimated clock tree and wires, in the ingest | `make synth` |
+| Clock at the slow corner, full size before layout | 360 MHz | +49.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL the clock-phase monitor did not change (earlier syntheses put that path at +48.8, +5.8 and +35.7 ps), and +55 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the monitor built in (322,939 cells, 62,771 registers) | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
@@ -218,6 +222,12 @@ Every unit has every net routed and no router violation.
 | kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
 | kk_regfile | 42231 | 6205 | 466.2 | 772.4 | 55.2 | 28.2 |
 | kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
+| kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
+
+The kk_clk_mon row was measured by `make pnr-unit UNIT=kk_clk_mon`, with its
+routed netlist proved equal to its RTL. The kk_regfile and kk_sc_agent rows
+were measured before the clock-phase monitor added its registers and status
+flag to them.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
