@@ -1928,8 +1928,8 @@ Global registers
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x0103``
-     - 15:8 major, 7:0 minor (release 1.3)
+     - ``0x0104``
+     - 15:8 major, 7:0 minor (release 1.4)
    * - ``0x0002``
      - ``BUILD``
      - RO

@@ -49,9 +49,9 @@ Missing features and unfinished checks
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
    * - Later work of the requirements
-     - The configuration broadcast and clock-phase monitoring are later work
-       in the requirements and are not built. The run-time FEC mode, the
-       on-chip uplink decoder (the check unit) and zero suppression are built.
+     - The configuration broadcast is later work in the requirements and is
+       not built. The run-time FEC mode, the on-chip uplink decoder (the check
+       unit), zero suppression and the clock-phase monitor are built.
    * - Scope of the ingest proof
      - The ingest proof starts at the length bytes that the ingest stores,
        so hunt, skip and the fit test are checked in simulation only, and it

@@ -44,7 +44,7 @@ from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARK
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
-from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED, QUEUE_DEPTH
+from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED, QUEUE_DEPTH, VERSION_VALUE
 from fel_stim import PEAK_BYTES
 from fel_fec import decode_uplink
 from fel_sc import (ADDR_CHECK_CONTROL, ADDR_CHECK_COUNTER_BASE, ADDR_CHECK_MASK, ADDR_CHECK_PATTERN_HI,
@@ -2936,7 +2936,7 @@ class SuppressMix(SuppressScenario):
         values = read_values(run)
         if (values["SUPPRESS_KEEP 1"], values["CH_CONTROL 1 off"], values["CH_CONTROL 1 on"],
                 values["SUPPRESSED 0 cleared"], values["SUPPRESS_KEEP 0"], values["VERSION"]) != (
-                1, SUPPRESS_OFF, SUPPRESS_ON, 0, 0, 0x0103):
+                1, SUPPRESS_OFF, SUPPRESS_ON, 0, 0, VERSION_VALUE):
             raise RuntimeError(f"register reads {values}")
         return None
 

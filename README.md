@@ -12,10 +12,10 @@ marked to the back end instead of being passed on. The only other flops are the
 datapath of the uplink check unit, a self-test receiver off the data path,
 whose control and counters are voted.
 
-This is release 1.3 of the block, which adds per-channel zero suppression to
-release 1.2 (the uplink check unit) and release 1.1 (the run-time FEC8 mode).
-Its version is the value of the `VERSION` register given in the specification
-(`0x0103`).
+This is release 1.4 of the block, which adds the clock-phase monitor to
+release 1.3 (per-channel zero suppression), release 1.2 (the uplink check unit)
+and release 1.1 (the run-time FEC8 mode). Its version is the value of the
+`VERSION` register given in the specification (`0x0104`).
 
 ```
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
@@ -37,6 +37,8 @@ Its version is the value of the `VERSION` register given in the specification
                                                    |--> slow-control word --> kk_sc_agent
                                                    |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
                                                    |--> user bits --> dl_user_o
+ clk_mon_i --> kk_sync_tmr (three synchronizers, voted) --> kk_clk_mon (edge histogram, faults,
+                                  edge and downlink-offset phases, alarm) <-- aligner offset
  kk_seu_monitor: disagreement counters, watchdog      kk_reset_tmr: one reset net per copy
 ```
 
@@ -95,6 +97,20 @@ Its version is the value of the `VERSION` register given in the specification
   source, and eight saturating counters, all at a fixed latency of 54 cycles.
   Its datapath is not triplicated, because it never reaches the uplink, and an
   upset there changes the counts of at most two frames.
+- A clock-phase monitor on `clk_mon_i`, the front ends' 40 MHz clock, taken
+  in through `kk_sync_tmr` (three two-flop synchronizers, their vote
+  registered, three cycles of delay). It finds the cycle of the frame in
+  which each rising edge falls, fills a nine-bin histogram over windows of
+  2^W frames (W from 0 to 15) that software reads from a held copy, judges
+  faults on the spacing of successive edges (8 to 10 cycles is good, so an
+  edge dithering from cycle 8 to the next frame's cycle 0 is no fault), and
+  keeps the edge cycle and the downlink aligner's locked bit offset as
+  wrapped differences from programmed references, each with its range, a
+  count of changes and an alarm window. The alarm is flag bit 5 of the status
+  message. `clk_mon_i` is the block's only asynchronous input besides
+  `rst_ni`: the constraints give it the input delays of every port and bound
+  its route to the three first flops by a maximum delay, because it has no
+  timing relation to `clk_i`.
 - PRBS and loopback payloads, a downlink PRBS check that restarts after every
   unchecked frame, per-unit upset counters that also count every corrected
   SEC-DED register word, an alarm with specified timing, and a watchdog.
@@ -183,18 +199,21 @@ gives each step.
 | CI time | 75 minutes on two cores, about half an hour on eight | 43 minutes on five cores of a loaded machine beside a layout run, about 103 minutes on two cores estimated from the processor time (missed, see the known issues) | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +49.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL the clock-phase monitor did not change (earlier syntheses put that path at +48.8, +5.8 and +35.7 ps), and +55 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the monitor built in (322,939 cells, 62,771 registers) | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
-| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist, every output known in 2,702 of 2,702 cycles | `make pnr` |
+| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.3, every output known in 2,702 of 2,702 cycles (not run on release 1.4) | `make pnr` |
 
-`make pnr` synthesizes the full default build (314,202 cells, 60,974
-registers, 649 voted cells with every copy kept), proves the netlist equal to
+`make pnr` synthesizes the full default build, proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
-two bank words given double-bit errors through the macro model. The block is
+two bank words given double-bit errors through the macro model. On release 1.4
+the full-size synthesis (`make synth`) gave 322,939 cells, 62,771 registers and
+675 voted cells with every copy kept. The whole `make pnr`, with the full-size
+equivalence proof and the netlist run of `ded_short`, was last run on release
+1.3 (314,202 cells) and not on release 1.4. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
 (`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
 at the default size: the frame timer, one channel ingest, the buffer manager
 with its eight bank macros, the readout, the code schedule, the frame builder,
 the encoder, the check unit, the aligner, the decoder, the fast-command unit, the slow-control
-agent, the register file and the monitor. Each routed netlist is proved equal to its RTL,
+agent, the register file, the upset monitor and the clock-phase monitor. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
@@ -219,15 +238,15 @@ Every unit has every net routed and no router violation.
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
-| kk_sc_agent | 6710 | 1013 | 197.3 | 635.0 | 13.1 | 12.3 |
-| kk_regfile | 42231 | 6205 | 466.2 | 772.4 | 55.2 | 28.2 |
+| kk_sc_agent | 6704 | 1011 | 140.2 | 607.1 | 5.8 | 11.3 |
+| kk_regfile | 43328 | 6384 | 549.8 | 811.9 | 66.3 | 22.7 |
 | kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 
-The kk_clk_mon row was measured by `make pnr-unit UNIT=kk_clk_mon`, with its
-routed netlist proved equal to its RTL. The kk_regfile and kk_sc_agent rows
-were measured before the clock-phase monitor added its registers and status
-flag to them.
+On release 1.4 the three units that the clock-phase monitor added or changed
+were laid out again alone, each with its routed netlist proved equal to its
+RTL: kk_clk_mon, kk_regfile and kk_sc_agent (`make pnr-unit UNIT=name`). The
+other rows are those of release 1.3, whose units release 1.4 did not change.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
