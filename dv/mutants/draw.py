@@ -30,6 +30,7 @@ UNITS = {
                 "kk_seu_monitor.sv"],
     "up_check": ["kk_up_check.sv", "kk_up_find.sv", "kk_up_pcheck.sv", "kk_up_chk_counters.sv",
                  "kk_up_rs_dec.sv", "kk_up_rs_syndrome.sv", "kk_up_ribm.sv", "kk_up_chien.sv"],
+    "clk_mon": ["kk_clk_mon.sv", "kk_clk_mon_hist.sv", "kk_sync_tmr.sv"],
 }
 
 # fixed operator list, tried in this order

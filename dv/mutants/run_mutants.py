@@ -22,6 +22,8 @@ LIMIT = 1800
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 # a message from a running simulation, as opposed to one from its compiler
 RUNTIME = re.compile(r"^\s*Time: \d+", re.MULTILINE)
+# a row whose test is a top-level test of the list rather than a unit testbench
+TOP = "top:"
 WATCHDOG = re.compile(r"(^FATAL:|%Fatal:).*watchdog", re.MULTILINE | re.IGNORECASE)
 
 
@@ -81,23 +83,32 @@ def write_reference(test, build):
     return test, None
 
 
+def top_command(row, build, sim):
+    """The top-level test of a row, on vectors that every faulted copy shares."""
+    name = row["test"][len(TOP):]
+    command = ["make", "--no-print-directory", "test", f"TEST={name}", "SEED=1", "BUILD_DIR=build",
+               f"SIM={sim}", "JOBS=1", f"VECTORS={build / 'vectors'}"]
+    return command, Path("build") / "tests" / f"{name}_1" / "sim.log"
+
+
 def run(row, build, sim):
     tree = build / row["id"]
     copy_tree(tree)
     problem = apply(row, tree)
     if problem:
         return row, "error", problem
-    reference = build / "reference" / "unit" / row["test"]
-    shutil.copytree(reference, tree / "build" / "unit" / row["test"])
-    skip_model = f"UNIT_PRE_{row['test']}="
-    if sim == "verilator":
+    top = row["test"].startswith(TOP)
+    if top:
+        command, sim_log = top_command(row, build, sim)
+    elif sim == "verilator":
+        shutil.copytree(build / "reference" / "unit" / row["test"], tree / "build" / "unit" / row["test"])
         command = ["make", "--no-print-directory", f"unit-{row['test']}", "SEED=1", "BUILD_DIR=build",
-                   "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1",
-                   skip_model]
+                   "VERILATOR_EXTRA=-CFLAGS -O1", "JOBS=1", f"UNIT_PRE_{row['test']}="]
     else:
+        shutil.copytree(build / "reference" / "unit" / row["test"], tree / "build" / "unit" / row["test"])
         # the run ends at its first error, which is a kill, so a caught fault costs a fraction of the test
         command = ["make", "--no-print-directory", f"unit-team-{row['test']}", "SEED=1", "BUILD_DIR=build",
-                   "FIRST_ERROR=1", skip_model]
+                   "FIRST_ERROR=1", f"UNIT_PRE_{row['test']}="]
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=LIMIT)
     except subprocess.TimeoutExpired:
@@ -105,7 +116,12 @@ def run(row, build, sim):
     log = result.stdout + result.stderr
     (tree / "mutant.log").write_text(log)
 
-    if sim == "verilator":
+    if top:
+        # the runner's own summary counts tests, so the simulation's log decides what ran
+        text = (tree / sim_log).read_text() if (tree / sim_log).exists() else ""
+        ran = bool(SUMMARY.search(text) or RUNTIME.search(text) or "%Error" in text)
+        log += text
+    elif sim == "verilator":
         ran = (tree / "build" / "unit" / row["test"] / "obj" / "sim").exists()
     else:
         ran = bool(SUMMARY.search(log) or RUNTIME.search(log))
@@ -149,7 +165,7 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         shutil.rmtree(build / "reference", ignore_errors=True)
-        tests = sorted({row["test"] for row in rows})
+        tests = sorted({row["test"] for row in rows if not row["test"].startswith(TOP)})
         for test, problem in pool.map(lambda test: write_reference(test, build), tests):
             if problem:
                 sys.exit(f"model step of unit test {test} failed:\n{problem}")
