@@ -1214,10 +1214,13 @@ correction inside the unit, so the t + 1 points count uncorrectable codewords.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 58 deliberate test bugs, one-line faults drawn
+``dv/mutants/mutants.tsv`` holds 66 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
 (``--sim verilator`` selects Verilator), as many at once as there are cores.
+A row whose test is written ``top:name`` runs that top-level test of the list
+instead, on model vectors that every faulted copy shares, and the simulation's
+own log decides whether the faulted design ran.
 A unit test's model step, where it has one, runs once per run in the unfaulted
 tree, and every faulted copy runs the whole test on its files (see CI time).
 In the team simulator a run ends at its first error. A fault is killed when its
@@ -1422,6 +1425,62 @@ registers, which ``draw.py`` counts in the control unit.
      - ``kk_ch_ingest.sv`` 151
      - ``==`` to ``!=`` in the CRC match of the last byte
      - ingest_buf
+     - killed
+
+Rows m59 to m66 cover the clock-phase monitor, drawn with ``draw.py --units
+clk_mon --add-control 4 --add-data 4`` once its top-level tests passed. The
+monitor has no unit testbench, so each row names the top-level test that
+exercises its line, chosen before the first run. m61 survived that run,
+because no test put the locked offset exactly 36 bits from the reference, and
+``clkmon_offset`` was given that case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m59
+     - ``kk_clk_mon.sv`` 73
+     - the edge enable of the reset configuration set
+     - ``clkmon_resets``
+     - killed
+   * - m60
+     - ``kk_clk_mon.sv`` 408
+     - ``&&`` to ``||`` in the edge alarm's test of a good edge
+     - ``clkmon_drift``
+     - killed
+   * - m61
+     - ``kk_clk_mon.sv`` 349
+     - ``>=`` to ``>`` in the wrap of the offset difference
+     - ``clkmon_offset``
+     - killed after the wrap case was added
+   * - m62
+     - ``kk_clk_mon.sv`` 429
+     - ``||`` to ``&&`` in the clock alarm flag
+     - ``clkmon_drift``
+     - killed
+   * - m63
+     - ``kk_clk_mon.sv`` 346
+     - the sign bit of the widened offset reference set
+     - ``clkmon_offset``
+     - killed
+   * - m64
+     - ``kk_clk_mon.sv`` 235
+     - ``==`` to ``!=`` in the missing-edge test
+     - ``clkmon_faults``
+     - killed
+   * - m65
+     - ``kk_clk_mon.sv`` 244
+     - the judged flag set at a missing edge
+     - ``clkmon_faults``
+     - killed
+   * - m66
+     - ``kk_clk_mon_hist.sv`` 59
+     - ``-`` to ``+`` in the last frame of a window
+     - ``clkmon_windows``
      - killed
 
 Measured results
