@@ -1681,6 +1681,65 @@ The unit testbenches in ``make coverage``, with the run-time library shared
      - 3 s
      - 0.0 s
 
+Clang 19 (Debian's ``clang-19``) was tried in place of g++ 12 at the same
+``-O1`` and left out. It reads Verilator's coroutines only in C++20
+(``CFG_CXXFLAGS_STD=-std=gnu++20`` with ``CFG_CXXFLAGS_COROUTINES`` empty) and
+its precompiled header only through ``-include-pch``. The two compilers were
+compared on three cores of the shared machine (``taskset -c 2-4``,
+``JOBS=3``), each with its own run-time library from ``make
+coverage-runtime``. The top-level builds were made by ``dv/tests/run.py`` with
+the options of ``make coverage-top``, one test at a time, and the units by the
+``unit-%`` rule with the options of ``make coverage-units``. The g++ runs up
+to the compile of the control unit came first and alone. The other runs
+overlapped each other, up to nine processes on the three cores, so their
+processor times are somewhat high. Processor time is user and system:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or run
+     - g++ 12
+     - clang 19
+   * - default coverage build, C++
+     - 319 s
+     - 284 s
+   * - ``all_channels`` simulation
+     - 33 s
+     - 27 s
+   * - ``efficiency`` simulation
+     - 53 s
+     - 42 s
+   * - ``ingest_buf`` unit, C++
+     - 702 s
+     - 736 s
+   * - ``ingest_buf`` unit, simulation
+     - 257 s
+     - 272 s
+   * - ``control`` unit, C++
+     - 174 s
+     - 246 s
+   * - ``control`` unit, simulation
+     - 352 s
+     - 268 s
+   * - upset build, each of the two force files at ``-O0``
+     - about 40 s
+     - about 370 s
+   * - upset build, C++
+     - 657 s
+     - 1271 s
+   * - ``seu_counters`` simulation on the upset build
+     - 41 s
+     - 52 s
+
+Clang compiled the default build 11% faster and ran its tests about a fifth
+faster, but it took nine times as long as g++ over each of the two force files
+of the upset build at ``-O0``, so that build cost about 600 s more. The
+units compiled no faster, and of their runs only the control unit's was
+faster. Over what CI builds and runs clang would
+save nothing, so g++ stays. The coverage data of every test and unit above,
+merged by ``verilator_coverage``, were the same byte for byte from both
+compilers.
+
 Two Verilator options were tried on the small build and left out. With
 ``--inline-mult 1`` Verilator wrote the same code as by default, a design
 flattened into one class. With ``-fno-inline`` the modules kept classes of
