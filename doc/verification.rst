@@ -472,7 +472,8 @@ every read of the monitor's registers and gives the clock-alarm flag of every
 status message. Its tests (``model/test_fel_clkmon.py``) work the rules through
 on edge lists written by hand: the spacing classes, a dither from cycle 8 to
 cycle 0 of the next frame, the change rule around the settled cycle and across
-the frame boundary, the wrap of both differences, the window finish three
+the frame boundary, the wrap of both differences (D_o at 35, 36 and 37 bits
+from the reference with limits 35 and 36), the window finish three
 cycles after its last frame, hold, loss and release, the restart of the
 settled cycle, and an offset slip from 71 to 0.
 
@@ -533,7 +534,10 @@ estimate is half a cycle or more from the source.
      - The aligner locked at offset 71, a slip of one bit to offset 0 read as
        one step of D_o and one change, a slip of five bits to offset 67 with
        the offset alarm, and a burst that unlocks the aligner and relocks it at
-       the same offset with no change and no alarm (520 frames).
+       the same offset with no change and no alarm. References 32, 31 and 30
+       then put the relocked offset at D_o = 35, -36 and -35, with the offset
+       and range read at each and the offset alarm set by magnitude 36 at
+       L_o = 35 but not at L_o = 36 (540 frames).
    * - ``clkmon_windows``
      - Every access in the cycle in which a one-frame window finishes. W = 0
        with the held copy read while later windows are lost, a release and a

@@ -3610,7 +3610,7 @@ class ClkmonFaults(ClkmonScenario):
 
 class ClkmonOffset(ClkmonScenario):
     name = "clkmon_offset"
-    frames = 520
+    frames = 540
     # the aligner locks at offset 71
     drop = 1
 
@@ -3636,6 +3636,23 @@ class ClkmonOffset(ClkmonScenario):
         run.bursts.append((run.bit_of_frame(330) - 4 + 30, 12 * FRAME_BITS))
         self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS,
                          clkmon_counter("CLKMON_OFFSET_CHANGES")], "after the unlock", 400)
+
+        # references 32, 31 and 30 put the relock at 67 at D_o = 35, -36 and -35
+        self.write(run, CLKMON_ADDR_OFFSET_LIMIT, 35, "offset limit 35")
+        self.write(run, CLKMON_ADDR_OFFSET_REF, 32, "offset reference 32")
+        self.write(run, CLKMON_ADDR_OFFSET_RANGE, 0, "offset range clear at 35")
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS], "at 35")
+        self.write(run, CLKMON_ADDR_OFFSET_REF, 31, "offset reference 31")
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS], "at -36")
+        self.write(run, CLKMON_ADDR_OFFSET_LIMIT, 36, "offset limit 36")
+        self.write(run, CLKMON_ADDR_COMMAND, CLKMON_ALARM_CLEAR, "alarm clear at limit 36")
+        self.write(run, CLKMON_ADDR_OFFSET_RANGE, 0, "offset range clear at -36")
+        self.reads(run, [CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS], "at -36 with limit 36")
+
+        # the reference moves before the limit drops, so that -36 never meets limit 35 again
+        self.write(run, CLKMON_ADDR_OFFSET_REF, 30, "offset reference 30")
+        self.write(run, CLKMON_ADDR_OFFSET_LIMIT, 35, "offset limit 35 at -35")
+        self.reads(run, [CLKMON_ADDR_OFFSET, CLKMON_ADDR_OFFSET_RANGE, CLKMON_ADDR_STATUS], "at -35")
         self.flag_rule = "set and cleared"
 
     def retry(self, run):
@@ -3650,7 +3667,15 @@ class ClkmonOffset(ClkmonScenario):
             ("CLKMON_OFFSET_CHANGES at 67", 2), ("CLKMON_STATUS after the clears", lambda value: value & 0x7 == 0),
             ("CLKMON_OFFSET after the unlock", 67 << 8 | 0x7D), ("CLKMON_OFFSET_RANGE after the unlock", 0x7D7D),
             ("CLKMON_STATUS after the unlock", lambda value: value & 0x7 == 0),
-            ("CLKMON_OFFSET_CHANGES after the unlock", 2)])
+            ("CLKMON_OFFSET_CHANGES after the unlock", 2),
+            ("CLKMON_OFFSET at 35", 67 << 8 | 0x23), ("CLKMON_OFFSET_RANGE at 35", 0x2323),
+            ("CLKMON_STATUS at 35", lambda value: value & 0x7 == 0),
+            ("CLKMON_OFFSET at -36", 67 << 8 | 0x5C), ("CLKMON_OFFSET_RANGE at -36", 0x235C),
+            ("CLKMON_STATUS at -36", lambda value: value & 0x7 == 0x2),
+            ("CLKMON_OFFSET_RANGE at -36 with limit 36", 0x5C5C),
+            ("CLKMON_STATUS at -36 with limit 36", lambda value: value & 0x7 == 0),
+            ("CLKMON_OFFSET at -35", 67 << 8 | 0x5D), ("CLKMON_OFFSET_RANGE at -35", 0x5D5C),
+            ("CLKMON_STATUS at -35", lambda value: value & 0x7 == 0)])
         return None
 
 

@@ -32,7 +32,7 @@ def test_differences_wrap():
     assert edge_difference(0, 8) == 1 and edge_difference(8, 8) == 0 and edge_difference(8, 0) == -1
     assert edge_difference(4, 0) == 4 and edge_difference(5, 0) == -4
     assert offset_difference(0, 71) == 1 and offset_difference(71, 0) == -1
-    assert offset_difference(35, 0) == 35 and offset_difference(36, 0) == -36
+    assert offset_difference(35, 0) == 35 and offset_difference(36, 0) == -36 and offset_difference(37, 0) == -35
     assert circular_distance(8, 0) == 1 and circular_distance(1, 8) == 2 and circular_distance(4, 0) == 4
 
 
@@ -229,6 +229,17 @@ def test_offset_slip_from_71_to_0_is_one_step_and_one_change():
     monitor.write(ADDR_OFFSET_RANGE, 0, 900)
     assert monitor.read(ADDR_OFFSET_RANGE, 901) == 0 and monitor.read(ADDR_OFFSET_RANGE, 909) == 0
     assert monitor.read(ADDR_OFFSET_RANGE, 910) == 0x0101
+
+
+@pytest.mark.parametrize("bits, code, alarm_at_35", [(35, 0x23, 0), (36, 0x5C, 0x2), (37, 0x5D, 0)])
+def test_offset_difference_at_35_36_and_37_bits(bits, code, alarm_at_35):
+    offset = (70 + bits) % 72
+    for limit, alarm in ((35, alarm_at_35), (36, 0)):
+        monitor = started([], OFFSET_ON, lambda cycle: (True, offset),
+                          writes=[(ADDR_OFFSET_REF, 70), (ADDR_OFFSET_LIMIT, limit)])
+        assert monitor.read(ADDR_OFFSET, 100) == code | offset << 8
+        assert monitor.read(ADDR_OFFSET_RANGE, 100) == code | code << 8
+        assert monitor.read(ADDR_STATUS, 100) & 0x7 == alarm
 
 
 def test_clock_wave_samples_and_glitches():
