@@ -634,6 +634,26 @@ def compare_alarm(expected_file, seen_file, cycles):
     return None
 
 
+def model_check(command_name, expected, what, vec, out, folder, slots, lines):
+    """Runs one of the model's checks of the captured frames; True when it passes."""
+    command = [sys.executable, MODEL, command_name, os.path.join(vec, expected), os.path.join(out, "up.hex")]
+    log_path = os.path.join(folder, command_name + ".log")
+    try:
+        with open(log_path, "w") as output:
+            check = run_timed(command, command_name, slots.spent, PLAN_TIMEOUT, cwd=ROOT, stdout=output,
+                              stderr=subprocess.STDOUT)
+    except subprocess.TimeoutExpired:
+        lines.append("FAIL %s check gave no result after %d s" % (what, PLAN_TIMEOUT))
+        return False
+    with open(log_path) as handle:
+        report = handle.read().splitlines()
+    found = [line for line in report if line.startswith(("FIGURE ", "FAIL "))]
+    lines += found
+    if check.returncode != 0 and not any(line.startswith("FAIL ") for line in found):
+        lines.append("FAIL %s check did not run: %s" % (what, (report or ["no output"])[-1]))
+    return check.returncode == 0
+
+
 # one test
 
 def cycles_of(vec):
@@ -740,44 +760,14 @@ def run_one(test, args, binaries, slots, position):
         if decode_problem:
             lines.append("FAIL " + decode_problem)
 
-    # packets lost in the captured frames against those the model predicts
+    # packets lost, and the clock-phase monitor's reads, flags and phase estimates, in the captured
+    # frames against what the model predicts
     loss_ok = True
     if test.plusarg("LOSS_CHECK") is not None:
-        command = [sys.executable, MODEL, "losses", os.path.join(vec, "losses.json"), os.path.join(out, "up.hex")]
-        try:
-            with open(os.path.join(folder, "losses.log"), "w") as output:
-                check = run_timed(command, "losses", slots.spent, PLAN_TIMEOUT, cwd=ROOT, stdout=output,
-                                  stderr=subprocess.STDOUT)
-            with open(os.path.join(folder, "losses.log")) as handle:
-                report = handle.read().splitlines()
-            loss_ok = check.returncode == 0
-            found = [line for line in report if line.startswith(("FIGURE ", "FAIL "))]
-            lines += found
-            if not loss_ok and not found:
-                reason = (report or ["no output"])[-1]
-                lines.append("FAIL lost-packet check did not run: " + reason)
-        except subprocess.TimeoutExpired:
-            loss_ok = False
-            lines.append("FAIL lost-packet check gave no result after %d s" % PLAN_TIMEOUT)
-
-    # clock-phase monitor reads, alarm flags and phase estimates in the captured frames
+        loss_ok = model_check("losses", "losses.json", "lost-packet", vec, out, folder, slots, lines)
     clkmon_ok = True
     if test.plusarg("CLKMON_CHECK") is not None:
-        command = [sys.executable, MODEL, "clkmon", os.path.join(vec, "clkmon.json"), os.path.join(out, "up.hex")]
-        try:
-            with open(os.path.join(folder, "clkmon.log"), "w") as output:
-                check = run_timed(command, "clkmon", slots.spent, PLAN_TIMEOUT, cwd=ROOT, stdout=output,
-                                  stderr=subprocess.STDOUT)
-            with open(os.path.join(folder, "clkmon.log")) as handle:
-                report = handle.read().splitlines()
-            clkmon_ok = check.returncode == 0
-            found = [line for line in report if line.startswith(("FIGURE ", "FAIL "))]
-            lines += found
-            if not clkmon_ok and not any(line.startswith("FAIL ") for line in found):
-                lines.append("FAIL clock-phase check did not run: " + (report or ["no output"])[-1])
-        except subprocess.TimeoutExpired:
-            clkmon_ok = False
-            lines.append("FAIL clock-phase check gave no result after %d s" % PLAN_TIMEOUT)
+        clkmon_ok = model_check("clkmon", "clkmon.json", "clock-phase", vec, out, folder, slots, lines)
 
     alarm_ok = True
     if (plan is not None or test.plusarg("ALARM_CHECK") is not None) and result.returncode == 0:
