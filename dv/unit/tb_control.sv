@@ -3005,12 +3005,17 @@ module tb_control;
     end_test();
   endtask
 
-  // a shadow write of the check unit and the cycle from which its active copy changes
-  task automatic check_load_timing(logic [15:0] addr, logic [15:0] data, bit on_enable);
+  // active copies of the check unit's or the clock-phase monitor's settings, side by side
+  function automatic logic [$bits(check_config_t)+$bits(clkmon_config_t)-1:0] active_views();
+    return {check_active_view(), clkmon_active_view()};
+  endfunction
+
+  // a shadow write and the cycle from which its active copy changes
+  task automatic load_timing(logic [15:0] addr, logic [15:0] data, bit on_enable);
     longint unsigned write_cycle;
     longint unsigned change_cycle;
-    check_config_t previous;
-    previous = check_active_view();
+    logic [$bits(check_config_t)+$bits(clkmon_config_t)-1:0] previous;
+    previous = active_views();
     // fields in cycle 8 mod 9 put the access on a frame enable
     align_phase = on_enable ? 8 : 0;
     wait_cycles(2 * FrameCycles);
@@ -3023,7 +3028,7 @@ module tb_control;
       @(negedge clk);
       #2;
       if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
-      if (write_cycle != 0 && change_cycle == 0 && check_active_view() != previous) begin
+      if (write_cycle != 0 && change_cycle == 0 && active_views() != previous) begin
         change_cycle = cycle;
       end
       if (write_cycle != 0 && cycle > write_cycle + 30) break;
@@ -3084,14 +3089,14 @@ module tb_control;
     expect_true(chk_reg2hw.mask == 9'h1FF, "all nine words in the active mask");
 
     // active copies load at the first enable after the write
-    check_load_timing(AddrCheckControl, 16'h0005, 1'b1);
-    check_load_timing(AddrCheckControl, 16'h0003, 1'b0);
-    check_load_timing(AddrCheckPatternHi, 16'h1234, 1'b1);
-    check_load_timing(AddrCheckPatternHi, 16'h8001, 1'b0);
-    check_load_timing(AddrCheckPatternLo, 16'h5678, 1'b1);
-    check_load_timing(AddrCheckPatternLo, 16'h0001, 1'b0);
-    check_load_timing(AddrCheckMask, 16'h0100, 1'b1);
-    check_load_timing(AddrCheckMask, 16'h0001, 1'b0);
+    load_timing(AddrCheckControl, 16'h0005, 1'b1);
+    load_timing(AddrCheckControl, 16'h0003, 1'b0);
+    load_timing(AddrCheckPatternHi, 16'h1234, 1'b1);
+    load_timing(AddrCheckPatternHi, 16'h8001, 1'b0);
+    load_timing(AddrCheckPatternLo, 16'h5678, 1'b1);
+    load_timing(AddrCheckPatternLo, 16'h0001, 1'b0);
+    load_timing(AddrCheckMask, 16'h0100, 1'b1);
+    load_timing(AddrCheckMask, 16'h0001, 1'b0);
     expect_true(check_active_view() == '{control: 4'h3, pattern: 32'h80010001, mask: 9'h001},
                 "active copies after the timed writes");
 
@@ -3165,42 +3170,6 @@ module tb_control;
                 "counters are the unit's values, not cleared here");
     drive_check_status('0);
     end_test();
-  endtask
-
-  // one clock-phase write, timed against the enable, with the active copies compared
-  task automatic clkmon_load_timing(logic [15:0] addr, logic [15:0] data, bit on_enable);
-    longint unsigned write_cycle;
-    longint unsigned change_cycle;
-    clkmon_config_t  previous;
-    previous = clkmon_active_view();
-    align_phase = on_enable ? 8 : 0;
-    wait_cycles(2 * FrameCycles);
-    mark_log();
-    send_request(4'h1, next_seq, addr, data);
-    next_seq++;
-    write_cycle  = 0;
-    change_cycle = 0;
-    while (tx_q.size() != 0 || change_cycle == 0) begin
-      @(negedge clk);
-      #2;
-      if (reg_req.valid && write_cycle == 0) write_cycle = cycle;
-      if (write_cycle != 0 && change_cycle == 0 && clkmon_active_view() != previous) begin
-        change_cycle = cycle;
-      end
-      if (write_cycle != 0 && cycle > write_cycle + 30) break;
-    end
-    if (on_enable) begin
-      expect_true(write_cycle % FrameCycles == 0, $sformatf("write of %h on an enable", addr));
-      expect_true(change_cycle == write_cycle + FrameCycles + 1, $sformatf(
-                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
-    end else begin
-      expect_true(write_cycle % FrameCycles == 1, $sformatf(
-                  "write of %h one cycle after an enable", addr));
-      expect_true(change_cycle == write_cycle + FrameCycles, $sformatf(
-                  "write of %h in %0d, active in %0d", addr, write_cycle, change_cycle));
-    end
-    @(posedge clk);
-    drain();
   endtask
 
   task automatic drive_clkmon_status(kk_clkmon_hw2reg_t value);
@@ -3284,12 +3253,12 @@ module tb_control;
                 "clock-phase active copies after the writes");
 
     // active copies load at the first enable after the write
-    clkmon_load_timing(AddrClkmonControl, 16'h0052, 1'b1);
-    clkmon_load_timing(AddrClkmonControl, 16'h0001, 1'b0);
-    clkmon_load_timing(AddrClkmonEdgeRef, 16'h0002, 1'b1);
-    clkmon_load_timing(AddrClkmonEdgeLimit, 16'h0001, 1'b0);
-    clkmon_load_timing(AddrClkmonOffsetRef, 16'h0011, 1'b1);
-    clkmon_load_timing(AddrClkmonOffsetLimit, 16'h0010, 1'b0);
+    load_timing(AddrClkmonControl, 16'h0052, 1'b1);
+    load_timing(AddrClkmonControl, 16'h0001, 1'b0);
+    load_timing(AddrClkmonEdgeRef, 16'h0002, 1'b1);
+    load_timing(AddrClkmonEdgeLimit, 16'h0001, 1'b0);
+    load_timing(AddrClkmonOffsetRef, 16'h0011, 1'b1);
+    load_timing(AddrClkmonOffsetLimit, 16'h0010, 1'b0);
 
     // commands act in the access cycle and leave the settings alone
     expect_clkmon_pulses(AddrClkmonCommand, 16'h0001, 10'b0000_00_01, "release");
