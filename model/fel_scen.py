@@ -2497,13 +2497,17 @@ class CheckEnable(CheckScenario):
         return None
 
 
-class CheckSeu(SeuAlarm):
-    name = "check_seu"
+class RequestGap:
+    """Places the reads of an upset scenario at least five frames from every request."""
 
     def free_frame(self, run, frame):
         while any(request.frame - 5 < frame < request.frame + 5 for request in run.requests):
             frame += 1
         return frame
+
+
+class CheckSeu(RequestGap, SeuAlarm):
+    name = "check_seu"
 
     def setup(self, run):
         run.write(30, ADDR_CHECK_CONTROL, CHECK_ENABLE, "check on the internal source")
@@ -3827,13 +3831,8 @@ class ClkmonResets(ClkmonScenario):
         return None
 
 
-class ClkmonSeu(SeuAlarm):
+class ClkmonSeu(RequestGap, SeuAlarm):
     name = "clkmon_seu"
-
-    def free_frame(self, run, frame):
-        while any(request.frame - 5 < frame < request.frame + 5 for request in run.requests):
-            frame += 1
-        return frame
 
     def setup(self, run):
         self.flag_rule = "clear"
