@@ -21,8 +21,6 @@ module kk_sync_tmr (
     (* keep, async_reg *)
     logic sync_q;
 
-    // testbenches force and release these flops, which Verilator takes for a second driver
-    /* verilator lint_off MULTIDRIVEN */
     always_ff @(posedge clk_i or negedge rst_ni[k]) begin
       if (!rst_ni[k]) begin
         meta_q <= 1'b1;
@@ -32,7 +30,6 @@ module kk_sync_tmr (
         sync_q <= meta_q;
       end
     end
-    /* verilator lint_on MULTIDRIVEN */
 
     assign sync[k] = sync_q;
   end
