@@ -104,20 +104,30 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI time on two cores, at most 75 minutes
-     - Release 1.2 passed on two cores (``taskset -c 0,1``) in 6405 s (107
-       minutes). Release 1.3 shares the model's vectors between ``make test``
-       and ``make coverage``, gives the plain default tests a coverage build
-       without the upset sites (they ran about twice as long on it), and runs
-       ``make mutants`` beside the other steps, which saved about 1,000 s of
-       processor time, and adds six top-level tests, three proofs and twelve
-       planted faults. Its clean-clone run took 12,028 s of processor time on
-       five cores, from which a two-core run would take about 103 minutes.
-       That estimate was not measured. Coverage of the small, large, odd and
-       thresholds builds (about 2,000 s) would bring it near 77 minutes, but
-       would drop the Verilator run of those 19 tests, so it was kept.
+     - Release 1.4 passed in 5,909 s (98 minutes) on two cores (``taskset -c
+       0,1``, clean clone, empty home), beside a six-core run for its first 31
+       minutes, with 11,770 s of processor time, 24 s above that floor.
+       Its six-core run used 13,350 s of processor time: ``make coverage``
+       7,758 s, ``make formal`` 2,367 s, ``make test`` 2,098 s, ``make
+       mutants`` 1,000 s, lint and the model's tests 127 s. Release 1.3 had
+       passed in 70 min 9 s on two cores. The release saved about 1,000 s of
+       processor time (proof engines, the planted faults' model step, lint at
+       ``-O0``, Verilator's run-time library compiled once, the readout
+       unit's largest files at ``-O0``) and packed the side steps onto one
+       job each on two cores, but the clock-phase monitor, its tests and the
+       other new tests added more: the monitor grew the default coverage
+       build's C++ from 64 MB to 81 MB. Tried and not kept: the team
+       simulator's compile cache (not written under the random start state),
+       whole top-level builds at ``-O0`` (runs four to five times slower) and
+       clang 19 (faster runs and compiles of the plain builds, but nine times
+       slower on the upset build's force files). A run of the design before
+       the monitor, while other work loaded the other six cores, was stopped
+       after 60 minutes in ``make coverage``. On two cores CI's limit of
+       two hours leaves 22 minutes, so the configuration broadcast needs
+       processor time cut first.
    * - CI time on eight cores, about half an hour
-     - Not measured on eight cores. Five cores of the loaded machine, beside
-       a layout run on the other three, took 43 minutes.
+     - Not measured on eight cores. Six cores, beside the two-core run, took
+       41 minutes.
 
 Weaknesses
 ----------

@@ -341,7 +341,7 @@ markers instead of sending the whole set again, each made
 also made ``fec8_core_reset_run_sc_large`` fail in the team simulator.
 
 Top-level tests of the check unit
---------------------------------
+---------------------------------
 
 The check unit's counters and status are read back through slow control, so
 the model predicts every read from its own model of the unit
@@ -1553,8 +1553,8 @@ commands.
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 99.5% (2053 of 2063; 98.6% before exclusions), branches 99.7%
-       (718 of 720), 32 of 32 cover points hit, over the unit tests and the
+     - lines 99.6% (2246 of 2256; 98.7% before exclusions), branches 99.7%
+       (788 of 790), 50 of 50 cover points hit, over the unit tests and the
        whole CI list of top-level tests
      - ``make coverage``
    * - Check unit decoding, latency and counters
@@ -1569,15 +1569,17 @@ commands.
      - ``make formal`` (``up_find:lock``)
    * - Planted faults
      - 30, at most two waived
-     - 58 faults: 52 killed, 2 waived (``m09``, ``m13``), 4 proved equivalent
-       (``m33``, ``m39``, ``m43``, ``m44``), no survivor, in 1063 s of wall
-       time and 1269 s of processor time on one job beside the other CI steps
+     - 66 faults: 60 killed, 2 waived (``m09``, ``m13``), 4 proved equivalent
+       (``m33``, ``m39``, ``m43``, ``m44``), no survivor, in 704 s of wall
+       time and 1,000 s of processor time on one job beside the other CI steps
+       on six cores
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +35.7 ps with an ideal clock, in the staging
-       engine, whose RTL release 1.3 did not change, and +32 ps with the
-       estimated clock tree and wires, in the ingest (314,202 cells)
+     - worst setup slack +49.7 ps with an ideal clock, in the staging
+       engine, and +55 ps with the estimated clock tree and wires, in the
+       buffer manager's scrub, neither in the clock-phase monitor (322,939
+       cells)
      - ``make synth``
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL
@@ -2055,10 +2057,110 @@ time: lint 165 s, the model's tests 101 s, ``make test`` 1042 s (1,831 s of
 processor time), ``make elab`` 2 s, ``make coverage`` 1290 s (5,508 s; lines
 99.5%, branches 99.7%, 32 of 32 cover points), with ``make formal`` (1138 s,
 3,160 s, 66 tasks) and ``make mutants`` (1063 s, 1,269 s, 58 faults on one
-job) beside them. No run of release 1.3 was made on two or on eight cores.
+job) beside them. A later run of release 1.3 on two cores (``taskset -c 0,1``),
+beside a run on the other six, passed in 70 min 9 s: lint 953 s, the model's
+tests 407 s, ``make test`` 1,049 s and ``make coverage`` 1,788 s, with ``make
+formal`` (1,971 s) and ``make mutants`` (1,292 s) beside them. The six-core run
+passed in 30 min 13 s with 9,760 s of processor time.
+
+Release 1.4 changed the packing of the side steps, the proof engines, lint and
+the planted faults' model step as described above, and added the clock-phase
+monitor, its eight top-level tests and eight planted faults, and the tests of
+back-to-back core resets and of the watchdog's core reset. A first two-core run
+of the design before the clock-phase monitor (``taskset -c 0,1``, while other
+work kept the remaining six cores busy) took lint 123 s, the model's tests
+75 s and ``make test`` 2,073 s, with ``make formal`` ending after 2,993 s and
+``make mutants`` after 1,437 s, and was stopped 60 minutes in, during the
+builds of ``make coverage``. The final design was then run on clean clones
+with an empty home folder, on six cores and on two at the same time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Six cores, clock
+     - Six cores, processor time
+     - Two cores, clock
+   * - ``make lint``
+     - 32 s
+     - 80 s
+     - 481 s
+   * - model tests
+     - 47 s
+     - 47 s
+     - 492 s
+   * - ``make test``
+     - 874 s
+     - 2,098 s
+     - 1,732 s
+   * - ``make elab``
+     - 2 s
+     - 2 s
+     - 2 s
+   * - ``make coverage`` (lines 99.6%, branches 99.7%, 50 of 50 cover points)
+     - 1,483 s
+     - 7,758 s
+     - 3,200 s
+   * - ``make formal`` (68 tasks, beside the steps above)
+     - 924 s
+     - 2,367 s
+     - 2,594 s
+   * - ``make mutants`` (66 faults, beside the steps above)
+     - 704 s
+     - 1,000 s
+     - 1,308 s
+   * - whole run
+     - 2,439 s (41 minutes)
+     - 13,350 s
+     - 5,909 s (98 minutes)
+
+On two cores the sequential steps share the machine with the proofs and the
+planted faults from the start, so lint and the model's tests take far longer
+than their processor time, and the run cannot end before its processor time
+over two. The two-core run used 11,770 s of processor time (``make coverage``
+6,380 s, ``make formal`` 2,295 s, ``make test`` 1,745 s, ``make mutants``
+1,193 s, lint and the model's tests 155 s) and ended 24 s after that floor, so
+the packing leaves no core idle and only less processor time can shorten it.
+The six-core run overlapped its first 31 minutes. The saving of the changes above (about 300 s in the proofs, 170 s in
+the planted faults, 56 s in lint and 500 to 650 s in the coverage builds) is
+smaller than what the release added. The clock-phase monitor alone grew the
+generated C++ of the default coverage build from 64 MB to 81 MB, and its C++
+compile took 492 s of processor time in the six-core run against 280 to 320 s
+before (measured on loaded cores in both cases). The two-core time therefore
+misses the aim of 75 minutes, which the known issues list with these figures.
+No run was made on eight cores.
 
 What was run
 ------------
+
+On the final design of release 1.4, with the clock-phase monitor:
+
+* ``.ci/run`` on clean clones with an empty home folder, on six cores and on
+  two cores of the machine at the same time (see CI time);
+* ``make synth`` at full size (322,939 cells, 62,771 registers, 675 voted
+  cells with every copy kept, +49.7 ps worst setup slack with an ideal clock
+  and +55 ps estimated), and ``make pnr-unit`` of ``kk_clk_mon``,
+  ``kk_regfile`` and ``kk_sc_agent``, each routed netlist proved equal to its
+  RTL;
+* the eight top-level tests of the clock-phase monitor in both simulators,
+  each once against a model with one rule changed, which failed;
+* ``suppress_core_window`` in both simulators, and once with the model's core
+  reset moved one cycle later, which failed;
+* ``suppress_watchdog_window`` in both simulators, and once with the model's
+  watchdog event moved one enable earlier, which failed;
+* the four tests of back-to-back core resets in both simulators, and once each
+  with a model that lost one message fewer or kept the pending markers, which
+  failed;
+* ``make test TEST=ingest_buf`` in both simulators with the commit-word case,
+  and once each with its expectation moved by a cycle, which failed;
+* the eight planted faults m59 to m66 in the team simulator, m61 before and
+  after ``clkmon_offset`` was given the wrap case.
+
+Not run on release 1.4: the whole ``make pnr`` (its full-size equivalence
+proof and the netlist run of ``ded_short``), the layouts of the units that
+release 1.4 did not change, ``make formal-long``, ``make model``, the full
+``ber`` and ``seu_campaign`` tests, the top-level tests at seeds other than 1,
+and ``.ci/run`` on eight cores.
 
 On the final design of release 1.3, with zero suppression:
 
@@ -2071,11 +2173,6 @@ On the final design of release 1.3, with zero suppression:
 * ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
   simulators, and the six top-level tests of zero suppression in both
   simulators;
-* ``suppress_core_window``, added after the release, in both simulators, and
-  once with the model's core reset moved one cycle later, which failed;
-* ``suppress_watchdog_window``, added after the release, in both simulators,
-  and once with the model's watchdog event moved one enable earlier, which
-  failed;
 * the six new planted faults m53 to m58 in the team simulator, and the
   restored rows m05, m10, m11, m17, m19 and m30 and m39's proof in both
   simulators.

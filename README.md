@@ -149,16 +149,13 @@ uses the team simulator by default (`SIM=verilator` selects Verilator). CI
 (`.ci/run`) runs `make formal` and `make mutants` beside `make lint`, the
 model's own tests, `make test`, `make elab` and `make coverage`, with
 parallelism taken from the cores found, and prints the time and processor time
-of each step. On a clean clone of this release (one commit before its last,
-which adds the check on waived rows to `make mutants`), with an empty home
-folder and on five cores of the shared machine (`taskset -c 0-4`), beside a
-`make pnr` on the other three, `.ci/run` passed in 2603 s (43 minutes) with
-12,028 s of processor time: lint 165 s, the model's tests 101 s, `make test`
-1042 s, `make elab` 2 s and `make coverage` 1290 s, with `make formal` (1138 s,
-66 tasks) and `make mutants` (1063 s, 58 faults) beside them. No run of this
-release was made on two cores. From its processor time a two-core run would
-take about 103 minutes, inside the two-hour limit of CI but not within the
-aim of 75 minutes (see the known issues). [doc/verification.rst](doc/verification.rst)
+of each step. On a clean clone of this release with an empty home folder,
+`.ci/run` passed in 2439 s (41 minutes) on six cores of the machine (`taskset
+-c 2-7`), beside a two-core run on the other two: lint 32 s, the model's tests
+47 s, `make test` 874 s, `make elab` 2 s and `make coverage` 1483 s, with
+`make formal` (924 s, 68 tasks) and `make mutants` (704 s, 66 faults) beside
+them, and 13,350 s of processor time. The two-core run (`taskset -c 0,1`) took
+5909 s (98 minutes) with 11,770 s of processor time, 24 s above its processor time over two, which misses the aim of 75 minutes (see the known issues). [doc/verification.rst](doc/verification.rst)
 gives each step.
 
 ## Measured results
@@ -194,9 +191,9 @@ gives each step.
 | Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 (64 edges a window, jitter +-0.49 cycle) | `make test TEST=clkmon_dither` |
 | Largest window, 32,768 frames on the 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
 | Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells (`SEU_CLKMON` read as 15), every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` |
-| Line and branch coverage | 90% | 99.5% of lines, 99.7% of branches, 32 of 32 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 58 faults: 52 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
-| CI time | 75 minutes on two cores, about half an hour on eight | 43 minutes on five cores of a loaded machine beside a layout run, about 103 minutes on two cores estimated from the processor time (missed, see the known issues) | `.ci/run` on a clean clone |
+| Line and branch coverage | 90% | 99.6% of lines, 99.7% of branches, 50 of 50 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
+| CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +49.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL the clock-phase monitor did not change (earlier syntheses put that path at +48.8, +5.8 and +35.7 ps), and +55 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the monitor built in (322,939 cells, 62,771 registers) | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.3, every output known in 2,702 of 2,702 cycles (not run on release 1.4) | `make pnr` |
