@@ -2072,7 +2072,15 @@ work kept the remaining six cores busy) took lint 123 s, the model's tests
 75 s and ``make test`` 2,073 s, with ``make formal`` ending after 2,993 s and
 ``make mutants`` after 1,437 s, and was stopped 60 minutes in, during the
 builds of ``make coverage``. The final design was then run on clean clones
-with an empty home folder, on six cores and on two at the same time:
+with an empty home folder, on six cores and on two at the same time, five
+commits before the last. The later commits run the model's two checks of
+captured frames through one function, time the shadow loads of the control
+testbench with one task, share one placement of reads between two upset
+scenarios, drop an unused lint waiver of the monitored-clock synchronizer and
+give these figures. The tests they touch (``control`` in both simulators,
+``ded_ring``, ``clkmon_drift``, ``clkmon_dither``, ``check_seu`` and
+``clkmon_seu`` in the team simulator), lint, elab, the model's tests and
+``clk_mon:spacing`` were run again on them and passed.
 
 .. list-table::
    :header-rows: 1
