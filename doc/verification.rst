@@ -2072,8 +2072,8 @@ work kept the remaining six cores busy) took lint 123 s, the model's tests
 75 s and ``make test`` 2,073 s, with ``make formal`` ending after 2,993 s and
 ``make mutants`` after 1,437 s, and was stopped 60 minutes in, during the
 builds of ``make coverage``. The final design was then run on clean clones
-with an empty home folder, on six cores and on two at the same time, five
-commits before the last. The later commits run the model's two checks of
+with an empty home folder, on six cores and on two at the same time, at
+commit 23cca25. The commits after it run the model's two checks of
 captured frames through one function, time the shadow loads of the control
 testbench with one task, share one placement of reads between two upset
 scenarios, drop an unused lint waiver of the monitored-clock synchronizer and
