@@ -725,7 +725,9 @@ final inversion (check value ``0xFB``).
 
 Marker reasons are ``0x01`` double-bit error in a bank word, ``0x02`` channel
 reset, ``0x03`` uplink core reset and ``0x04`` double-bit error in a staging
-ring word. The start flag is only ever set on data records.
+ring word. A marker that was in flight at an uplink core reset before its
+reason byte was sent carries reason ``0x00`` and zero bytes dropped (see
+Uplink core reset). The start flag is only ever set on data records.
 
 Record selection
 ~~~~~~~~~~~~~~~~
@@ -791,6 +793,14 @@ errors), so that record is the channel's next data record that contains a
 packet start, and the data skipped before it belongs to the packet in
 progress at the end of the damaged record. The packets lost to a damaged
 record are therefore exactly those with a byte in it.
+
+A marker with reason ``0x00`` has lost its reason and its count of bytes
+dropped to an uplink core reset. The back end takes it as a loss on its
+channel and settles no held packet on it. The markers with reason ``0x03`` of
+that core reset follow it, with at most a code announcement between, and they
+restart every channel and discard every packet that is not yet whole. A data
+record, an idle record or any other marker between a marker with reason
+``0x00`` and the next marker with reason ``0x03`` is a stream error.
 
 Payload modes
 ~~~~~~~~~~~~~
@@ -2505,7 +2515,8 @@ Written in cycle t_w, it takes effect at the first frame enable T after t_w.
 Every channel discards its input in cycles t_w + 1 to T and hunts for idle from
 cycle T + 1. At T, the data or marker record in flight is completed: the header
 bytes not yet taken are sent as stated, and its remaining payload bytes are
-zero. The frame builder holds the header of the record it is sending, so
+zero, so a marker whose reason byte had not been taken carries reason ``0x00``.
+The frame builder holds the header of the record it is sending, so
 emptying the staging queue at T does not change it. A priority record in flight
 completes normally.
 Next, one marker with reason ``0x03`` and zero bytes dropped is sent for every
@@ -2515,11 +2526,9 @@ so the back end never loses the frame or the record stream.
 
 A core reset that takes effect while core-reset markers of an earlier one are
 still pending discards them and sends the full set again, channel 0 first. A
-core-reset marker in flight at T is completed as above, so it carries reason
-``0x00`` if its reason byte had not been taken. The back end takes a marker
-with reason ``0x00`` as a loss on its channel, and the core-reset markers that
-follow restart every channel. Each such core reset thus adds up to 6N marker
-bytes ahead of the priority queue (see Priority messages).
+core-reset marker in flight at T is completed as above, and the back end
+handles it as given under Back-end rules. Each such core reset thus adds up to
+6N marker bytes ahead of the priority queue (see Priority messages).
 
 Channel reset
 ~~~~~~~~~~~~~
@@ -2545,11 +2554,20 @@ a byte in cycle T + 1 (or T' + 1) is seen by the hunt.
 Watchdog
 ~~~~~~~~
 
-In record mode, if no record boundary passes for 16 frames, the watchdog counts
-an event, raises the alarm and applies an uplink core reset. For an event at
-enable e, the core reset acts as one written in cycle e + 1. The longest
-record, 132 bytes, spans at most nine payloads in FEC8, so a working link
-always passes a boundary in time.
+The watchdog judges every payload at the enable after it. Payload n passes a
+record boundary if any record begins in it, idle records of the fill, markers
+and code announcements included. A payload that only continues one record
+passes none. The frame builder reports the boundaries of payload n to the
+monitor in cycle 9n + 9, the cycle of enable n + 1 (see Internal interfaces).
+
+In record mode the watchdog counts the payloads judged since the last one that
+passed a record boundary. At the enable n at which the count reaches 16, so
+that none of the payloads n - 16 to n - 1 passed one, the watchdog counts an
+event, raises the alarm and applies an uplink core reset. The core reset acts
+as one written in cycle 9n + 1, so it takes effect at enable n + 1. The count
+then starts again from zero, and a further event can follow at enable n + 16.
+The longest record, 132 bytes, spans at most nine payloads in FEC8, so a
+working link always passes a boundary in time.
 
 Outside record mode the count stays at zero and no event is counted. When
 record mode is loaded at enable n, the count starts again from zero, so the
@@ -2778,6 +2796,11 @@ disagreement of the three synchronized resets separately.
      - ``kk_payload_t``, valid, ``kk_up_code_e``
      - the payload for enable n and its code, valid in cycle 9n + 9, with
        bytes 18 to 25 zero in FEC8
+   * - frame builder
+     - upset monitor
+     - boundary
+     - high in cycle 9n + 9 if a record begins in payload n, and low in every
+       other cycle
    * - code schedule
      - frame builder, agent, register file
      - ``kk_code_state_t``

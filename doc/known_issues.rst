@@ -63,9 +63,7 @@ Missing features and unfinished checks
        record boundary. The count outside record mode is checked in the
        control unit test only, and no top-level test fires the watchdog in
        the FEC8 code, in the cycle of an alarm clear or with a written core
-       reset pending. The specification does not give the cycle in which the
-       frame builder reports a boundary to the monitor, so that cycle is not
-       checked, and the hold needs the RTL, so the netlist run cannot fire
+       reset pending. The hold needs the RTL, so the netlist run cannot fire
        the watchdog.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
@@ -93,6 +91,30 @@ Missing features and unfinished checks
        always agree, so an upset of one copy is masked by the vote. The vote
        register behind them is a voted cell and is a site. Metastability of
        the copies, which the specification bounds, is not simulated.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``watchdog_boundary``
+     - The frame builder reports a record boundary in the cycle after the
+       build cycle in which the record begins (cycles 9n + 2 to 9n + 9 for
+       payload n), not in cycle 9n + 9 as Watchdog and Internal interfaces
+       state, and the monitor restarts its count in that cycle. A boundary
+       of payload m reported before enable m + 1 is then followed by the
+       count of enable m + 1, so the event comes one enable early. The test
+       holds the boundary input low from cycle 9(m + 1) + 1 to enable
+       m + 17 (m = 150, whose only record begins at byte 19). The model
+       expects the event at enable 167 and the alarm from cycle 1,505. The
+       design raises it at enable 166, from cycle 1,496, and every uplink
+       frame from frame 168 on differs. The event then depends on where
+       in its payload the last record began, so the RTL's timing is not
+       kept as the rule.
 
 Missed targets
 --------------

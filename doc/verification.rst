@@ -304,7 +304,11 @@ restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
        one. Every reply and status message must be either decoded from the
        model's frames, in queue order, or dropped and counted. The last core
        reset is sent again once the queue has drained and must be answered
-       with the stored reply and no further core reset. ``SC_LOST``,
+       with the stored reply and no further core reset. At least one core
+       reset must meet a core-reset marker whose reason byte is still to be
+       sent, and the model moves the run a frame at a time until one does.
+       The decode of the model's frames must hold one marker with reason
+       ``0x00`` on the channel of each such marker and no other. ``SC_LOST``,
        ``SC_DUPLICATE`` and ``ID`` are read after the run. Clean decode.
    * - ``fec8_seu``
      - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
@@ -339,6 +343,14 @@ predicts. A model with one message fewer lost, and one that kept the pending
 markers instead of sending the whole set again, each made
 ``core_reset_run_sc`` fail on the uplink frames in Verilator, and the first
 also made ``fec8_core_reset_run_sc_large`` fail in the team simulator.
+
+The model's decoder takes a marker with reason ``0x00`` as a loss on its
+channel and counts a stream error if a data record, an idle record or another
+marker comes before the next marker with reason ``0x03``, so the clean decode
+of the captured frames checks that rule on the design's output as well. A
+model that sent such a marker with reason ``0x03``, and a decoder without the
+rule, each failed the model's tests, and the first also failed the model step
+of ``core_reset_run_sc``.
 
 Top-level tests of the check unit
 ---------------------------------
@@ -441,6 +453,12 @@ its event count for KEEP of 1 to 3.
        alarm clear), the alarm flag of the status messages (interval 64),
        and ``WATCHDOG`` and ``SEU_STATUS`` read after every event, besides
        the counters of ``suppress_core_window`` (1,110 frames).
+   * - ``watchdog_boundary``
+     - Mixed traffic with the boundary input held low from cycle 9m + 10,
+       one cycle after the enable that takes payload m (m = 150), to enable
+       m + 17. The model predicts the event at m + 17, every uplink frame,
+       ``seu_alarm_o`` in every cycle, ``WATCHDOG`` and ``SEU_STATUS``, and
+       an alarm clear (320 frames). Listed as a known issue.
    * - ``efficiency_suppress``
      - The ``efficiency`` load with suppression on for every channel and no
        empty packets, with the channel-data share measured over frames 500 to
@@ -452,12 +470,18 @@ its event count for KEEP of 1 to 3.
 In record mode every payload of a working link passes a record boundary, so
 no stimulus at the ports can fire the watchdog. ``suppress_watchdog_window``
 forces the frame builder's boundary signal low at the monitor's input, while
-the frame builder and the uplink go on untouched. The specification does not
-say in which cycle of its frame a boundary reaches the monitor, so each hold
-starts at an enable and the scenario requires a record boundary in each half
-of every payload from e - 18 to e - 15. The boundaries just before the hold
-then restart the count whatever that cycle is. The model judges payload
-n - 1 at enable n, and a hold over cycle 9n hides its boundaries.
+the frame builder and the uplink go on untouched. Each hold starts at an
+enable, and the scenario requires a record boundary in each half of every
+payload from e - 18 to e - 15, so the event does not depend on the cycle in
+which a boundary reaches the monitor. The model judges payload n - 1 at
+enable n, as the specification states, and a hold over cycle 9n hides its
+boundaries. ``watchdog_boundary`` checks that cycle: its hold starts one
+cycle after the enable that takes the last payload with a boundary, so a
+report of that payload in any earlier cycle moves the event one enable
+earlier. The model's own tests hold the input from one cycle before or after
+an enable and up to one cycle before an enable, and a model that judged
+payload n - 1 one cycle earlier or later failed them and the model step of
+``suppress_watchdog_window`` or ``watchdog_boundary``.
 
 Top-level tests of the clock-phase monitor
 ------------------------------------------

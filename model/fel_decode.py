@@ -3,7 +3,7 @@ from collections import Counter
 import numpy as np
 
 from fel_codes import crc8
-from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CHANNEL_RESET,
+from fel_up import (KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY, MARK_CHANNEL_RESET, MARK_CLEARED,
                     MARK_CORE_RESET, MARK_DED, MARK_RING, MAX_BURST)
 
 MAX_CHANNELS = 32
@@ -139,6 +139,10 @@ def parse_records(stream, bad):
     # packets that end in a data record are held until the next data record, bank marker or
     # idle record shows that record whole
     pending = None
+
+    # a marker cleared by a core reset is followed by that reset's own markers, with at most
+    # a code announcement between
+    cleared = None
     while position < total:
         if not synced:
             found = None
@@ -157,6 +161,7 @@ def parse_records(stream, bad):
             position = found
             synced = True
             resyncs += 1
+            cleared = None
         head = _header(stream, bad, position)
         if head is None:
             if position + 4 > total:
@@ -191,6 +196,11 @@ def parse_records(stream, bad):
             _settle(parsers, pending, True)
             pending = None
 
+        if cleared is not None and not spoiled and reason != MARK_CORE_RESET and kind != KIND_PRIORITY:
+            stream_errors += 1
+        if reason == MARK_CORE_RESET or spoiled:
+            cleared = None
+
         if kind == KIND_DATA:
             if spoiled:
                 parsers[channel].lose()
@@ -203,6 +213,11 @@ def parse_records(stream, bad):
         elif kind == KIND_MARKER and reason in (MARK_DED, MARK_CHANNEL_RESET):
             parsers[channel].restart()
             markers.append((channel, reason, (payload[1] << 8) | payload[2]))
+        elif kind == KIND_MARKER and reason == MARK_CLEARED:
+            # packets not yet whole wait for the core-reset markers behind it
+            parsers[channel].lose()
+            markers.append((channel, reason, (payload[1] << 8) | payload[2]))
+            cleared = channel
         elif kind == KIND_MARKER:
             # a ring marker, or a spoiled marker that may have been one
             parsers[channel].lose()

@@ -40,7 +40,7 @@ from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, BYTE_GUARD, INGEST_UNI
                         apply_word_flips, syndrome)
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
-                    PAYLOAD_BYTES, STAGE_FRAMES, WATCHDOG_FRAMES, Uplink, encode_uplink)
+                    MARK_CLEARED, PAYLOAD_BYTES, STAGE_FRAMES, WATCHDOG_FRAMES, Uplink, encode_uplink)
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
@@ -2079,8 +2079,19 @@ class CoreResetRun(CoreReset):
         if uplink.queue.peak != QUEUE_DEPTH or not uplink.queue.lost:
             raise RuntimeError(f"queue peak {uplink.queue.peak} with {len(uplink.queue.lost)} messages lost")
 
-        # every message is either sent whole, once, in queue order, or dropped and counted
+        # a core-reset marker in flight at T with its reason byte still to come is sent with
+        # reason 0x00, and the decode takes it as a loss on its channel ahead of the new markers;
+        # the run moves a frame at a time until one core reset meets such a marker
+        if not uplink.cleared_markers:
+            self.first += 1
+            return REPLAN
         report = decode_uplink(run.uplink_frames())
+        cleared = [channel for channel, reason, _ in report["markers"] if reason == MARK_CLEARED]
+        if cleared != [channel for _, channel in uplink.cleared_markers]:
+            raise RuntimeError(f"markers with reason 0x00 on channels {cleared}, core resets that cleared "
+                               f"a marker {uplink.cleared_markers}")
+
+        # every message is either sent whole, once, in queue order, or dropped and counted
         if report["stream_errors"] or report["uncorrectable"]:
             raise RuntimeError("the model's frames do not decode cleanly")
         expected = [message for _, message, dropped in self.messages(run) if not dropped]
@@ -3248,6 +3259,51 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
         return dict(super().final_values(), WATCHDOG=4)
 
 
+class WatchdogBoundary(Scenario):
+    name = "watchdog_boundary"
+    frames = 320
+    last_seen = 150
+
+    def profile(self, run, channel):
+        return ("random", "backlogged", "light", "dirty")[channel % 4]
+
+    def setup(self, run):
+        # The hold starts one cycle after enable m + 1, which takes the boundaries of payload m,
+        # and covers the enables that take payloads m + 1 to m + 16, so the event is at m + 17.
+        # A report of payload m in any earlier cycle would move the event to m + 16.
+        self.event = self.last_seen + WATCHDOG_FRAMES + 1
+        first = FRAME_CYCLES * (self.last_seen + 1) + 1
+        run.holds.append((first, FRAME_CYCLES * self.event + 1 - first))
+        run.read(self.event + 5, counter_address("WATCHDOG"), "WATCHDOG")
+        run.read(self.event + 10, ADDR_SEU_STATUS, "SEU_STATUS")
+        run.write(self.event + 40, ADDR_CONTROL, 0x0004, "alarm clear")
+        run.read(self.event + 50, ADDR_SEU_STATUS, "SEU_STATUS after the clear")
+
+    def segments(self, run, channel):
+        written = FRAME_CYCLES * self.event + 1
+        profile = self.profile(run, channel)
+        return [Segment(0, profile, thin_from=written - FRAME_CYCLES),
+                Segment(written + FRAME_CYCLES, profile)]
+
+    def retry(self, run):
+        uplink = run.uplink
+        if uplink.watchdog_events != [self.event] or uplink.core_resets != [self.event + 1]:
+            raise RuntimeError(f"watchdog events at enables {uplink.watchdog_events} and core resets at "
+                               f"{uplink.core_resets}, not {self.event} and {self.event + 1}")
+        if not uplink.record_starts[self.last_seen]:
+            raise RuntimeError(f"payload {self.last_seen} begins no record")
+        values = read_values(run)
+        wanted = {"WATCHDOG": 1, "SEU_STATUS": 1, "SEU_STATUS after the clear": 0}
+        if any(values.get(label) != value for label, value in wanted.items()):
+            raise RuntimeError(f"register reads {values}")
+        return None
+
+    def summary(self, run):
+        starts = run.uplink.record_starts[self.last_seen]
+        return {"measured": {"watchdog_events": run.uplink.watchdog_events,
+                             "last_payload_starts": starts}}
+
+
 class EfficiencySuppress(Efficiency):
     name = "efficiency_suppress"
     frames = 3000
@@ -3302,7 +3358,8 @@ class SeuSuppress(SeuAlarm):
 
 
 SCENARIOS.update({scenario.name: scenario for scenario in (
-    SuppressMix, SuppressResets, SuppressCoreWindow, SuppressWatchdogWindow, EfficiencySuppress, SeuSuppress)})
+    SuppressMix, SuppressResets, SuppressCoreWindow, SuppressWatchdogWindow, WatchdogBoundary,
+    EfficiencySuppress, SeuSuppress)})
 
 
 # clock-phase monitor

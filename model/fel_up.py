@@ -31,6 +31,7 @@ KIND_MARKER = 2
 KIND_PRIORITY = 3
 CHANNEL_BYTES = 4
 
+MARK_CLEARED = 0x00
 MARK_DED = 0x01
 MARK_CHANNEL_RESET = 0x02
 MARK_CORE_RESET = 0x03
@@ -300,6 +301,7 @@ class Uplink:
         self.channel_resets = []
         self.core_resets = []
         self.core_reset_found = []
+        self.cleared_markers = []
         self.priority_resets = []
         self.ded_cuts = []
         self.access_log = []
@@ -894,8 +896,8 @@ class Uplink:
             self._touch(channel, name, FRAME_CYCLES * n)
 
     def _watchdog(self, n):
-        # Payload n - 1 is judged at enable n. A hold of the monitor's boundary input over
-        # cycle 9n hides its boundaries, whatever cycle of the frame they reach the monitor in.
+        # Payload n - 1 is judged at enable n, where the builder reports its boundaries, so
+        # a hold of the monitor's boundary input over cycle 9n hides them and no other cycle counts.
         cycle = FRAME_CYCLES * n
         if len(self.payload_modes) != n or n == 0 or self.payload_modes[n - 1] != MODE_RECORDS:
             self.watchdog_count = 0
@@ -921,6 +923,8 @@ class Uplink:
                                       len(self.queue.entries)))
         if current is not None:
             current.burst = None
+            if current.kind == KIND_MARKER and current.position <= current.header:
+                self.cleared_markers.append((n, current.channel))
             if current.kind in (KIND_DATA, KIND_MARKER):
                 keep = max(current.position, current.header)
                 current.data = current.data[:keep] + bytes(len(current.data) - keep)
@@ -1245,9 +1249,8 @@ class Uplink:
 
     def run(self, enables):
         for first, length in self.holds:
-            if first % FRAME_CYCLES or length % FRAME_CYCLES != 1:
-                raise ModelError(f"boundary hold from cycle {first} for {length} cycles is not from one "
-                                 "enable to another")
+            if first < 0 or length <= 0:
+                raise ModelError(f"boundary hold from cycle {first} for {length} cycles")
         self._access_index = 0
         self._flip_index = 0
         for n in range(enables):

@@ -808,6 +808,19 @@ def test_core_reset_marker_discards_the_held_packets():
     assert report["discarded"] == {1: 1, 4: 1}
 
 
+def test_cleared_marker_is_a_loss_ahead_of_the_core_reset_markers():
+    report = parse(data_record(1, [2, 7, 7, 3, 1], offset=0), data_record(4, [2, 8], offset=0),
+                   marker(1, 0x00), marker(0, 0x03), marker(1, 0x03), data_record(1, [1, 5], offset=0))
+    assert report["markers"] == [(1, 0x00, 0), (0, 0x03, 0), (1, 0x03, 0)]
+    assert report["packets"] == {1: [bytes([7, 7])]} and report["discarded"] == {1: 1, 4: 1}
+    assert report["held"] == {1: 1}
+    assert report["stream_errors"] == 0
+    message = record_header(KIND_PRIORITY, 0, 5) + bytes([2, 0, 0, 9, 1])
+    assert parse(marker(2, 0x00), message, marker(0, 0x03))["stream_errors"] == 0
+    for record in (IDLE_RECORD, data_record(2, [1, 5], offset=0), marker(2, 0x02), marker(3, 0x00)):
+        assert parse(marker(2, 0x00), record, marker(0, 0x03))["stream_errors"] == 1
+
+
 @pytest.mark.parametrize("name, reasons", [
     ("ded_ring", [0x04, 0x04, 0x04, 0x01]), ("ded_ring_core_reset", [0x04] + [0x03] * 24)])
 def test_ring_runs_pass_no_damaged_packet(name, reasons):
@@ -1216,10 +1229,14 @@ def test_second_core_reset_restarts_the_pending_markers():
     uplink._enable(6)
     assert uplink.payloads[-1] == marker[4][2:3] + bytes(3) + b"".join(marker[:3]) + marker[3][:4]
     assert uplink.core_reset_found == [(5, 0, None, 6), (6, 3, KIND_MARKER, 6)]
+    assert uplink.cleared_markers == [(6, 4)]
     for n in range(7, 9):
         uplink._enable(n)
     stream = b"".join(uplink.payloads)
     assert [stream.count(record) for record in marker] == [2, 2, 2, 2, 1, 1, 1, 1]
+    report = parse_records(stream, [False] * len(stream))
+    assert [reason for _, reason, _ in report["markers"]][3:6] == [0x03, 0x00, 0x03]
+    assert report["stream_errors"] == 0
     queued = b"".join(bytes([0xC0, 8, crc8_bitwise([0xC0, 8])]) + bytes([cycle]) * 8 for cycle in range(6))
     assert stream.endswith(marker[7] + queued[:26])
 
@@ -1236,6 +1253,20 @@ def test_watchdog_fires_at_the_sixteenth_enable_without_a_boundary():
     short.holds = [(FRAME_CYCLES * 40, FRAME_CYCLES * 14 + 1)]
     short.run(80)
     assert short.watchdog_events == [] and short.core_resets == []
+
+
+def test_watchdog_takes_the_boundaries_of_a_payload_at_the_next_enable():
+    # the boundaries of payload n count in cycle 9n + 9 and in no other cycle
+    wanted = {(FRAME_CYCLES * 40 + 1, FRAME_CYCLES * 16): [56],
+              (FRAME_CYCLES * 40 + 1, FRAME_CYCLES * 16 - 1): [],
+              (FRAME_CYCLES * 40, FRAME_CYCLES * 16): [55],
+              (FRAME_CYCLES * 40 - 1, FRAME_CYCLES * 16 + 1): [55]}
+    for hold, events in wanted.items():
+        uplink = quiet_uplink()
+        uplink.holds = [hold]
+        uplink.run(80)
+        assert uplink.watchdog_events == events, hold
+        assert all(uplink.record_starts[n] for n in range(38, 58))
 
 
 def test_watchdog_count_stays_at_zero_outside_record_mode():
