@@ -403,7 +403,8 @@ module kk_up_records
   // core-reset markers, priority credit, saved channel
   always_comb begin
     control_d = control_q;
-    control_d.boundary = build_i && (starting || record_q.fresh);
+    // a record begun in any build step of the payload is reported once, at the next enable
+    control_d.boundary = (control_q.boundary && !frame_en_i) || (build_i && (starting || record_q.fresh));
     if (build_i && starting && take_core) begin
       if (control_q.core_channel == LastChannel) begin
         control_d.core_pending = 1'b0;
@@ -469,7 +470,7 @@ module kk_up_records
   );
 
   assign saved_o = control_q.saved;
-  assign boundary_o = control_q.boundary;
+  assign boundary_o = frame_en_i && control_q.boundary;
   assign mismatch_o = record_mismatch || inner_mismatch || control_mismatch || announce_mismatch;
 
 `ifndef SYNTHESIS

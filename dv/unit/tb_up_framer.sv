@@ -139,7 +139,6 @@ module tb_up_framer;
   kk_saved_t                      expected_saved         [MAX_FRAMES];
   bit                             expected_bound         [MAX_FRAMES];
   bit                             record_frame           [MAX_FRAMES];
-  int unsigned                    pulses                 [MAX_FRAMES];
 
   int unsigned                    passed;
   int unsigned                    failed;
@@ -856,11 +855,8 @@ module tb_up_framer;
               expected_saved[built].valid,
               expected_saved[built].channel
               ));
-        check((pulses[built] + 32'(boundary) != 0) == expected_bound[built], $sformatf(
-              "payload %0d boundary pulses %0d, expected any: %0b",
-              built,
-              pulses[built] + 32'(boundary),
-              expected_bound[built]
+        check(boundary == expected_bound[built], $sformatf(
+              "payload %0d boundary %0b, expected %0b", built, boundary, expected_bound[built]
               ));
         seen_payloads++;
       end else if (payload_valid) begin
@@ -882,8 +878,8 @@ module tb_up_framer;
               expected_state[frame%MAX_FRAMES]
               ));
       end
-      if (cycle % FRAME >= 2 && boundary) begin
-        pulses[frame%MAX_FRAMES]++;
+      if (cycle % FRAME != 0 && boundary) begin
+        report_failure($sformatf("boundary outside an enable in cycle %0d", cycle));
       end
       if (cycle % FRAME == 0 || !record_frame[frame%MAX_FRAMES]) begin
         if (rec_pull != '0 || chm_pop || prio_pop) begin
@@ -911,7 +907,6 @@ module tb_up_framer;
           add_staged(profile);
           add_channel_markers(profile);
         end
-        pulses[frame%MAX_FRAMES] = 0;
         model_schedule(frame, requested_driven, mode);
         model_payload(frame, model_mode, clear_now, loop_value, cycle);
       end
@@ -968,7 +963,6 @@ module tb_up_framer;
     requested = KK_CODE_STANDARD;
     for (int i = 0; i < MAX_FRAMES; i++) begin
       record_frame[i] = 1'b0;
-      pulses[i] = 0;
     end
     #1 rst_n = '0;
 
