@@ -92,30 +92,6 @@ Missing features and unfinished checks
        register behind them is a voted cell and is a site. Metastability of
        the copies, which the specification bounds, is not simulated.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``watchdog_boundary``
-     - The frame builder reports a record boundary in the cycle after the
-       build cycle in which the record begins (cycles 9n + 2 to 9n + 9 for
-       payload n), not in cycle 9n + 9 as Watchdog and Internal interfaces
-       state, and the monitor restarts its count in that cycle. A boundary
-       of payload m reported before enable m + 1 is then followed by the
-       count of enable m + 1, so the event comes one enable early. The test
-       holds the boundary input low from cycle 9(m + 1) + 1 to enable
-       m + 17 (m = 150, whose only record begins at byte 19). The model
-       expects the event at enable 167 and the alarm from cycle 1,505. The
-       design raises it at enable 166, from cycle 1,496, and every uplink
-       frame from frame 168 on differs. The event then depends on where
-       in its payload the last record began, so the RTL's timing is not
-       kept as the rule.
-
 Missed targets
 --------------
 

@@ -458,7 +458,7 @@ its event count for KEEP of 1 to 3.
        one cycle after the enable that takes payload m (m = 150), to enable
        m + 17. The model predicts the event at m + 17, every uplink frame,
        ``seu_alarm_o`` in every cycle, ``WATCHDOG`` and ``SEU_STATUS``, and
-       an alarm clear (320 frames). Listed as a known issue.
+       an alarm clear (320 frames).
    * - ``efficiency_suppress``
      - The ``efficiency`` load with suppression on for every channel and no
        empty packets, with the channel-data share measured over frames 500 to
@@ -482,6 +482,15 @@ earlier. The model's own tests hold the input from one cycle before or after
 an enable and up to one cycle before an enable, and a model that judged
 payload n - 1 one cycle earlier or later failed them and the model step of
 ``suppress_watchdog_window`` or ``watchdog_boundary``.
+
+``watchdog_boundary`` first failed on the design, which reported a boundary in
+the cycle after the build step in which the record began, so a payload whose
+last record began before its last build step was followed by one more count
+and the event came one enable early (at enable 166 against 167). The frame
+builder now keeps a payload's boundary until the next enable and reports it in
+that cycle only. The frame builder's unit test (``make test TEST=up_framer``)
+checks the report of every payload in the cycle of the next enable and fails on
+a report in any other cycle.
 
 Top-level tests of the clock-phase monitor
 ------------------------------------------
