@@ -229,7 +229,7 @@ Every unit has every net routed and no router violation.
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
 | kk_readout | 90902 | 13083 | 494.1 | 801.1 | 67.3 | 17.8 |
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
-| kk_up_framer | 8373 | 1227 | 564.8 | 822.1 | 18.7 | 13.2 |
+| kk_up_framer | 8389 | 1232 | 598.3 | 834.3 | 17.4 | 12.0 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
 | kk_up_check | 31349 | 4623 | 756.1 | 910.0 | 35.3 | 5.5 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
@@ -242,8 +242,10 @@ Every unit has every net routed and no router violation.
 
 On release 1.4 the three units that the clock-phase monitor added or changed
 were laid out again alone, each with its routed netlist proved equal to its
-RTL: kk_clk_mon, kk_regfile and kk_sc_agent (`make pnr-unit UNIT=name`). The
-other rows are those of release 1.3, whose units release 1.4 did not change.
+RTL: kk_clk_mon, kk_regfile and kk_sc_agent (`make pnr-unit UNIT=name`).
+kk_up_framer was laid out again alone after its boundary report to the
+watchdog moved to the cycle of the next frame enable. The other rows are those
+of release 1.3, whose units release 1.4 did not change.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
