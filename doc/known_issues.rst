@@ -63,9 +63,7 @@ Missing features and unfinished checks
        record boundary. The count outside record mode is checked in the
        control unit test only, and no top-level test fires the watchdog in
        the FEC8 code, in the cycle of an alarm clear or with a written core
-       reset pending. The specification does not give the cycle in which the
-       frame builder reports a boundary to the monitor, so that cycle is not
-       checked, and the hold needs the RTL, so the netlist run cannot fire
+       reset pending. The hold needs the RTL, so the netlist run cannot fire
        the watchdog.
    * - Planted faults on the new registers
      - The six faults drawn for zero suppression came from the ingest's
