@@ -116,11 +116,15 @@ UNIT_LARGE = $(if $(filter $*,$(LARGE_AT_O0)),large=$$(find $(1) -maxdepth 1 -na
   { [ -z "$$large" ] || printf '%s: override OPT_FAST = -O0\n%s: override VK_PCH_I_FAST = -include $$(VK_PCH_H)\n' \
     "$$large" "$$large"; },true) > $(1)/large.mk;
 
+# The ingest and buffer testbench loops over up to 32 channels in every cycle, and unrolled into
+# its three plans these loops gave 137 MB of C++. Loops with larger bodies are kept as loops.
+UNIT_VERILATOR_ingest_buf := --unroll-stmts 64
+
 # the C++ compile runs in a sub-make, so every unit shares the caller's job slots
 unit-%:
 	@mkdir -p $(BUILD_DIR)/unit/$*
 	$(UNIT_PRE_$*)
-	$(call UNIT_TIME,Verilator) time $(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
+	$(call UNIT_TIME,Verilator) time $(VERILATOR) --cc --exe --main --timing --assert $(VERILATOR_EXTRA) $(UNIT_VERILATOR_$*) -Wno-fatal -f dv/unit/$*.f $(VERILATOR_FILES) --top-module $(UNIT_TOP_$*) \
 	  --Mdir $(BUILD_DIR)/unit/$*/obj -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1; }
 	$(call UNIT_LARGE,$(BUILD_DIR)/unit/$*/obj) $(call UNIT_TIME,C++) \
