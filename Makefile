@@ -117,8 +117,10 @@ UNIT_LARGE = $(if $(filter $*,$(LARGE_AT_O0)),large=$$(find $(1) -maxdepth 1 -na
     "$$large" "$$large"; },true) > $(1)/large.mk;
 
 # The ingest and buffer testbench loops over up to 32 channels in every cycle, and unrolled into
-# its three plans these loops gave 137 MB of C++. Loops with larger bodies are kept as loops.
+# its three plans these loops gave 137 MB of C++. Loops with larger bodies are kept as loops, which
+# also made this unit and the control unit simulate faster.
 UNIT_VERILATOR_ingest_buf := --unroll-stmts 64
+UNIT_VERILATOR_control    := --unroll-stmts 64
 
 # the C++ compile runs in a sub-make, so every unit shares the caller's job slots
 unit-%:
