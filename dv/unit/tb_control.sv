@@ -2822,7 +2822,26 @@ module tb_control;
     end_test();
   endtask
 
-  // status sequence and frame numbers wrap, over more than 65536 frames of short intervals
+  // The stand-in schedule's frame number is moved to 8,536 frames before its wrap, so the test
+  // sees both wraps in 17,000 frames instead of counting 65,536 frames from reset. Its sequence
+  // number wraps every 256 messages of the 64-frame interval.
+  localparam logic [15:0] StatusWrapStart = 16'd57000;
+  localparam int unsigned StatusWrapFrames = 17000;
+  localparam int unsigned StatusWrapMessages = 260;
+
+  // The schedule and the model move together, outside the cycle after an enable, where the
+  // schedule's next state is still to be loaded. A pending switch keeps its distance in frames.
+  task automatic move_frame_number(logic [15:0] frame);
+    logic [15:0] delta;
+    while (m_sched_load) @(posedge clk);
+    delta = frame - m_sched.frame_number;
+    m_sched.frame_number = frame;
+    if (m_sched.pending) m_sched.switch_frame = m_sched.switch_frame + delta;
+    m_sched_after = m_sched;
+    m_frame = (int'(frame) + 1) % 65536;
+  endtask
+
+  // status sequence and frame numbers wrap
   task automatic test_status_wrap();
     int unsigned seqs[$];
     int unsigned frames[$];
@@ -2830,9 +2849,10 @@ module tb_control;
     int unsigned frame_wraps;
     begin_test("status_number_wrap");
     pop_enable = 1'b1;
+    move_frame_number(StatusWrapStart);
     write_register(AddrInterval, 16'd64);
     mark_log();
-    wait_cycles(66000 * FrameCycles);
+    wait_cycles(StatusWrapFrames * FrameCycles);
     for (int i = log_mark; i < popped.size(); i++) begin
       if (popped[i].bytes[0] == 8'h02) begin
         seqs.push_back(popped[i].bytes[1]);
@@ -2841,7 +2861,7 @@ module tb_control;
                     "status message of %0d bytes", popped[i].length));
       end
     end
-    expect_true(seqs.size() >= 1000, $sformatf("%0d status messages", seqs.size()));
+    expect_true(seqs.size() >= StatusWrapMessages, $sformatf("%0d status messages", seqs.size()));
     seq_wraps   = 0;
     frame_wraps = 0;
     for (int i = 1; i < seqs.size(); i++) begin
