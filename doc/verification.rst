@@ -1687,9 +1687,10 @@ holds the testbench's initial process as a single function, which took 243 s
 of processor time at ``-O1`` and 27 s at ``-O0``. With that file at ``-O0`` the
 unit's compile fell from 282 s to 82 s, its run took 22.0 s against 21.6 s, and
 its coverage data were the same byte for byte (measured as the tables below).
-The ingest and buffer unit also has two such files (8 and 10 MB), but
-compiling them at ``-O0`` saved nothing (617 s against 618 s for the unit), so
-they stay at ``-O1``.
+The ingest and buffer unit also had two such files (8 and 10 MB), but
+compiling them at ``-O0`` saved nothing (617 s against 618 s for the unit).
+They held the unrolled channel loops of its testbench and are no longer
+generated (see below).
 
 In the team simulator every test compiles the design of its build again,
 about 2.3 s of processor time for the default build against 8 to 50 s for the
@@ -1886,6 +1887,130 @@ The unit testbenches in ``make coverage``, with the run-time library shared
      - 0.2 s
      - 3 s
      - 0.0 s
+
+The ingest and buffer unit and the control unit are verilated with
+``--unroll-stmts 64`` (``UNIT_VERILATOR_<unit>`` in the Makefile), so that
+loops with larger bodies stay loops. The ingest testbench runs three plans, one
+harness instance each with 24, 32 and 8 channels, and its per-cycle functions
+and scenario tasks loop over every channel. Verilator unrolled these loops
+wherever the functions were inlined, so the initial processes of the three
+plans became functions of 42,000, 98,000 and 125,000 lines, and the unit's
+generated C++ came to 142 MB. Most of what is left is the design itself (64
+channel ingests and three buffer managers, each with its coverage points). The
+inlining itself stays, because Verilator refuses ``no_inline`` for tasks. With
+the option the control testbench, which runs its reference model in every
+cycle, also simulated in half the time (145 s against 75 s for the same cycles
+in the coverage build). The coverage of the RTL reached by both units was the
+same line for line before and after, compared with ``verilator_coverage``. The
+only new points are four of the SEC-DED package's check function, now a loop at
+run time rather than folded away, and all four are reached.
+
+The control testbench spent 594,000 of its 834,000 cycles in
+``status_number_wrap``, which waited 66,000 frames at the 64-frame status
+interval for the 16-bit frame number to wrap. The frame number comes from the
+testbench's stand-in for the code schedule, so the test now moves it, with the
+model's copy, to 8,536 frames before the wrap and waits 17,000 frames. Its
+checks are those of before, with at least 260 status messages required instead
+of 1,000, which still spans a wrap of the sequence number. Setting the start
+frame far from the wrap makes the test fail, as it should. Both units passed
+every check before and after (Verilator, seed 1). The ingest testbench ran
+12,922,807 checks each time, and the control testbench passed 37 of 37 tests,
+its per-cycle checks falling from 40,940,347 to 19,721,996 with its cycles.
+
+The figures below are processor time (user and system). The coverage builds
+were made by ``make -j 3 unit-<unit>`` with the options of ``make
+coverage-units`` except the shared run-time library, the plain builds by ``make
+-j 3 test TEST=<unit> SIM=verilator`` and the team simulator's runs by ``make
+test TEST=<unit>``, all on six cores (``taskset -c 2-7``, ``JOBS=3``). Most
+builds ran two at a time, while other CI work used the same cores, so the
+figures vary by about 20%. The plain ingest build simulated more slowly with
+its loops rolled, 68 s against 89 s when the two simulators were run side by
+side, which its compile repays several times over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Step
+     - Before
+     - After
+   * - ``ingest_buf``, coverage
+     - generated C++
+     - 142 MB
+     - 62 MB
+   * -
+     - Verilator
+     - 53 s
+     - 27 s
+   * -
+     - C++ compile
+     - 488 s
+     - 283 s
+   * -
+     - simulation
+     - 165 s
+     - 100 s
+   * - ``ingest_buf``, plain
+     - generated C++
+     - 138 MB
+     - 50 MB
+   * -
+     - Verilator
+     - 73 s
+     - 26 s
+   * -
+     - C++ compile
+     - 389 s
+     - 203 s
+   * -
+     - simulation
+     - 56 s
+     - 87 s
+   * - ``ingest_buf``, team simulator
+     - simulation
+     - 33 s
+     - 31 s
+   * - ``control``, coverage
+     - generated C++
+     - 29 MB
+     - 18 MB
+   * -
+     - Verilator
+     - 9 s
+     - 7 s
+   * -
+     - C++ compile
+     - 160 s
+     - 108 s
+   * -
+     - simulation
+     - 237 s
+     - 55 s
+   * - ``control``, plain
+     - generated C++
+     - 27 MB
+     - 17 MB
+   * -
+     - Verilator
+     - 13 s
+     - 7 s
+   * -
+     - C++ compile
+     - 153 s
+     - 103 s
+   * -
+     - simulation
+     - 98 s
+     - 57 s
+   * - ``control``, team simulator
+     - simulation
+     - 20 s
+     - 13 s
+
+Two long stretches of the control testbench remain. The counter saturation
+test takes 65,600 cycles to step a counter to 0xFFFF, and the bunch counter
+test waits a full orbit of 3,564 frames, because the orbit length is a build
+parameter.
 
 Clang 19 (Debian's ``clang-19``) was tried in place of g++ 12 at the same
 ``-O1`` and left out. It reads Verilator's coroutines only in C++20
