@@ -87,6 +87,11 @@ UNIT_RULE  = $(if $(filter team,$(SIM)),unit-team,unit)
 # the model's vectors, kept by their options so that the test and coverage runs share them
 VECTORS    = $(BUILD_DIR)/vectors
 
+# A test that forces upsets runs in Verilator unless SIM is given, because the list run of the
+# team simulator leaves these tests to make coverage.
+UPSET_TESTS = $(shell awk -F'\t' '!/^\#/ && $$1 != "name" && $$4 ~ /\+UPSETS=/ {print $$1}' dv/tests/tests.tsv)
+TEST_SIM    = $(if $(and $(filter file,$(origin SIM)),$(filter $(TEST),$(UPSET_TESTS))),verilator,$(SIM))
+
 test:
 ifeq ($(TEST),)
 	@$(MAKE) --no-print-directory $(UNIT_PARALLEL) unit-tests
@@ -95,8 +100,8 @@ ifeq ($(TEST),)
 else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
 	@$(MAKE) --no-print-directory $(UNIT_RULE)-$(TEST)
 else
-	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(SIM) --test $(TEST) $(UPSET_ARGS) --jobs $(JOBS) \
-	  --vectors $(VECTORS)
+	$(TEST_ENV) $(PYTHON) dv/tests/run.py --seed $(SEED) --sim $(TEST_SIM) --test $(TEST) $(UPSET_ARGS) \
+	  --jobs $(JOBS) --vectors $(VECTORS)
 endif
 
 unit-tests: $(addprefix $(UNIT_RULE)-,$(UNIT_TESTS))

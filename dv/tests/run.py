@@ -182,6 +182,18 @@ class Test:
         return self.plusarg("UPSETS") is not None
 
 
+def ci_tests(tests, sim):
+    """The tests of the CI list that one CI step runs.
+
+    The team simulator leaves out the tests that force upsets, which the coverage run forces in
+    Verilator.
+    """
+    chosen = [test for test in tests if test.ci]
+    if sim == "team":
+        return [test for test in chosen if not test.upsets]
+    return chosen
+
+
 def load_tests():
     tests = []
     header_seen = False
@@ -838,7 +850,7 @@ def main():
         if not chosen:
             sys.exit("no test %s in %s" % (args.test, os.path.relpath(TEST_LIST, ROOT)))
     else:
-        chosen = [test for test in tests if test.ci]
+        chosen = ci_tests(tests, args.sim)
 
     def log(text):
         print(text, flush=True)
