@@ -172,16 +172,18 @@ pnr:
 pnr-unit:
 	$(MAKE) --no-print-directory -f tools/synth.mk BUILD_DIR=$(BUILD_DIR)/pnr UNIT=$(UNIT) pnr-unit
 
-# line, branch and cover-point coverage over the unit tests and the top-level list
+# line, branch and cover-point coverage over the unit tests and the default build's top-level tests,
+# with the parameter-build tests that the runner keeps for their cover points
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
-CI_TESTS       := $(shell awk -F'\t' '!/^\#/ && $$1 != "name" && $$5 == "yes" {print $$1}' dv/tests/tests.tsv)
+COVERAGE_TESTS  = $(shell $(PYTHON) dv/tests/run.py --sim verilator --ci --coverage $(COVERAGE_DIR)/data --names)
 
 RUNTIME_DIR    := $(COVERAGE_DIR)/runtime
 RUNTIME        := verilated verilated_cov verilated_covergroup verilated_threads verilated_timing
 RUNTIME_LINK   := VM_GLOBAL_FAST= VM_GLOBAL_SLOW= USER_LDLIBS="$(foreach name,$(RUNTIME),$(CURDIR)/$(RUNTIME_DIR)/$(name).o)"
 
 coverage:
+	@[ -n "$(COVERAGE_TESTS)" ] || { echo "no top-level tests chosen for coverage" >&2; exit 1; }
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/annotated
 	@mkdir -p $(COVERAGE_DIR)/data
 	$(MAKE) --no-print-directory $(UNIT_PARALLEL) coverage-runtime
@@ -190,7 +192,7 @@ coverage:
 	  $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/merged.dat --inputs $(COVERAGE_DIR) \
-	  --units '$(UNIT_TESTS)' --tests '$(CI_TESTS)' --out $(COVERAGE_DIR)/report.txt
+	  --units '$(UNIT_TESTS)' --tests '$(COVERAGE_TESTS)' --out $(COVERAGE_DIR)/report.txt
 
 # Verilator's run-time library is compiled once, in the options of the unit builds, and linked into
 # every coverage build. Compiled in each build it took about 20 s of processor time.

@@ -34,6 +34,11 @@ MODEL_DIR = os.path.join(ROOT, "model")
 SCRAMBLER_LENGTH = 58
 SCRAMBLER_TAP = 39
 PLAN_TIMEOUT = 600
+# Parameter-build tests that stay in the coverage run, each for the cover point that no test of
+# the default build reaches. Every other parameter-build test runs in the team simulator only.
+COVERAGE_KEEP = {
+    "clkmon_window_max": "c_clkmon_window_max",
+}
 # generated C++ files above this size are compiled without optimization
 LARGE_SOURCE = 4 << 20
 # -O1 compiles the testbench in less than half the processor time of -Os and simulates as fast
@@ -182,13 +187,15 @@ class Test:
         return self.plusarg("UPSETS") is not None
 
 
-def ci_tests(tests, sim):
+def ci_tests(tests, sim, coverage):
     """The tests of the CI list that one CI step runs.
 
-    The team simulator leaves out the tests that force upsets, which the coverage run forces in
-    Verilator.
+    The coverage run takes the default build and the tests kept for their cover points. The team
+    simulator leaves out the tests that force upsets, which the coverage run forces in Verilator.
     """
     chosen = [test for test in tests if test.ci]
+    if sim == "verilator" and coverage:
+        return [test for test in chosen if test.build == "default" or test.name in COVERAGE_KEEP]
     if sim == "team":
         return [test for test in chosen if not test.upsets]
     return chosen
@@ -828,6 +835,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--list", action="store_true", help="print the tests and stop")
+    parser.add_argument("--names", action="store_true", help="print the names of the chosen tests and stop")
     args = parser.parse_args()
     args.build_dir = os.path.abspath(args.build_dir)
     args.vectors = os.path.abspath(args.vectors or os.path.join(args.build_dir, "vectors"))
@@ -840,6 +848,9 @@ def main():
             sys.exit("no run-time objects in %s" % args.runtime)
 
     tests = load_tests()
+    missing = sorted(set(COVERAGE_KEEP) - {test.name for test in tests if test.ci})
+    if missing:
+        sys.exit("kept for coverage but not in the CI list: " + " ".join(missing))
     if args.list:
         for test in tests:
             print("%-24s %-10s ci=%s known=%s" % (test.name, test.build, "yes" if test.ci else "no",
@@ -850,7 +861,10 @@ def main():
         if not chosen:
             sys.exit("no test %s in %s" % (args.test, os.path.relpath(TEST_LIST, ROOT)))
     else:
-        chosen = ci_tests(tests, args.sim)
+        chosen = ci_tests(tests, args.sim, args.coverage)
+    if args.names:
+        print("\n".join(test.name for test in chosen))
+        return 0
 
     def log(text):
         print(text, flush=True)
