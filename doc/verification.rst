@@ -104,9 +104,11 @@ without upsets that names ``+ALARM_CHECK=1`` has every change of
 ``seu_alarm_o`` compared with the model in the same way.
 
 The top-level tests are listed in ``dv/tests/tests.tsv``. ``make test`` runs
-the unit tests and every test marked for CI. ``make test TEST=name SEED=n``
-runs one. The CI list covers the five shipped builds (default, 8 channels with
-512 B, 32 channels with 4 KiB, 13 channels with 2 KiB, and the thresholds
+the unit tests and every test marked for CI, except that the team simulator
+leaves out the tests that force upsets (see CI time). ``make test TEST=name
+SEED=n`` runs one, and a test that forces upsets then runs in Verilator unless
+``SIM`` is given. The CI list covers the five shipped builds (default, 8
+channels with 512 B, 32 channels with 4 KiB, 13 channels with 2 KiB, and the thresholds
 build). Besides the directed cases of the requirements it holds ``burst32``,
 ``burst64`` and ``efficiency`` with their share targets, ``ded_burst32``,
 ``core_reset_burst32`` and ``channel_reset_queued`` for the staging ring,
@@ -1182,14 +1184,32 @@ its release and in every cycle to the end of the test (``up_data_o``,
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and the top-level tests of the CI
-list in Verilator with line and user coverage and the cover points of the test
-plan bound from ``dv/coverage``, runs them at seed 1, merges the data with
-``verilator_coverage`` and annotates the sources. The figures per file and
+``make coverage`` builds every unit testbench and the default build of the top
+level, with and without the upset sites, in Verilator with line and user
+coverage and the cover points of the test plan bound from ``dv/coverage``. It
+runs the unit tests and the CI list's tests of the default build at seed 1,
+merges the data with ``verilator_coverage`` and annotates the sources. The
+tests of the other builds run in the team simulator only, except a test that
+reaches a cover point that no test of the default build reaches. Such a test
+is listed in ``COVERAGE_KEEP`` of ``dv/tests/run.py`` with its cover point and
+keeps its own build in the coverage run. One test is listed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Cover point
+   * - ``clkmon_window_max``
+     - 8 channels with 512 B
+     - ``c_clkmon_window_max`` (a window of 32,768 frames finishes)
+
+Lines and branches are therefore measured over the unit tests and the default
+build's top-level tests with this one test added. The figures per file and
 every uncovered line and branch are written to ``build/coverage/report.txt``.
 The target fails below 90% of the RTL's lines or branches, when the data of a
-unit or of the top level is missing or cannot be parsed, when an exclusion no
-longer matches its line, and when a cover point is not hit. Verilator places
+unit or of a top-level test of the coverage run is missing or cannot be parsed,
+when an exclusion no longer matches its line, and when a cover point is not hit. Verilator places
 points on procedural code only, so continuous assignments and the conditional
 operator are not measured. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
@@ -1554,8 +1574,9 @@ commands.
    * - Line and branch coverage
      - 90% each
      - lines 99.6% (2246 of 2256; 98.7% before exclusions), branches 99.7%
-       (788 of 790), 50 of 50 cover points hit, over the unit tests and the
-       whole CI list of top-level tests
+       (788 of 790), 50 of 50 cover points hit, over the unit tests, the
+       default build's top-level tests and ``clkmon_window_max``, the same
+       figures as over the whole CI list before
      - ``make coverage``
    * - Check unit decoding, latency and counters
      - bounded distance in both codes, fixed latency
@@ -1612,6 +1633,35 @@ eight cores the proofs take four jobs and the planted faults two. The side
 steps' logs are printed at the end, and their results decide the run like any
 other step. Each step prints its time on the clock and its processor time.
 
+The two simulators share the top-level tests of the CI list as below. Every
+test of the list runs in CI in one simulator or both, with all its frames and
+checks, and lint still checks every shipped build in Verilator and slang.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - ``make test``, team simulator
+     - ``make coverage``, Verilator
+   * - unit testbenches
+     - all ten
+     - all ten
+   * - default build, without upsets
+     - all
+     - all
+   * - default build, forcing upsets
+     - none
+     - all
+   * - 8 channels with 512 B, 32 channels with 4 KiB, 13 channels with 2 KiB,
+       thresholds
+     - all
+     - ``clkmon_window_max`` alone
+
+The tests that force upsets run in Verilator, which the requirements name for
+injecting them, on the default build with the upset sites. The tests of the
+other builds run in the team simulator and need no Verilator build, except the
+one test that ``make coverage`` keeps for its cover point (see Coverage).
+
 Lint builds its five builds side by side. Verilator takes nearly all of its
 time, because its lint runs the whole conversion without writing a model. In
 ``make lint`` on two shared cores the default build took 29 s of processor
@@ -1627,14 +1677,15 @@ shares make's job slots between Verilator builds, model runs and simulations,
 and starts each test when its build is ready, longest first. ``JOBS=n`` limits
 every step to n jobs.
 
-Each build configuration is compiled once for coverage, and the default build
-twice: once with the upset sites for the tests that force upsets, and once
-without them for the plain tests, which ran about twice as long on the build
-with the sites (``all_channels`` 71 to 90 s against 33 to 34 s). The model's
-vectors are kept under a hash of the test's options, the model's sources and
-the upset plan, so ``make coverage`` reuses those that ``make test`` wrote
-instead of running the model again. The runner prints the processor time of
-each model run, build and simulation. The
+``make coverage`` compiles the default build twice: once with the upset sites
+for the tests that force upsets, and once without them for the plain tests,
+which ran about twice as long on the build with the sites (``all_channels`` 71
+to 90 s against 33 to 34 s). The model's vectors are kept under a hash of the
+test's options, the model's sources and the upset plan, so ``make coverage``
+reuses those that ``make test`` wrote for the plain tests instead of running
+the model again. The upset tests' vectors are written in ``make coverage``,
+because ``make test`` no longer runs those tests. The runner prints the
+processor time of each model run, build and simulation. The
 generated C++ is compiled at ``-O1``, and the two files of the upset build
 over 4 MB, which hold the force and release cases, at ``-O0``. Verilator's
 run-time library is compiled once per ``make coverage``, with the options of
@@ -1705,8 +1756,8 @@ cores. ``make coverage`` shared its three cores with a second coverage run and
 single test builds, so its clock times are not given and its processor times
 are somewhat high.
 
-In ``make test`` the team simulator compiles and runs every top-level test, and
-the model writes the vectors that ``make coverage`` reuses:
+On release 1.3, ``make test`` compiled and ran every top-level test in the team
+simulator, and the model wrote the vectors that ``make coverage`` reused:
 
 .. list-table::
    :header-rows: 1
@@ -1751,8 +1802,9 @@ The upset tests' figures include the first pass that draws the upset plan. The
 ten unit testbenches took about 130 s in the team simulator together, the
 difference between the step's processor time (1,551 s) and the runner's sum.
 
-In ``make coverage`` every configuration has one Verilator build and the
-default configuration two, each serving the tests listed against it. The C++
+On release 1.3, ``make coverage`` had one Verilator build of every
+configuration and two of the default configuration, each serving the tests
+listed against it. The C++
 compile took 16 to 44 s longer while each build compiled Verilator's run-time
 library itself (about 20 s for the library alone). The run with the library in
 every build was stopped after three builds, to leave the cores to the other:
@@ -2137,6 +2189,89 @@ compile took 492 s of processor time in the six-core run against 280 to 320 s
 before (measured on loaded cores in both cases). The two-core time therefore
 misses the aim of 75 minutes, which the known issues list with these figures.
 No run was made on eight cores.
+
+The split of the top-level tests between the simulators (see the table at the
+top of this section) was measured by ``make coverage`` and ``make test`` on six
+cores of the shared machine (``taskset -c 2-7``, ``JOBS=3`` each). The two ran
+at the same time, beside other work that held the machine's load at 8 to 11,
+so their clock times are long, and the model's vectors of each test were
+written by whichever run reached it first. ``make coverage`` passed in 2,191 s
+with 3,802 s of processor time: lines 99.6% (2246 of 2256), branches 99.7%
+(788 of 790) and 50 of 50 cover points, leaving uncovered only the ten lines
+of the two functions named under Coverage. ``c_clkmon_window_max`` was hit by
+``clkmon_window_max`` alone, and every other cover point by a unit test or a
+test of the default build. Processor time of its parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Verilator
+     - C++
+     - Simulation, all tests
+     - Simulation, one test
+   * - default
+     - 62
+     - 41 s
+     - 279 s
+     - 715 s
+     - 2 to 108 s
+   * - default with upset sites
+     - 6
+     - 75 s
+     - 445 s
+     - 248 s
+     - 32 to 48 s
+   * - 8 channels with 512 B
+     - 1
+     - 20 s
+     - 159 s
+     - 117 s
+     - 117 s
+   * - unit testbenches
+     - 10
+     - 97 s
+     - 923 s
+     - 467 s
+     - 0.0 to 224 s
+
+``make test`` passed the ten unit testbenches and 85 top-level tests in the
+team simulator in 1,475 s with 1,035 s of processor time. The unit
+testbenches' simulations took 74 s. The top-level simulations took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Simulation, all tests
+     - Simulation, one test
+   * - default
+     - 62
+     - 626 s
+     - 6 to 23 s
+   * - 8 channels with 512 B
+     - 8
+     - 69 s
+     - 6 to 19 s
+   * - 32 channels with 4 KiB
+     - 9
+     - 98 s
+     - 8 to 15 s
+   * - 13 channels with 2 KiB
+     - 4
+     - 42 s
+     - 7 to 13 s
+   * - thresholds
+     - 2
+     - 25 s
+     - 10 to 15 s
+
+Run alone by name, ``make test TEST=seu_counters JOBS=3`` chose Verilator,
+built the default build with the upset sites (without coverage) in 583 s of
+clock time with 73 s of processor time in Verilator and 408 s in C++, and
+passed with 14 s of simulation. ``.ci/run`` was not run with this split.
 
 What was run
 ------------

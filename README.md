@@ -126,11 +126,13 @@ The test command is:
 make test
 ```
 
-It runs every unit testbench and the top-level test list. `make test
+It runs every unit testbench and the top-level test list (in the team
+simulator without the tests that force upsets, which `make coverage` runs in
+Verilator). `make test
 TEST=aligner_slip SEED=5` runs one test, and `make test TEST=seu_campaign
-UPSETS=5000` runs the upset campaign. Other targets are `make lint` (Verilator
-and slang on every shipped build, and a check that the upset site list matches
-the RTL), `make upset-sites` (regenerates that list), `make elab` (the
+UPSETS=5000` runs the upset campaign, in Verilator unless `SIM` is given.
+Other targets are `make lint` (Verilator and slang on every shipped build, and
+a check that the upset site list matches the RTL), `make upset-sites` (regenerates that list), `make elab` (the
 synthesis tool's elaboration check), `make coverage`, `make formal` (and `make
 formal-long` with the proofs that take longer than a CI task allows), `make mutants`, `make
 model` (protocol models), `make synth` and `make pnr`. The tools behind each
@@ -148,8 +150,12 @@ Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
 uses the team simulator by default (`SIM=verilator` selects Verilator). CI
 (`.ci/run`) runs `make formal` and `make mutants` beside `make lint`, the
 model's own tests, `make test`, `make elab` and `make coverage`, with
-parallelism taken from the cores found, and prints the time and processor time
-of each step. On a clean clone of this release with an empty home folder,
+parallelism taken from the cores found. In CI the team simulator runs every
+top-level test but those that force upsets, on all five builds, and `make
+coverage` runs the unit testbenches and the default build's tests, upset tests
+included, in Verilator, with `clkmon_window_max` as the one test of another
+build that it keeps for its cover point. CI prints the time and processor
+time of each step. On a clean clone of this release with an empty home folder,
 `.ci/run` passed in 2439 s (41 minutes) on six cores of the machine (`taskset
 -c 2-7`), beside a two-core run on the other two: lint 32 s, the model's tests
 47 s, `make test` 874 s, `make elab` 2 s and `make coverage` 1483 s, with
