@@ -829,3 +829,62 @@ were written from the specification.
        is unchanged, and its weakness stays a known issue.
      - top-level ``core_reset_run_sc``, ``core_reset_run_sc_large``,
        ``fec8_core_reset_run_sc``, ``fec8_core_reset_run_sc_large``
+
+Configuration broadcast
+-----------------------
+
+The plan of the configuration broadcast carried row 12 of the review of the
+later work, given here as row 81. Rows 82 to 84 were found in the plan while its
+specification was written. The broadcast is not built, so no test covers these
+rows yet. The review of its specification by a reader who did not write it
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 81
+     - The broadcast line changed at a fixed local cycle. A front end whose
+       40 MHz sampling edge falls near that cycle reads every bit at random,
+       and modules on either side of it see the start one bunch crossing
+       apart.
+     - high
+     - A register chooses the launch cycle within the frame, set from the
+       clock-phase monitor, and a start at a bunch count refers to that cycle.
+     - none yet
+   * - 82
+     - The plan launched a start at a bunch count in the launch cycle of the
+       frame at which ``bcnt_o`` equals B, but ``bcnt_o`` advances at a phase
+       set by the downlink, not at the local frame enable. With the counter
+       advancing in cycles 9n + 4 and L = 6, ``bcnt_o`` is B - 1 at the frame
+       enable 9m and B at enable 9m + 9, so the bit went out in cycle
+       9m + 15, where ``bcnt_o`` is B + 1. A module whose counter advances at
+       the enables sent in crossing B, so the two started one crossing apart.
+     - high
+     - The first bit goes out in the cycle at phase L among the nine cycles in
+       which ``bcnt_o`` shows B, which exists whatever the downlink's offset.
+     - none yet
+   * - 83
+     - Nothing kept the line idle between messages. A start in the cycle in
+       which busy fell, or soon after an uplink core reset cut a message in
+       mid-byte, put the next start bit one bit time after the last high bit.
+       A front end that had lost framing took it for the next byte of the old
+       message, failed its CRC and lost the new message as well.
+     - medium
+     - Every message, like every repeat, starts no earlier than ten frames
+       after the last stop bit, the abort or ``rst_ni``. A run of ten high
+       bits cannot occur within a message.
+     - none yet
+   * - 84
+     - A bunch count of ``orbit_length`` or more is never shown by
+       ``bcnt_o``. A start at it stayed busy for ever and refused every later
+       write, until an uplink core reset.
+     - medium
+     - A write of ``BCAST_BUNCH`` with such a value is refused with reply
+       status ``0x03``.
+     - none yet

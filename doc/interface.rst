@@ -130,6 +130,11 @@ asynchronous and reach the logic through synchronizers only.
      - in
      - 1
      - front ends' 40 MHz clock for the clock-phase monitor, asynchronous
+   * - ``fe_cfg_o``
+     - out
+     - N
+     - configuration line of front end c in bit c, one bit per frame, high
+       while idle
 
 Reset and cycle numbering
 -------------------------
@@ -1303,9 +1308,24 @@ Priority messages
      - ``0x00``, seven bytes as stored (see Poisoned words)
 
 A reply echoes the request's sequence number, command and address. Its data is
-the value written, or the value read. Its status is ``0x00``, or ``0x01`` for an
-address that holds no register (a read then returns zero and a write has no
-effect).
+the value written, or the value read. Its status is one of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - ``0x00``
+     - executed
+   * - ``0x01``
+     - the address holds no register (a read returns zero and a write has no
+       effect)
+   * - ``0x02``
+     - write refused because the configuration broadcast is busy (see Busy and
+       refused writes)
+   * - ``0x03``
+     - write of ``BCAST_BUNCH`` refused because the bunch count is
+       ``orbit_length`` or more
 
 A status message is queued at frame enable n when the status timer reaches the
 active ``STATUS_INTERVAL`` less one. The decision at enable n uses the active
@@ -1823,6 +1843,195 @@ cells of unit 13 (``SEU_CLKMON``). An upset of one copy is masked and counted
 like any other. The synchronizer copies of ``kk_sync_tmr`` are voted but not
 counted, as given under Input synchronizer.
 
+Configuration broadcast
+-----------------------
+
+The configuration broadcast (``kk_fe_bcast``) sends a message of 1 to 32 bytes
+from the register file to a chosen set of front ends, one bit per frame, on a
+line of each front end's own (``fe_cfg_o[c]``). Software fills the buffer, the
+channel mask and the control word, sets the launch cycle from the clock-phase
+monitor's measurement and starts the message, at once or at a bunch count. The
+unit refuses every change to these registers while it is busy, so it reads them
+directly and a message always goes out as it was started. Its state and its
+line registers are voted cells.
+
+Lines and framing
+~~~~~~~~~~~~~~~~~
+
+Each line leaves a voted register of its own. A line is high while idle, and
+the line of a channel whose mask bit is clear stays high. A message goes out on
+every masked line at once, with the same bits in the same cycles.
+
+A bit lasts one frame. The lines change only at the ``clk_i`` edge that starts a
+cycle 9n + L, where L is the launch cycle, and hold every bit for nine cycles.
+A byte is ten bits: a start bit 0, the eight data bits with bit 7 first, and a
+stop bit 1.
+
+Message
+~~~~~~~
+
+With the length n of ``BCAST_CONTROL`` (1 to 32), a message is M = n + 2 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Content
+   * - 0
+     - length n
+   * - 1 to n
+     - buffer bytes 0 to n - 1
+   * - n + 1
+     - CRC-8 over bytes 0 to n
+
+Buffer byte 2k is bits 15:8 of ``BCAST_DATA`` k and byte 2k + 1 is bits 7:0.
+The CRC-8 is the one of the record header: polynomial ``0x07``, initial value
+``0xFF``, no reflection and no final inversion. The one-byte message ``0xA5``
+thus goes out as the bytes ``01 A5 B0``, and the two bytes ``12 34`` as
+``02 12 34 0C``.
+
+A message takes 10M frames, or 90M cycles. The longest, with 32 bytes, is 34
+bytes of 10 bits, 340 frames (8.5 us).
+
+Launch cycle
+~~~~~~~~~~~~
+
+A front end samples its line at the rising edge of its 40 MHz clock, which is
+the clock that reaches the block on ``clk_mon_i``. ``BCAST_LAUNCH`` holds the
+launch cycle L (0 to 8). With the edge cycle p measured by the clock-phase
+monitor (see Edge histogram and Edge phase), software sets L = (p + 5) mod 9.
+
+An edge of edge cycle p lies between the ``clk_i`` edges that start and end
+cycle p of the frame. The lines change at the starts of cycles p - 4 and p + 5
+(modulo 9), so the sampling edge comes four to five cycles after one change and
+four to five cycles before the next, about half a frame from both.
+
+An edge that dithers across a cycle boundary fills two adjacent bins of the
+histogram, p and (p + 1) mod 9. Software then takes the earlier bin as p (bin 8
+for a split between bins 8 and 0), whatever share each bin holds. The edge lies
+close to the start of cycle p + 1, so it comes five cycles after one change of
+the lines and four before the next. A histogram with edges in two bins that are
+not adjacent shows a clock fault (see Edge faults), and no launch cycle fits
+it.
+
+These margins are reduced by the jitter of the clock, by the output delay of
+``fe_cfg_o`` and by the skew between the clock at the front end and on
+``clk_mon_i``, which together must stay below four cycles (11.1 ns). A front end
+that samples at another point of its clock adds that offset to p.
+
+Starting
+~~~~~~~~
+
+A write of ``BCAST_START`` with bit 0 set, whose register access is in cycle w
+and finds the unit not busy, starts a message. The unit is busy from cycle
+w + 1 and sends the message as the registers stand after the access of cycle
+w. Bit 12 of ``BCAST_CONTROL`` chooses the start mode, and ``BCAST_BUNCH``
+holds the bunch count B of mode 1.
+
+The start bit of the length byte goes out in cycle s, which is:
+
+* in mode 0, the first cycle at or after the earliest cycle a with
+  s mod 9 = L;
+* in mode 1, the first cycle at or after a with s mod 9 = L in which
+  ``bcnt_o`` equals B.
+
+The earliest cycle a is the later of w + 3 and q + 90, where q is the idle
+point given under Repeats and idle time. Bit i of the message (bit 0 being that
+start bit) is on the masked lines in cycles s + 9i to s + 9i + 8.
+
+``bcnt_o`` advances every ninth cycle at a phase set by the downlink (see Fast
+commands and timing), so each of its values lasts nine consecutive cycles,
+which contain exactly one cycle of each launch phase. In mode 1 the first bit
+therefore goes out while ``bcnt_o`` shows B, whatever the bit offset of the
+downlink and the launch cycle, and every module of a system started for B
+starts in the same bunch crossing. If the cycle at phase L in which ``bcnt_o``
+shows B comes before a, as for a count that has just passed, the start waits
+for the next orbit, ``orbit_length`` frames later (89.1 us at
+3564), and the unit is busy while it waits.
+
+A BC0 that moves the counter, after a relock at another offset, can cut a value
+of ``bcnt_o`` to fewer than nine cycles. The rule applies to the values that
+``bcnt_o`` shows, so a value of B cut before its cycle at phase L is waited for
+in the next orbit. If BC0 commands come less than B frames apart, ``bcnt_o``
+never shows B and the start waits until an uplink core reset or ``rst_ni`` ends
+it. A bunch count of ``orbit_length`` or more cannot be stored (see Busy and
+refused writes).
+
+``BCAST_STATUS`` bit 1 (waiting) reads 1 in cycles w + 1 to s - 1.
+
+Repeats and idle time
+~~~~~~~~~~~~~~~~~~~~~
+
+``BCAST_CONTROL`` bits 11:8 hold the repeat count R (0 to 15). A start sends the
+message R + 1 times, each send identical. Send k (k = 0 to R) starts in cycle
+s_k = s + 90k(M + 1), so every send is followed by ten frames of idle line, one
+byte time, before the next. Only send 0 waits for the bunch count.
+
+Send k ends with cycle e_k = s_k + 90M - 1, the last cycle of its last stop
+bit. ``BCAST_SENT`` counts each send in cycle e_k, read from cycle e_k + 1, so
+a start that completes adds R + 1. The unit is busy up to cycle e_R and not
+busy from cycle e_R + 1 = s + 90(M(R + 1) + R).
+
+The idle point q is the cycle after the last stop bit of the last send
+(e_R + 1), or T + 1 after an uplink core reset at T that found the unit busy,
+or cycle 0 after ``rst_ni``. Because a is at least q + 90, every message, like
+every repeat, has ten frames of idle line before its first start bit. Within a
+message a line is high for at most nine bits in a row (a data byte ``0xFF`` and
+its stop bit), so a run of ten or more high bits is idle and the next low bit
+is the start bit of a length byte. A receiver that lost framing finds the next
+message in this way.
+
+Busy and refused writes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A write whose register access is in a cycle in which the unit is busy, to
+``BCAST_CONTROL``, ``BCAST_BUNCH``, ``BCAST_LAUNCH``, ``BCAST_MASK_LOW``,
+``BCAST_MASK_HIGH``, ``BCAST_START`` or ``BCAST_DATA0`` to ``15``, is refused
+whatever its data. It has no effect, is answered with status ``0x02`` and is
+counted in ``BCAST_REFUSED`` in the cycle of the access. The unit is busy in
+cycle c exactly when ``BCAST_STATUS`` bit 0 reads 1 for an access in cycle c.
+Reads are never refused. Writes to ``BCAST_SENT`` and ``BCAST_REFUSED`` clear
+them, busy or not.
+
+A write to ``BCAST_BUNCH`` while the unit is not busy whose bits 11:0 are
+``orbit_length`` or more is refused in the same way and answered with status
+``0x03``. While the unit is busy it gets ``0x02`` whatever its value.
+
+A start request that is a duplicate of the last request is answered with the
+stored reply and not executed (see Agent behaviour), so a retried start never
+sends a message twice, and a retried refused write gets ``0x02`` or ``0x03``
+again even if it would now be accepted.
+
+Resets of the broadcast
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` sets every line high as it falls, and the lines stay high until a
+message is sent. It sets the broadcast's registers and counters to their reset
+values and leaves the unit idle, with q = 0. A start whose access is in cycle
+0 is accepted, and its first bit goes out in cycle 90 + L at the earliest.
+
+An uplink core reset, written or from the watchdog, clears the unit at its
+frame enable T. A send on the lines, a start waiting for its cycle or its bunch
+count, and the repeats still to come are abandoned. The lines show the message
+as scheduled up to cycle T and are high from cycle T + 1, and busy and waiting
+read 0 from cycle T + 1. An abandoned send is not counted. If the unit was busy
+in cycle T, ``BCAST_STATUS`` bit 2 (aborted) reads 1 from cycle T + 1 and q
+becomes T + 1. Until T the unit goes on as before. The core reset keeps the
+buffer, mask, control word, bunch count, launch cycle and both counters. An
+accepted start clears bit 2 from cycle w + 1.
+
+The channel resets and the priority reset do not reach the unit, and a message
+goes on unchanged on the line of a channel under reset.
+
+Upsets in the broadcast
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit's state and its N line registers are voted cells of unit 14
+(``SEU_BCAST``). An upset of one copy is masked and counted like any other, and
+never changes a bit on a line or the cycle of a change. The broadcast's
+registers, the buffer included, and its two counters are cells of the register
+file (unit 10).
+
 Slow control
 ------------
 
@@ -2101,6 +2310,57 @@ Global registers
      - counter
      - 0
      - see below and under Clock-phase monitor
+   * - ``0x0070``
+     - ``BCAST_CONTROL``
+     - RW
+     - ``0x0001``
+     - 5:0 length n, 0 stores 1 and above 32 stores 32; 11:8 repeat count R;
+       12 start mode (0 at once, 1 at the bunch count)
+   * - ``0x0071``
+     - ``BCAST_BUNCH``
+     - RW
+     - 0
+     - 11:0 bunch count B; ``orbit_length`` or more is refused
+   * - ``0x0072``
+     - ``BCAST_LAUNCH``
+     - RW
+     - 0
+     - 3:0 launch cycle L; above 8 stores 8
+   * - ``0x0073``
+     - ``BCAST_MASK_LOW``
+     - RW
+     - 0
+     - bit c sends on line c, channels 15 to 0
+   * - ``0x0074``
+     - ``BCAST_MASK_HIGH``
+     - RW
+     - 0
+     - bit c - 16 sends on line c, channels 31 to 16
+   * - ``0x0075``
+     - ``BCAST_START``
+     - W1
+     - 0
+     - 0 start
+   * - ``0x0076``
+     - ``BCAST_STATUS``
+     - RO
+     - 0
+     - 0 busy, 1 waiting for the first bit, 2 last message aborted
+   * - ``0x0077``
+     - ``BCAST_SENT``
+     - counter
+     - 0
+     - sends completed
+   * - ``0x0078``
+     - ``BCAST_REFUSED``
+     - counter
+     - 0
+     - writes refused with status ``0x02`` or ``0x03``
+   * - ``0x0080`` + k
+     - ``BCAST_DATA0`` to ``15``
+     - RW
+     - 0
+     - 15:8 buffer byte 2k, 7:0 buffer byte 2k + 1 (k = 0 to 15)
 
 .. list-table::
    :header-rows: 1
@@ -2201,7 +2461,15 @@ Global registers
 Units u for the disagreement counters are 0 ingest, 1 buffer, 2 scheduler,
 3 staging, 4 frame builder, 5 encoder, 6 aligner, 7 decoder, 8 fast command,
 9 slow control, 10 register file, 11 monitor and reset tree, 12 check unit,
-13 clock-phase monitor. The frame timer's cells count as the frame builder's.
+13 clock-phase monitor, 14 configuration broadcast (``SEU_BCAST`` at
+``0x002E``). The frame timer's cells count as the frame builder's.
+
+The broadcast's registers are plain registers, not shadowed, and refuse writes
+while the unit is busy (see Busy and refused writes). Their fields follow the
+rule of the burst fields, so ``0x0040`` written to ``BCAST_CONTROL`` stores
+length 1 and ``0x0021`` stores 32. The mask bits of channels N and above read
+zero and ignore writes, so ``BCAST_MASK_HIGH`` reads zero in builds of 16
+channels or fewer.
 
 The signed fields of the clock-phase monitor (D_e and its range in four bits,
 D_o and its range in seven) are two's complement, and the bits above each
@@ -2484,10 +2752,12 @@ cycle t_w = w + 1, and is said below to be written in that cycle.
    * - uplink core reset
      - first frame enable T after the write
      - ingest state and queued words, pointers, scheduler contexts, held
-       bursts, staging ring and queue, frame builder records
+       bursts, staging ring and queue, frame builder records, the message and
+       start of the configuration broadcast
      - downlink, slow-control agent, register file, priority queue, code
        announcement, code in force and pending change, encoder state, frame
-       phase and frame number, clock-phase monitor
+       phase and frame number, clock-phase monitor, broadcast registers and
+       counters
    * - channel reset
      - first frame enable T' after the write at which the channel holds no
        burst
@@ -2541,6 +2811,12 @@ First access after a reset
 After ``rst_ni``, a byte in cycle 0 is seen by the hunt, and a downlink byte in
 cycle 0 is bit positions 0 to 7. After an uplink core reset or a channel reset,
 a byte in cycle T + 1 (or T' + 1) is seen by the hunt.
+
+A broadcast start whose register access is in cycle 0 after ``rst_ni``, or in
+cycle T + 1 after an uplink core reset, is accepted. In mode 0 its first bit
+goes out in cycle 90 + L after ``rst_ni``. After a core reset that found the
+unit busy it goes out in cycle T + 90 + L, or T + 99 for L = 0. A channel reset
+or a priority reset changes nothing for a start in any cycle.
 
 Watchdog
 ~~~~~~~~
@@ -2673,6 +2949,44 @@ Concurrent requests
    * - uplink core reset, priority reset or channel reset during a clock-phase
        window
      - the monitor goes on, because no soft reset reaches it
+   * - broadcast start whose access is in the first cycle in which the unit is
+       not busy (e_R + 1)
+     - the start is accepted, and in mode 0 with L unchanged its first bit
+       goes out in cycle e_R + 91, ten frames after the last stop bit, as a
+       repeat would
+   * - write to a broadcast register in cycle e_R, the last cycle of the last
+       stop bit
+     - refused with status ``0x02`` and counted, because the unit is busy up
+       to and including e_R
+   * - ``BCAST_SENT`` count in cycle e_k and a write of ``BCAST_SENT`` in the
+       same cycle
+     - the counter is zero and the send is not counted
+   * - refused write and a write of ``BCAST_REFUSED`` in one cycle
+     - cannot occur, because the agent makes one register access per cycle
+   * - uplink core reset at enable T and a broadcast start whose access is in
+       cycle T
+     - if the unit is busy in cycle T the start is refused with ``0x02`` and
+       counted, and the message is abandoned. Otherwise the start is accepted
+       after the reset and sends as any other
+   * - uplink core reset while a start waits for its launch cycle or its bunch
+       count
+     - the start is abandoned, nothing is sent or counted, and bit 2 of
+       ``BCAST_STATUS`` is set
+   * - start in mode 1 whose access is in a cycle in which ``bcnt_o`` equals B
+     - s is the cycle at phase L of that value if it is at or after the
+       earliest cycle a, and otherwise the cycle at phase L of B in the next
+       orbit
+   * - BC0 that moves ``bcnt_o`` while a start waits for B
+     - the start goes out at the first cycle at phase L, at or after a, in
+       which ``bcnt_o`` shows B after the move
+   * - start, in either mode, whose earliest cycle is set by the idle point
+       (q + 90 > w + 3)
+     - the unit is busy and waiting from cycle w + 1, and the first bit goes
+       out at the first permitted cycle at or after q + 90
+   * - channel reset or priority reset while a message goes out
+     - the message goes on unchanged, on every masked line
+   * - retried start (a duplicate request)
+     - answered with the stored reply and not executed again
 
 Internal interfaces
 -------------------
@@ -2766,7 +3080,7 @@ disagreement of the three synchronized resets separately.
      - ``kk_chm_t`` and a pop
      - lowest pending channel-reset marker
    * - scheduler
-     - frame builder, staging
+     - frame builder, staging, configuration broadcast
      - core clear
      - one cycle at the enable T of an uplink core reset
    * - slow-control agent
@@ -2875,3 +3189,28 @@ disagreement of the three synchronized resets separately.
      - word w of a frame in cycle c + w, where c = t0 + 1; the frame's code in
        cycle c + 19, or no solve if the frame is not taken; the result in
        cycle c + 42, one cycle
+   * - register file
+     - configuration broadcast
+     - ``kk_bcast_reg2hw_t``
+     - buffer, mask, length, repeat count, start mode, B and L as stored, from
+       cycle w + 1 after an access in cycle w; ``start`` for one cycle, in the
+       cycle of an accepted start access
+   * - configuration broadcast
+     - register file
+     - ``kk_bcast_hw2reg_t``
+     - ``busy``, which the register file uses in the same cycle to refuse
+       writes, the other bits of ``BCAST_STATUS``, and a one-cycle ``sent``
+       pulse in cycle e_k
+   * - fast-command unit
+     - configuration broadcast
+     - bunch count ahead
+     - in cycle c, from a voted register, the value that ``bcnt_o`` shows in
+       cycle c + 2, BC0 included
+   * - frame timer
+     - configuration broadcast
+     - ``frame_en``
+     - high in cycles 9n from cycle 0
+   * - reset tree
+     - configuration broadcast
+     - ``rst_ni`` (``kk_rst_t``)
+     - one synchronized reset for each copy of the unit's voted cells
