@@ -835,9 +835,9 @@ Configuration broadcast
 
 The plan of the configuration broadcast carried row 12 of the review of the
 later work, given here as row 81. Rows 82 to 84 were found in the plan while its
-specification was written. The broadcast is not built, so no test covers these
-rows yet. The review of its specification by a reader who did not write it
-follows.
+specification was written, and rows 85 to 92 by a reader of the specification
+who had not written it. The specification was corrected before the RTL was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -866,8 +866,9 @@ follows.
        9m + 15, where ``bcnt_o`` is B + 1. A module whose counter advances at
        the enables sent in crossing B, so the two started one crossing apart.
      - high
-     - The first bit goes out in the cycle at phase L among the nine cycles in
-       which ``bcnt_o`` shows B, which exists whatever the downlink's offset.
+     - The first bit goes out at phase L in the cycle whose front-end sample
+       falls at the bunch count B (row 85 corrected the first form of this
+       fix).
      - none yet
    * - 83
      - Nothing kept the line idle between messages. A start in the cycle in
@@ -887,4 +888,76 @@ follows.
      - medium
      - A write of ``BCAST_BUNCH`` with such a value is refused with reply
        status ``0x03``.
+     - none yet
+   * - 85
+     - A front end samples a bit four cycles after its launch cycle, in cycle
+       s + 4 for L = (p + 5) mod 9. With ``bcnt_o`` stepping in cycles 9m and
+       a front end at p = 0 (L = 5), the first bit went out in cycle 9m + 5
+       while ``bcnt_o`` showed B and was sampled in cycle 9m + 9 at B + 1. A
+       front end at p = 4 (L = 0) sampled it at B, so row 82's fix only moved
+       the split of one crossing from the launch to the front end.
+     - high
+     - In mode 1 the start bit goes out at phase L in the cycle s for which the
+       bunch count predicted for cycle s + 4, from ``bcnt_o`` in cycle s - 2
+       counting on without a BC0, is B.
+     - none yet
+   * - 86
+     - An uplink core reset set the lines high in cycle T + 1, which is a launch
+       cycle only for L = 1. With L = 6 the change fell at the start of the
+       cycle holding the front end's sampling edge, and with L = 0 and a
+       message starting in cycle T the line carried a low pulse of one
+       cycle.
+     - medium
+     - The bit on the lines in cycle T is held to its end and the lines return
+       high at the first launch cycle h after T, which becomes the idle
+       point.
+     - none yet
+   * - 87
+     - A send whose last stop bit ended in cycle T, the frame enable of a core
+       reset, for example L = 1, n = 1 and s = 9m + 1 with T = 9m + 270, was
+       both counted in cycle e_k and abandoned as a send of a busy unit.
+     - medium
+     - A send whose last cycle is T or earlier is complete and counted, and the
+       aborted bit is set only if something remains after T.
+     - none yet
+   * - 88
+     - A start at a bunch count that ``bcnt_o`` never shows, with BC0 every 100
+       frames and B = 200, kept the unit busy and every broadcast write
+       refused, and only an uplink core reset, which flushes every channel,
+       could end it. A count that had just passed blocked the unit for a whole
+       orbit with no way to cancel.
+     - medium
+     - ``BCAST_START`` bit 1 aborts the unit alone, as a core reset does, and is
+       never refused.
+     - none yet
+   * - 89
+     - A BC0 that moves the counter can also lengthen a value of ``bcnt_o``,
+       for example a wrap to zero in cycle 9m and a BC0 in cycle 9m + 5, so
+       two cycles at one launch phase could meet the start rule.
+     - low
+     - The rule takes the first cycle that meets it, and the specification
+       states that a BC0 can shorten or lengthen a value.
+     - none yet
+   * - 90
+     - The reset text said that busy reads 0 from cycle T + 1 after every core
+       reset, while a concurrent-request row accepted a start in cycle T on an
+       idle unit, which is then busy from cycle T + 1.
+     - low
+     - Busy falls at T + 1 only when the core reset abandoned a message.
+     - none yet
+   * - 91
+     - A receiver still inside a message cut short took the next length byte for
+       its next data byte, because no rule told it where a message ends.
+     - low
+     - The bytes of a message follow each other without a gap, so a high line
+       where a start bit is due ends the message.
+     - none yet
+   * - 92
+     - The first accesses after ``rst_ni`` and after a written core reset that the
+       text gave (cycle 0 and cycle T + 1) cannot be made through slow
+       control, so a verifier could not know which first access to test.
+     - low
+     - The specification states which first accesses can occur: after lock
+       following ``rst_ni``, and in cycle T + 1 after the watchdog's core reset
+       or an abort.
      - none yet

@@ -1864,8 +1864,12 @@ every masked line at once, with the same bits in the same cycles.
 
 A bit lasts one frame. The lines change only at the ``clk_i`` edge that starts a
 cycle 9n + L, where L is the launch cycle, and hold every bit for nine cycles.
-A byte is ten bits: a start bit 0, the eight data bits with bit 7 first, and a
-stop bit 1.
+The assertion of ``rst_ni``, which sets every line high at once, is the only
+exception. A byte is ten bits: a start bit 0, the eight data bits with bit 7
+first, and a stop bit 1. The bytes of a message follow each other without a
+gap, so a receiver that finds the line high where a start bit is due has reached
+the end of the message, or of a message cut short (see Resets of the
+broadcast).
 
 Message
 ~~~~~~~
@@ -1932,30 +1936,35 @@ The start bit of the length byte goes out in cycle s, which is:
 
 * in mode 0, the first cycle at or after the earliest cycle a with
   s mod 9 = L;
-* in mode 1, the first cycle at or after a with s mod 9 = L in which
-  ``bcnt_o`` equals B.
+* in mode 1, the first such cycle for which the bunch count predicted for
+  cycle s + 4 equals B.
 
 The earliest cycle a is the later of w + 3 and q + 90, where q is the idle
 point given under Repeats and idle time. Bit i of the message (bit 0 being that
 start bit) is on the masked lines in cycles s + 9i to s + 9i + 8.
 
-``bcnt_o`` advances every ninth cycle at a phase set by the downlink (see Fast
-commands and timing), so each of its values lasts nine consecutive cycles,
-which contain exactly one cycle of each launch phase. In mode 1 the first bit
-therefore goes out while ``bcnt_o`` shows B, whatever the bit offset of the
-downlink and the launch cycle, and every module of a system started for B
-starts in the same bunch crossing. If the cycle at phase L in which ``bcnt_o``
-shows B comes before a, as for a count that has just passed, the start waits
-for the next orbit, ``orbit_length`` frames later (89.1 us at
-3564), and the unit is busy while it waits.
+A front end whose edge cycle p gave L = (p + 5) mod 9 samples bit i in cycle
+s + 9i + 4 (see Launch cycle). The bunch count predicted for cycle s + 4 is
+the value of ``bcnt_o`` in cycle s - 2, advanced by the steps that the counter
+makes in cycles s - 1 to s + 4 when it counts on without a BC0. ``bcnt_o``
+advances every ninth cycle at a phase set by the downlink (see Fast commands and
+timing), so in a running system the first bit is sampled while ``bcnt_o`` shows
+B, whatever the bit offset of the downlink, the launch cycle and the front
+end's phase, and every module of a system started for B receives it in the same
+bunch crossing. The two cycles before s give the unit time to compare the count
+and register the start bit.
 
-A BC0 that moves the counter, after a relock at another offset, can cut a value
-of ``bcnt_o`` to fewer than nine cycles. The rule applies to the values that
-``bcnt_o`` shows, so a value of B cut before its cycle at phase L is waited for
-in the next orbit. If BC0 commands come less than B frames apart, ``bcnt_o``
-never shows B and the start waits until an uplink core reset or ``rst_ni`` ends
-it. A bunch count of ``orbit_length`` or more cannot be stored (see Busy and
-refused writes).
+If the cycle so found comes before a, as for a count that has just passed, the
+start waits for the next orbit, ``orbit_length`` frames later (89.1 us at
+3564), and the unit is busy while it waits. A BC0 that agrees with the counter
+changes nothing. One that moves it, as the first BC0 after ``rst_ni`` or a BC0
+after a relock at another offset, is seen by the rule from the cycle after it
+moves ``bcnt_o``. It can shorten or lengthen one value of ``bcnt_o``, and the
+first cycle that meets the rule is taken. A move in cycles s - 1 to s + 4 is not
+seen, so the first bit is then sampled at the count as it stands after the
+move. If BC0 commands come at most B frames apart, the count B may never be
+predicted, and the start waits until it is aborted. A bunch count of
+``orbit_length`` or more cannot be stored (see Busy and refused writes).
 
 ``BCAST_STATUS`` bit 1 (waiting) reads 1 in cycles w + 1 to s - 1.
 
@@ -1973,8 +1982,9 @@ a start that completes adds R + 1. The unit is busy up to cycle e_R and not
 busy from cycle e_R + 1 = s + 90(M(R + 1) + R).
 
 The idle point q is the cycle after the last stop bit of the last send
-(e_R + 1), or T + 1 after an uplink core reset at T that found the unit busy,
-or cycle 0 after ``rst_ni``. Because a is at least q + 90, every message, like
+(e_R + 1), the cycle h in which the lines return high after an abort or an
+uplink core reset that abandoned a message (see Resets of the broadcast), or
+cycle 0 after ``rst_ni``. Because a is at least q + 90, every message, like
 every repeat, has ten frames of idle line before its first start bit. Within a
 message a line is high for at most nine bits in a row (a data byte ``0xFF`` and
 its stop bit), so a run of ten or more high bits is idle and the next low bit
@@ -1997,6 +2007,14 @@ A write to ``BCAST_BUNCH`` while the unit is not busy whose bits 11:0 are
 ``orbit_length`` or more is refused in the same way and answered with status
 ``0x03``. While the unit is busy it gets ``0x02`` whatever its value.
 
+``BCAST_START`` bit 1 aborts the unit and is never refused. A write with bit 1
+set, whose access is in a cycle in which the unit is busy, is answered with
+status ``0x00``, counted in neither counter, and ends the unit's work as given
+under Resets of the broadcast, whatever bit 0 holds. While the unit is not busy
+bit 1 has no effect, and bit 0 starts a message as usual. A write of
+``BCAST_START`` with bit 1 clear while the unit is busy is refused with
+``0x02`` like the other writes.
+
 A start request that is a duplicate of the last request is answered with the
 stored reply and not executed (see Agent behaviour), so a retried start never
 sends a message twice, and a retried refused write gets ``0x02`` or ``0x03``
@@ -2005,20 +2023,24 @@ again even if it would now be accepted.
 Resets of the broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``rst_ni`` sets every line high as it falls, and the lines stay high until a
-message is sent. It sets the broadcast's registers and counters to their reset
-values and leaves the unit idle, with q = 0. A start whose access is in cycle
-0 is accepted, and its first bit goes out in cycle 90 + L at the earliest.
+``rst_ni`` sets every line high as it is asserted, and the lines stay high
+until a message is sent. It sets the broadcast's registers and counters to
+their reset values and leaves the unit idle, with q = 0.
 
-An uplink core reset, written or from the watchdog, clears the unit at its
-frame enable T. A send on the lines, a start waiting for its cycle or its bunch
-count, and the repeats still to come are abandoned. The lines show the message
-as scheduled up to cycle T and are high from cycle T + 1, and busy and waiting
-read 0 from cycle T + 1. An abandoned send is not counted. If the unit was busy
-in cycle T, ``BCAST_STATUS`` bit 2 (aborted) reads 1 from cycle T + 1 and q
-becomes T + 1. Until T the unit goes on as before. The core reset keeps the
-buffer, mask, control word, bunch count, launch cycle and both counters. An
-accepted start clears bit 2 from cycle w + 1.
+An uplink core reset, written or from the watchdog, ends the unit's work at its
+frame enable T. An abort (``BCAST_START`` bit 1) whose register access is in
+cycle w while the unit is busy does the same at T = w + 1. A send whose last
+cycle e_k is T or earlier is complete and counted as usual. What remains after
+cycle T is abandoned and not counted: the rest of a send, a start waiting for
+its cycle or its bunch count, and the repeats still to come. If anything was
+abandoned, the bit on the lines in cycle T is held to its end, and the lines
+are high from cycle h, the first cycle after T with h mod 9 = L, so they still
+change only at launch cycles. Busy and waiting then read 0 from cycle T + 1,
+``BCAST_STATUS`` bit 2 (aborted) reads 1 from cycle T + 1, and the idle point q
+becomes h. A core reset that finds nothing to abandon leaves the unit as it is.
+The core reset and the abort keep the buffer, mask, control word, bunch count,
+launch cycle and both counters. An accepted start clears bit 2 from cycle
+w + 1.
 
 The channel resets and the priority reset do not reach the unit, and a message
 goes on unchanged on the line of a channel under reset.
@@ -2320,7 +2342,7 @@ Global registers
      - ``BCAST_BUNCH``
      - RW
      - 0
-     - 11:0 bunch count B; ``orbit_length`` or more is refused
+     - 11:0 bunch count B
    * - ``0x0072``
      - ``BCAST_LAUNCH``
      - RW
@@ -2340,7 +2362,7 @@ Global registers
      - ``BCAST_START``
      - W1
      - 0
-     - 0 start
+     - 0 start, 1 abort
    * - ``0x0076``
      - ``BCAST_STATUS``
      - RO
@@ -2813,10 +2835,15 @@ cycle 0 is bit positions 0 to 7. After an uplink core reset or a channel reset,
 a byte in cycle T + 1 (or T' + 1) is seen by the hunt.
 
 A broadcast start whose register access is in cycle 0 after ``rst_ni``, or in
-cycle T + 1 after an uplink core reset, is accepted. In mode 0 its first bit
-goes out in cycle 90 + L after ``rst_ni``. After a core reset that found the
-unit busy it goes out in cycle T + 90 + L, or T + 99 for L = 0. A channel reset
-or a priority reset changes nothing for a start in any cycle.
+cycle T + 1 after an uplink core reset or an abort, is accepted. In mode 0 its
+first bit goes out in cycle 90 + L after ``rst_ni``. After a core reset or an
+abort that abandoned a message it goes out in cycle h + 90, that is T + 90 + L,
+or T + 99 for L = 0, after a core reset. Slow control reaches the block only
+once the downlink has locked, so the first access after ``rst_ni`` comes after
+cycle 90, and an access in cycle T + 1 after a written core reset cannot occur,
+because requests are at least 45 cycles apart. The watchdog's core reset and an
+abort can be followed by an access in cycle T + 1. A channel reset or a
+priority reset changes nothing for a start in any cycle.
 
 Watchdog
 ~~~~~~~~
@@ -2972,13 +2999,20 @@ Concurrent requests
        count
      - the start is abandoned, nothing is sent or counted, and bit 2 of
        ``BCAST_STATUS`` is set
+   * - uplink core reset at enable T or an abort at T = w + 1, with the last
+       stop bit of a send ending in cycle T
+     - that send is complete and counted. The unit is aborted, with bit 2 set,
+       only if a repeat remains, and the lines then stay high
+   * - abort and start (``BCAST_START`` bits 1 and 0) in one write
+     - while busy the unit is aborted and no message starts. While not busy a
+       message starts
    * - start in mode 1 whose access is in a cycle in which ``bcnt_o`` equals B
-     - s is the cycle at phase L of that value if it is at or after the
-       earliest cycle a, and otherwise the cycle at phase L of B in the next
-       orbit
+     - s is the cycle of phase L whose predicted count for cycle s + 4 is B,
+       if it is at or after the earliest cycle a, and otherwise the same cycle
+       of the next orbit
    * - BC0 that moves ``bcnt_o`` while a start waits for B
-     - the start goes out at the first cycle at phase L, at or after a, in
-       which ``bcnt_o`` shows B after the move
+     - the start goes out at the first cycle at or after a that meets the rule
+       with the counter as moved
    * - start, in either mode, whose earliest cycle is set by the idle point
        (q + 90 > w + 3)
      - the unit is busy and waiting from cycle w + 1, and the first bit goes
@@ -3203,9 +3237,10 @@ disagreement of the three synchronized resets separately.
        pulse in cycle e_k
    * - fast-command unit
      - configuration broadcast
-     - bunch count ahead
-     - in cycle c, from a voted register, the value that ``bcnt_o`` shows in
-       cycle c + 2, BC0 included
+     - bunch count and its step
+     - in cycle c, from voted registers, the value of ``bcnt_o`` in cycle c and
+       the number d (1 to 9) for which ``bcnt_o``, counting on without a BC0,
+       shows its next value from cycle c + d
    * - frame timer
      - configuration broadcast
      - ``frame_en``
