@@ -11,6 +11,7 @@ from fel_sc import CMD_READ, CMD_WRITE, request_frames, request_words
 from fel_scen import SCENARIOS, Build, Run
 from fel_seu import read_plan
 from fel_stim import fe_lines
+from fel_up import FRAME_CYCLES
 
 HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
@@ -92,6 +93,8 @@ def write_vectors(run, out):
         for time, level in changes:
             handle.write(f"{time:012x}{level:02x}\n")
 
+    write_config_lines(run, out)
+
     meta = [run.cycles, build.channels, build.region, len(uplink), len(timeline.fc_events),
             len(timeline.lock_changes), len(actions), build.lock, build.unlock, build.window,
             build.orbit, run.seed]
@@ -119,6 +122,32 @@ def write_vectors(run, out):
         json.dump(summary, handle, indent=1)
         handle.write("\n")
     return summary
+
+
+def write_config_lines(run, out):
+    from fel_bcast import predict_receiver
+
+    # fe_cfg_o: values from cycle 0 and at each change, behind their count
+    waveform = run.bcast.lines.waveform(run.cycles)
+    with open(os.path.join(out, "cfg.hex"), "w") as handle:
+        handle.write(f"{len(waveform):08x}\n")
+        for cycle, value in waveform:
+            handle.write(f"{cycle:08x}{value:08x}\n")
+
+    # front-end receivers, which stop well before the end of the vectors
+    limit = run.cycles - 4 * FRAME_CYCLES
+    with open(os.path.join(out, "rx.txt"), "w") as handle:
+        handle.write(f"{len(run.receivers)} {limit}\n")
+        for receiver in run.receivers:
+            handle.write(f"{receiver.line} {receiver.skew} {receiver.setup} {receiver.hold}\n")
+    if run.receivers:
+        rises = [rise for rise, _ in sorted(run.clock.pulses)]
+        expected = {"receivers": [predict_receiver(rises, waveform, receiver, index, run.seed, limit)
+                                  for index, receiver in enumerate(run.receivers)],
+                    "rules": run.scenario.receiver_rules(run) if hasattr(run.scenario, "receiver_rules") else []}
+        with open(os.path.join(out, "bcast.json"), "w") as handle:
+            json.dump(expected, handle, indent=1)
+            handle.write("\n")
 
 
 def command_vectors(args):
@@ -201,6 +230,17 @@ def command_clkmon(args):
     return 0 if ok else 1
 
 
+def command_bcast(args):
+    from fel_bcast import compare_receivers
+
+    with open(args.expected) as handle:
+        expected = json.load(handle)
+    ok, lines = compare_receivers(expected, os.path.dirname(os.path.abspath(args.file)))
+    for line in lines:
+        print(line)
+    return 0 if ok else 1
+
+
 def command_sc(args):
     address = int(args.address, 0)
     if args.command == "write":
@@ -259,6 +299,12 @@ def main(argv=None):
     clkmon.add_argument("expected", help="clkmon.json written with the vectors")
     clkmon.add_argument("file")
     clkmon.set_defaults(handler=command_clkmon)
+
+    bcast = commands.add_parser("bcast", help="compare the bytes that the testbench's front-end receivers found "
+                                "with those predicted")
+    bcast.add_argument("expected", help="bcast.json written with the vectors")
+    bcast.add_argument("file", help="captured up.hex, beside the receiver files")
+    bcast.set_defaults(handler=command_bcast)
 
     sc = commands.add_parser("sc", help="downlink frames of a slow-control request")
     sc.add_argument("command", choices=["write", "read"])

@@ -7,6 +7,7 @@ from fel_codes import crc8, up_scrambler
 from fel_dl import FIELDS_LATENCY, Transmitter
 from fel_fec import ENCODERS, FRAME_BYTES, FRAME_CYCLES, HEADERS, PAYLOAD_SIZES, STANDARD
 from fel_clkmon import ADDRESSES as CLKMON_ADDRESSES
+from fel_bcast import ADDRESSES as BCAST_ADDRESSES
 from fel_prbs import EVENT_GUARD, DownlinkPrbsCheck
 
 SC_LATENCY = 16
@@ -55,7 +56,7 @@ CHANNEL_STRIDE = 16
 COUNTERS = ["DL_CORRECTED", "DL_UNCORRECTABLE", "SC_CRC", "SC_ABORT", "SC_DUPLICATE",
             "SC_LOST", "SRAM_SBE", "SRAM_DED", "DL_PRBS", "WATCHDOG",
             "ALIGN_RESYNC0", "ALIGN_RESYNC1", "ALIGN_RESYNC2"]
-SEU_UNITS = 14
+SEU_UNITS = 15
 
 CHECK_COUNTERS = ["CHECK_FRAMES", "CHECK_HEADER", "CHECK_CORRECTED", "CHECK_SYMBOLS",
                   "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS", "CHECK_LOCK_LOSS"]
@@ -345,6 +346,8 @@ class RegisterFile:
         self.seu_clears = [-1] * SEU_UNITS
         self.check_tap = None
         self.clock_monitor = None
+        self.bcast = None
+        self.write_status = REPLY_OK
 
     def _check(self, cycle):
         if self.check_tap is None:
@@ -356,6 +359,11 @@ class RegisterFile:
         if self.clock_monitor is None:
             raise UnmodelledRegister("clock-phase monitor access without its model")
         return self.clock_monitor
+
+    def _bcast(self):
+        if self.bcast is None:
+            raise UnmodelledRegister("broadcast access without its model")
+        return self.bcast
 
     def _counter_events(self, name):
         if name == "DL_CORRECTED":
@@ -437,6 +445,8 @@ class RegisterFile:
             return self._check(cycle).read(address, cycle)
         if address in CLKMON_ADDRESSES:
             return self._clock_monitor().read(address, cycle)
+        if address in BCAST_ADDRESSES:
+            return self._bcast().read(address, cycle)
         channel, offset = self._channel(address)
         if channel is not None:
             return self.uplink.channel_register(channel, offset, cycle)
@@ -486,6 +496,9 @@ class RegisterFile:
             return True
         if address in CLKMON_ADDRESSES:
             return self._clock_monitor().write(address, data, cycle)
+        if address in BCAST_ADDRESSES:
+            self.write_status = self._bcast().write(address, data, cycle)
+            return True
         channel, offset = self._channel(address)
         if channel is not None:
             self.uplink.write_channel_register(channel, offset, data, cycle)
@@ -509,6 +522,7 @@ class RegisterFile:
     def access(self, access):
         if access.duplicate:
             return self.last_reply
+        self.write_status = REPLY_OK
         if access.command == CMD_WRITE:
             present = self.write(access.address, access.data, access.cycle)
             data = access.data
@@ -516,6 +530,6 @@ class RegisterFile:
             value = self.read(access.address, access.cycle)
             present = value is not None
             data = value if present else 0
-        status = REPLY_OK if present else REPLY_BAD_ADDRESS
+        status = self.write_status if present else REPLY_BAD_ADDRESS
         self.last_reply = reply_message(access.sequence, access.command, access.address, data, status)
         return self.last_reply

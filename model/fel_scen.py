@@ -22,6 +22,7 @@ from fel_clkmon import NAMES as CLKMON_NAMES
 from fel_clkmon import UNIT as CLKMON_UNIT
 from fel_clkmon import CYCLE_PS as CLKMON_CYCLE_PS
 from fel_clkmon import ClockMonitor, ClockWave
+from fel_bcast import Broadcast, bunch_prediction
 from fel_codes import DL_CORRECTED, crc16
 from fel_dl import (FC_BC0, FC_CALIB, FC_ECR, FC_L1A, FC_LATENCY, FC_OCR, FRAME_BITS,
                     DownlinkConfig, DownlinkTimeline, Impairments, Receiver, Transmitter,
@@ -109,6 +110,8 @@ class Run:
         self.check = None
         self.clock = None
         self.clock_monitor = None
+        self.bcast = None
+        self.receivers = []
         self.upsets = list(upsets)
         late = [upset for upset in self.upsets if upset.cycle >= self.cycles]
         if late:
@@ -227,8 +230,13 @@ class Run:
         self.clock_monitor = ClockMonitor(self.clock.edges(self.cycles) if self.clock is not None else (),
                                           self._aligner_state)
         self.registers.clock_monitor = self.clock_monitor
+        self.bcast = Broadcast(self.build.channels, self.build.orbit,
+                               bunch_prediction(self.timeline.bc0_cycles, self.build.orbit), self.uplink.core_resets,
+                               self.cycles + FRAME_CYCLES * self.build.orbit)
+        self.registers.bcast = self.bcast
         self.uplink.clock_monitor = self.clock_monitor
         self.uplink.run(self.frames)
+        self.bcast.finish(self.cycles)
         if self.check is not None:
             self.registers.check_tap.advance(self.cycles - 1)
 
@@ -400,6 +408,7 @@ class Scenario:
         run.holds = []
         run.restarts = {}
         run.clock = None
+        run.receivers = []
         run.sequence = int(np.random.default_rng([run.seed, 11]).integers(0, 256))
         if run.fec == 8:
             run.write_code(FEC8_WRITE_FRAME, FEC8, "FEC8 from reset")
@@ -983,6 +992,7 @@ class SeuAlarm(AllChannels):
     fc_rate = 0.1
     interval_frame = 40
     status_at_least = 2
+    broadcast = True
 
     def __init__(self):
         self.clean_clear = None
@@ -992,18 +1002,34 @@ class SeuAlarm(AllChannels):
         if not run.upsets:
             raise ValueError("the seu_alarm scenario needs an upset plan")
         run.write(self.interval_frame, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        self.first_free = self.interval_frame + 8
+        if self.broadcast:
+            self.first_free = self._broadcast(run, self.interval_frame + 5)
         if self.clean_clear is None:
             return
         run.write(self.clean_clear[0], ADDR_CONTROL, 0x0004, "alarm clear after the last upset")
         run.write(self.coincident_clear[0], ADDR_CONTROL, 0x0004, "alarm clear with a disagreement")
         run.read(self.clean_clear[0] + 8, ADDR_SEU_STATUS)
 
+    def _broadcast(self, run, frame):
+        """A 16-byte broadcast on every line, sent 14 times, so that it goes out through most of the run."""
+        data = [(0x35 * k + 0x0B) & 0xFF for k in range(16)]
+        words = [(BCAST_ADDR_DATA_BASE + k, word, f"broadcast data {k}") for k, word in enumerate(data_words(data)[:8])]
+        low, high = bcast_mask_words((1 << run.build.channels) - 1)
+        for address, value, label in words + [
+                (BCAST_ADDR_CONTROL, control_value(len(data), 13), "broadcast control"),
+                (BCAST_ADDR_MASK_LOW, low, "broadcast mask low"), (BCAST_ADDR_MASK_HIGH, high, "broadcast mask high"),
+                (BCAST_ADDR_LAUNCH, 4, "broadcast launch"), (BCAST_ADDR_START, 1, "broadcast start")]:
+            run.write(frame, address, value, label)
+            frame += REQUEST_FRAMES
+        return frame + 3
+
     def _frame_at(self, run, cycle):
         """Last frame whose request has its register access in cycle or before, if one is free."""
         frame = (cycle - run.access_cycle(0)) // FRAME_CYCLES - 2
         while run.access_cycle(frame + 1) <= cycle:
             frame += 1
-        if frame < self.interval_frame + 8 or frame > run.frames - 20:
+        if frame < self.first_free or frame > run.frames - 20:
             return None
         return frame
 
@@ -1036,6 +1062,10 @@ class SeuAlarm(AllChannels):
         if self.clean_clear is None:
             self._place(run)
             return REPLAN
+        if self.broadcast:
+            jobs = run.bcast.jobs
+            if len(jobs) != 1 or jobs[0].cut is not None or jobs[0].end >= run.cycles - FRAME_CYCLES:
+                raise RuntimeError("the broadcast did not go out whole during the upsets")
         flags = {n: message[4] for n, message in run.uplink.statuses}
         raised = sum(1 for value in flags.values() if value & 2)
         clears = sorted(access.cycle for access in run.accesses if access.address == ADDR_CONTROL)
@@ -2508,6 +2538,7 @@ class RequestGap:
 
 class CheckSeu(RequestGap, SeuAlarm):
     name = "check_seu"
+    broadcast = False
 
     def setup(self, run):
         run.write(30, ADDR_CHECK_CONTROL, CHECK_ENABLE, "check on the internal source")
@@ -3274,6 +3305,7 @@ class EfficiencySuppress(Efficiency):
 
 class SeuSuppress(SeuAlarm):
     name = "seu_suppress"
+    broadcast = False
     interval_frame = 200
 
     def setup(self, run):
@@ -3833,6 +3865,7 @@ class ClkmonResets(ClkmonScenario):
 
 class ClkmonSeu(RequestGap, SeuAlarm):
     name = "clkmon_seu"
+    broadcast = False
 
     def setup(self, run):
         self.flag_rule = "clear"
@@ -3869,3 +3902,588 @@ class ClkmonSeu(RequestGap, SeuAlarm):
 SCENARIOS.update({scenario.name: scenario for scenario in (
     ClkmonDither, ClkmonDrift, ClkmonFaults, ClkmonOffset, ClkmonWindows, ClkmonWindowMax, ClkmonResets,
     ClkmonSeu)})
+
+
+# configuration broadcast
+
+from fel_bcast import ADDR_BUNCH as BCAST_ADDR_BUNCH
+from fel_bcast import ADDR_CONTROL as BCAST_ADDR_CONTROL
+from fel_bcast import ADDR_DATA_BASE as BCAST_ADDR_DATA_BASE
+from fel_bcast import ADDR_LAUNCH as BCAST_ADDR_LAUNCH
+from fel_bcast import ADDR_MASK_HIGH as BCAST_ADDR_MASK_HIGH
+from fel_bcast import ADDR_MASK_LOW as BCAST_ADDR_MASK_LOW
+from fel_bcast import ADDR_REFUSED as BCAST_ADDR_REFUSED
+from fel_bcast import ADDR_SENT as BCAST_ADDR_SENT
+from fel_bcast import ADDR_START as BCAST_ADDR_START
+from fel_bcast import ADDR_STATUS as BCAST_ADDR_STATUS
+from fel_bcast import NAMES as BCAST_NAMES
+from fel_bcast import (BYTE_BITS, REPLY_BUSY, REPLY_RANGE, FrontEnd, control_value, data_words, launch_cycle,
+                       receiver_samples)
+from fel_bcast import CYCLE_PS as BCAST_CYCLE_PS
+
+
+def bcast_mask_words(mask):
+    return mask & 0xFFFF, mask >> 16
+
+
+class BcastScenario(ClkmonScenario):
+    """Broadcasts placed one request after another, with the clock of the front ends on clk_mon_i
+    and receivers that sample the lines on it."""
+    frames = 1200
+    first_frame = 30
+    phase = 4.5
+    jitter = 0.0
+
+    def profile(self, run, channel):
+        return ("light", "quiet", "random", "quiet")[channel % 4]
+
+    def setup(self, run):
+        self.starts = []
+        super().setup(run)
+
+    def stimulus(self, run):
+        run.clock.run(0, run.frames + 2, self.phase, self.jitter)
+        self.broadcasts(run)
+
+    def broadcasts(self, run):
+        pass
+
+    def bcast_reads(self, run, addresses, tag, frame=None):
+        for address in addresses:
+            self.read(run, address, f"{BCAST_NAMES[address]} {tag}", frame)
+            frame = None
+
+    def load(self, run, tag, data, mask, repeats=0, mode=0, launch=None, bunch=None, all_words=False):
+        words = data_words(data)
+        for k in range(16 if all_words else (len(data) + 1) // 2):
+            self.write(run, BCAST_ADDR_DATA_BASE + k, words[k], f"data {k} of {tag}")
+        self.write(run, BCAST_ADDR_CONTROL, control_value(len(data), repeats, mode), f"control of {tag}")
+        low, high = bcast_mask_words(mask)
+        self.write(run, BCAST_ADDR_MASK_LOW, low, f"mask low of {tag}")
+        if run.build.channels > 16:
+            self.write(run, BCAST_ADDR_MASK_HIGH, high, f"mask high of {tag}")
+        if launch is not None:
+            self.write(run, BCAST_ADDR_LAUNCH, launch, f"launch of {tag}")
+        if bunch is not None:
+            self.write(run, BCAST_ADDR_BUNCH, bunch, f"bunch of {tag}")
+
+    def start(self, run, tag, data, mask, repeats=0, frame=None):
+        request = self.write(run, BCAST_ADDR_START, 1, f"start {tag}", frame)
+        self.starts.append({"tag": tag, "request": request, "data": list(data), "mask": mask, "repeats": repeats})
+        return request
+
+    def message_end(self, start_frame, length, repeats=0, wait=0):
+        """A frame by which a message started at start_frame without a wait has surely ended."""
+        return start_frame + 8 + wait + BYTE_BITS * ((length + 3) * (repeats + 1)) + 2
+
+    # model results
+
+    def access_of(self, run, request):
+        for access in run.accesses:
+            if access.sequence == request.sequence and access.address == request.words[1] and not access.duplicate:
+                return access.cycle
+        raise RuntimeError(f"{self.name}: '{request.label}' has no access")
+
+    def status_of(self, run, request):
+        for _, reply in run.uplink.replies:
+            if reply[1] == request.sequence and (reply[3] << 8 | reply[4]) == request.words[1]:
+                return reply[7]
+        raise RuntimeError(f"{self.name}: '{request.label}' has no reply")
+
+    def job_of(self, run, start):
+        cycle = self.access_of(run, start["request"])
+        for job in run.bcast.jobs:
+            if job.accepted == cycle:
+                return job
+        return None
+
+    def violations(self, run, receiver, index, first, last):
+        rises = [rise for rise, _ in sorted(run.clock.pulses)]
+        samples = receiver_samples(rises, run.bcast.lines.waveform(run.cycles), receiver, index, run.seed,
+                                   run.cycles)
+        return sum(1 for _, cycle, _, violated in samples if violated and first <= cycle <= last)
+
+    def receiver_rules(self, run):
+        """Messages that each receiver must find with a good CRC: every send on its line of a start that
+        completes, where the model predicts no transition in the receiver's window."""
+        rules = []
+        for index, receiver in enumerate(run.receivers):
+            messages = []
+            for start in self.starts:
+                job = self.job_of(run, start)
+                if job is None or job.first is None or job.cut is not None or not start["mask"] >> receiver.line & 1:
+                    continue
+                for begin, end in job.sends:
+                    if not self.violations(run, receiver, index, begin, end + FRAME_CYCLES):
+                        messages.append([begin, begin + FRAME_CYCLES, start["data"]])
+            rules.append({"receiver": index, "messages": messages})
+        return rules
+
+    def expect_statuses(self, run, rules):
+        for label, wanted in rules:
+            request = next(request for request in run.requests if request.label == label)
+            status = self.status_of(run, request)
+            if status != wanted:
+                raise RuntimeError(f"{self.name}: '{label}' is answered with {status:#04x}, not {wanted:#04x}")
+
+    def summary(self, run):
+        jobs = [{"accepted": job.accepted, "earliest": job.earliest, "first": job.first, "sends": job.sends,
+                 "cut": job.cut, "high": job.high, "mask": f"{job.mask:x}",
+                 "bcnt_at_sample": run.timeline.bcnt(job.first + 4) if job.first is not None else None}
+                for job in run.bcast.jobs]
+        return {"measured": {"bcast_jobs": jobs, "bcast_log": run.bcast.log,
+                             "bcast_reads": {label: value for label, value in read_values(run).items()
+                                             if label and label.startswith("BCAST")}}}
+
+
+class BcastPhases(BcastScenario):
+    name = "bcast_phases"
+    frames = 1300
+    exponent = 5
+    # edge phases in cycles, each with its jitter; the second and third dither across a cycle boundary
+    settings = ((1.5, 0.1), (8.95, 0.3), (4.0, 0.3), (6.6, 0.1))
+    masks = (0x800821, 0xFFFFFF, 0x000020, 0x000801)
+    receivers = ((0, 0), (5, 350), (11, 800), (23, 1200))
+
+    def __init__(self):
+        self.launches = {}
+
+    def stimulus(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        length = 1 << self.exponent
+        self.write(run, ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")
+        start = self.applies(run, self.write(run, CLKMON_ADDR_CONTROL, CLKMON_EDGE | self.exponent << 4,
+                                             "edge monitor on"))
+        clock = run.clock
+        phase = self.settings[0][0]
+        frame = 0
+        self.windows = []
+        for index, (target, jitter) in enumerate(self.settings):
+            steps = int(np.ceil(abs(target - phase) / DITHER_STEP)) if index else 0
+            if steps:
+                step = (target - phase) / steps
+                clock.run(frame, frame + steps, phase + step, 0.0, step)
+            settled = frame + steps
+            first = start + length * max(0, -(-(settled - start) // length))
+            finish = FRAME_CYCLES * (first + length) + 2
+            self.write(run, CLKMON_ADDR_COMMAND, CLKMON_RELEASE, f"release before setting {index}",
+                       self.after(run, FRAME_CYCLES * first + 2))
+            self.windows.append((index, first, finish))
+            labels = [f"CLKMON_BIN{p} setting {index}" for p in range(9)]
+            self.read(run, CLKMON_ADDR_HELD_WINDOW, f"CLKMON_HELD_WINDOW setting {index}",
+                      self.after(run, finish))
+            for p, label in enumerate(labels):
+                self.read(run, CLKMON_ADDR_BIN_BASE + p, label)
+            self.phase_reads.append({"phase": target, "labels": labels})
+
+            data = [(0x3C + 29 * index + 7 * k) & 0xFF for k in range(6 + 2 * index)]
+            self.load(run, f"setting {index}", data, self.masks[index], launch=self.launches.get(index, 0))
+            begin = self.cursor
+            self.start(run, f"setting {index}", data, self.masks[index])
+            self.bcast_reads(run, [BCAST_ADDR_STATUS], f"during setting {index}")
+            end = self.message_end(begin, len(data))
+            clock.run(settled, end, target, jitter)
+            phase = target
+            frame = end
+            self.cursor = max(self.cursor, end)
+        clock.run(frame, run.frames + 2, phase, self.settings[-1][1])
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "end")
+        self.flag_rule = None
+
+    def retry(self, run):
+        values = read_values(run)
+        changed = False
+        for index, reads in enumerate(self.phase_reads):
+            bins = [values[label] for label in reads["labels"]]
+            if abs(sum(bins) - (1 << self.exponent)) > 1:
+                raise RuntimeError(f"setting {index} holds bins {bins}")
+            launch = launch_cycle(bins)
+            if self.launches.get(index) != launch:
+                self.launches[index] = launch
+                changed = True
+        if changed:
+            return REPLAN
+        for index, start in enumerate(self.starts):
+            job = self.job_of(run, start)
+            if job is None or job.cut is not None:
+                raise RuntimeError(f"setting {index} did not send")
+            if job.first % FRAME_CYCLES != self.launches[index]:
+                raise RuntimeError(f"setting {index} starts in cycle {job.first}, not at launch cycle "
+                                   f"{self.launches[index]}")
+        for index, receiver in enumerate(run.receivers):
+            count = self.violations(run, receiver, index, 0, run.cycles)
+            if count:
+                raise RuntimeError(f"receiver {index} sees {count} transitions in its window at the launch "
+                                   "cycles that the rule gives")
+        self.expect(run, [("BCAST_SENT end", len(self.settings)), ("BCAST_REFUSED end", 0),
+                          ("BCAST_STATUS end", 0)] + [(f"BCAST_STATUS during setting {index}", 1)
+                                                      for index in range(len(self.settings))])
+        return None
+
+    def summary(self, run):
+        measured = super().summary(run)
+        measured["measured"]["launches"] = self.launches
+        return measured
+
+
+class BcastLaunch(BcastScenario):
+    name = "bcast_launch"
+    frames = 820
+    # the front-end clock rises 56 ps before the start of cycle 4 of the frame
+    phase = 3.98
+    receivers = ((0, 0), (1, 2914), (2, 1300), (3, 0))
+    mask = 0x00000F
+    # launch cycles at which the lines change inside the window of receivers 0 and 3, and of receiver 1
+    failing = {3: (3,), 4: (0, 3), 5: (1,)}
+
+    def broadcasts(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        # one receiver with a window that reaches across the whole launch cycle before its edge
+        run.receivers[3] = FrontEnd(3, 0, 2760, 100)
+        for launch in range(FRAME_CYCLES):
+            data = [0x5A ^ (17 * launch) & 0xFF]
+            repeats = 1 if launch in (0, 4) else 0
+            self.load(run, f"launch {launch}", data, self.mask, repeats, launch=launch)
+            begin = self.cursor
+            self.start(run, f"launch {launch}", data, self.mask, repeats)
+            self.cursor = max(self.cursor, self.message_end(begin, len(data), repeats))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_LAUNCH], "end")
+
+    def retry(self, run):
+        for launch, start in enumerate(self.starts):
+            job = self.job_of(run, start)
+            if job is None or job.first % FRAME_CYCLES != launch:
+                raise RuntimeError(f"launch {launch} did not go out as placed")
+            last = job.sends[-1][1] + FRAME_CYCLES
+            for index, receiver in enumerate(run.receivers):
+                count = self.violations(run, receiver, index, job.first, last)
+                if bool(count) != (index in self.failing.get(launch, ())):
+                    raise RuntimeError(f"receiver {index} at launch {launch}: {count} transitions in its window")
+        self.expect(run, [("BCAST_SENT end", FRAME_CYCLES + 2), ("BCAST_LAUNCH end", 8)])
+        return None
+
+
+
+class BcastStart(BcastScenario):
+    name = "bcast_start"
+    frames = 4820
+    drop = 10
+    orbit_wait = True
+    bunch_ahead = 820
+    launch_ahead = 3
+    receivers = ((0, 0), (3, 500), (12, 900), (23, 200))
+    refusals = ((BCAST_ADDR_CONTROL, 0x0105), (BCAST_ADDR_BUNCH, 5), (BCAST_ADDR_LAUNCH, 2), (BCAST_ADDR_MASK_LOW, 0),
+                (BCAST_ADDR_MASK_HIGH, 0), (BCAST_ADDR_START, 1), (BCAST_ADDR_DATA_BASE + 5, 0xDEAD))
+
+    def __init__(self):
+        self.values = {}
+
+    def refused_kinds(self, run):
+        return [(address, value) for address, value in self.refusals
+                if address != BCAST_ADDR_MASK_HIGH or run.build.channels > 16]
+
+    def broadcasts(self, run):
+        full = (1 << run.build.channels) - 1
+        some = 0x801009 & full
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        launch = 0
+        self.bcast_reads(run, [BCAST_ADDR_CONTROL, BCAST_ADDR_BUNCH, BCAST_ADDR_LAUNCH, BCAST_ADDR_MASK_LOW,
+                               BCAST_ADDR_MASK_HIGH, BCAST_ADDR_STATUS, BCAST_ADDR_SENT, BCAST_ADDR_REFUSED,
+                               BCAST_ADDR_DATA_BASE], "after rst_ni")
+
+        # 32 bytes on every line, with each register that refuses writes written while they go out
+        data = [(7 * k + 0xA1) & 0xFF for k in range(32)]
+        self.load(run, "32 bytes", data, full, launch=launch, all_words=True)
+        begin = self.cursor
+        self.start(run, "32 bytes", data, full)
+        for address, value in self.refused_kinds(run):
+            self.write(run, address, value, f"busy {BCAST_NAMES[address]}")
+        self.bcast_reads(run, [BCAST_ADDR_STATUS, BCAST_ADDR_REFUSED], "while busy")
+        self.cursor = max(self.cursor, self.message_end(begin, len(data)))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_STATUS, BCAST_ADDR_CONTROL, BCAST_ADDR_BUNCH,
+                               BCAST_ADDR_LAUNCH, BCAST_ADDR_MASK_LOW, BCAST_ADDR_DATA_BASE + 5], "after 32 bytes")
+        self.write(run, BCAST_ADDR_SENT, 0, "BCAST_SENT clear")
+
+        # one byte on one line, sent four times
+        data = [0xC3]
+        self.load(run, "repeats", data, 1 << 3, repeats=3)
+        begin = self.cursor
+        self.start(run, "repeats", data, 1 << 3, 3)
+        self.cursor = max(self.cursor, self.message_end(begin, 1, 3))
+        self.bcast_reads(run, [BCAST_ADDR_SENT], "after the repeats")
+
+        # bunch counts past the orbit
+        self.write(run, BCAST_ADDR_BUNCH, run.build.orbit, "bunch at the orbit length")
+        self.write(run, BCAST_ADDR_BUNCH, 0x0FFF, "bunch 4095")
+        self.bcast_reads(run, [BCAST_ADDR_BUNCH, BCAST_ADDR_REFUSED], "after the range refusals")
+
+        # a count ahead, the same in every run, and a count whose launch cycle is the earliest cycle
+        data = [0x11, 0x22, 0x33]
+        self.load(run, "ahead", data, some, mode=1, launch=self.launch_ahead, bunch=self.bunch_ahead)
+        begin = self.values.get("ahead frame", self.cursor)
+        self.start(run, "ahead", data, some, frame=begin)
+        self.cursor = max(self.cursor, self.message_end(begin, len(data), wait=40))
+        data = [0x44, 0x55]
+        self.load(run, "at the earliest cycle", data, full, mode=1, launch=self.values.get("launch earliest", 0),
+                  bunch=self.values.get("bunch earliest", 0))
+        begin = self.cursor
+        self.start(run, "at the earliest cycle", data, full)
+        self.cursor = max(self.cursor, self.message_end(begin, len(data)))
+
+        # a count whose cycle at the launch phase has just passed waits for the next orbit
+        if self.orbit_wait:
+            data = [0x66]
+            self.load(run, "just passed", data, some, mode=1, launch=self.values.get("launch passed", 0),
+                      bunch=self.values.get("bunch passed", 0))
+            begin = self.cursor
+            self.start(run, "just passed", data, some)
+            self.bcast_reads(run, [BCAST_ADDR_STATUS], "while waiting for the orbit", begin + 20)
+            self.write(run, BCAST_ADDR_START, 1, "start while waiting")
+            self.cursor = max(self.cursor, self.message_end(begin, len(data), wait=run.build.orbit + 2))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "after the bunch counts")
+
+        # a retried start is answered from the stored reply and sends once
+        data = [0x77, 0x88, 0x99, 0xAA]
+        self.load(run, "retried", data, some, mode=0)
+        begin = self.cursor
+        request = self.start(run, "retried", data, some)
+        run.raw(self.cursor, request.words, "retried start")
+        self.cursor += REQUEST_FRAMES
+        self.cursor = max(self.cursor, self.message_end(begin, len(data)))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "end")
+
+    def _start_named(self, tag):
+        return next(start for start in self.starts if start["tag"] == tag)
+
+    def retry(self, run):
+        timeline = run.timeline
+        values = dict(self.values)
+
+        # the ahead start is placed about 30 frames before its count comes
+        target = next(cycle for cycle in range(0, run.cycles, FRAME_CYCLES)
+                      if timeline.bcnt(cycle) == self.bunch_ahead - 30)
+        values["ahead frame"] = max(self.values.get("ahead frame", 0), target // FRAME_CYCLES - 8)
+        for tag, key, offset in (("at the earliest cycle", "earliest", 3), ("just passed", "passed", 2)):
+            if tag == "just passed" and not self.orbit_wait:
+                continue
+            cycle = self.access_of(run, self._start_named(tag)["request"]) + offset
+            values[f"launch {key}"] = cycle % FRAME_CYCLES
+            values[f"bunch {key}"] = run.bcast.predicted(cycle)
+        if values != self.values:
+            self.values = values
+            return REPLAN
+
+        for start in self.starts:
+            job = self.job_of(run, start)
+            if job is None or job.first is None or job.cut is not None:
+                raise RuntimeError(f"start {start['tag']} did not send")
+        ahead = self.job_of(run, self._start_named("ahead"))
+        if timeline.bcnt(ahead.first + 4) != self.bunch_ahead or ahead.first % FRAME_CYCLES != self.launch_ahead:
+            raise RuntimeError("the ahead start is not at its count")
+        earliest = self.job_of(run, self._start_named("at the earliest cycle"))
+        if earliest.first != earliest.earliest:
+            raise RuntimeError("the start at the earliest cycle waits")
+        if self.orbit_wait:
+            passed = self.job_of(run, self._start_named("just passed"))
+            if passed.first - passed.earliest != FRAME_CYCLES * run.build.orbit - 1:
+                raise RuntimeError(f"the start of a count just passed goes out {passed.first - passed.earliest} "
+                                   "cycles after its earliest cycle")
+        if self.job_of(run, self._start_named("retried")) is None or sum(
+                1 for job in run.bcast.jobs if job.accepted > self.access_of(run, self._start_named("retried")[
+                    "request"])):
+            raise RuntimeError("the retried start is not one message")
+
+        kinds = len(self.refused_kinds(run))
+        sent = 1 + 4 + 2 + int(self.orbit_wait) + 1
+        refused = kinds + 2 + int(self.orbit_wait)
+        self.expect_statuses(run, [(f"busy {BCAST_NAMES[address]}", REPLY_BUSY)
+                                   for address, _ in self.refused_kinds(run)]
+                             + [("bunch at the orbit length", REPLY_RANGE), ("bunch 4095", REPLY_RANGE)]
+                             + ([("start while waiting", REPLY_BUSY)] if self.orbit_wait else []))
+        self.expect(run, [("BCAST_CONTROL after rst_ni", 1), ("BCAST_STATUS after rst_ni", 0),
+                          ("BCAST_STATUS while busy", 1), ("BCAST_REFUSED while busy", kinds),
+                          ("BCAST_SENT after 32 bytes", 1), ("BCAST_SENT after the repeats", 4),
+                          ("BCAST_CONTROL after 32 bytes", 32), ("BCAST_DATA5 after 32 bytes",
+                                                           data_words([(7 * k + 0xA1) & 0xFF for k in range(32)])[5]),
+                          ("BCAST_BUNCH after the range refusals", 0),
+                          ("BCAST_REFUSED after the range refusals", kinds + 2),
+                          ("BCAST_SENT end", sent - 1), ("BCAST_REFUSED end", refused), ("BCAST_STATUS end", 0)]
+                    + ([("BCAST_STATUS while waiting for the orbit", 3)] if self.orbit_wait else []))
+        return None
+
+class BcastStartOffset(BcastStart):
+    name = "bcast_start_offset"
+    frames = 1200
+    drop = 50
+    orbit_wait = False
+    bunch_ahead = 820
+
+
+
+class BcastResets(BcastScenario):
+    name = "bcast_resets"
+    frames = 1700
+    # every register access is in cycle 9m + 1, the first cycle after a frame enable
+    drop = 40
+    # rst_ni in the middle of the last message, as the test's RESET_AT gives it
+    reset_at = 13100
+    channel = 1
+    receivers = ((1, 0), (2, 700), (9, 1500))
+
+    def __init__(self):
+        self.watchdog_frame = None
+
+    def profile(self, run, channel):
+        return "random" if channel == 1 else "tiny"
+
+    def broadcasts(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        some = 0x000207
+        long_data = [(13 * k + 0x5D) & 0xFF for k in range(32)]
+
+        # channel and priority resets while a message goes out on the channel's line
+        data = [0x21, 0x43, 0x65, 0x87, 0xA9, 0xCB, 0xED, 0x0F]
+        self.load(run, "under soft resets", data, some, launch=2)
+        begin = self.cursor
+        self.start(run, "under soft resets", data, some)
+        self.write(run, channel_address(self.channel, CH_CONTROL), 0x0003, "channel reset", begin + 20)
+        self.write(run, ADDR_CONTROL, 0x0002, "priority reset", begin + 40)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the soft resets")
+        self.cursor = max(self.cursor, self.message_end(begin, len(data)))
+        self.bcast_reads(run, [BCAST_ADDR_SENT], "after the soft resets")
+
+        # a written core reset in the second send, then at once a start of the same message, which waits
+        # for the idle time and is aborted in its first send
+        data = [0x3C, 0xC3, 0x5A, 0xA5, 0x0F, 0xF0, 0xFF, 0x00]
+        self.load(run, "cut by a core reset", data, some, repeats=2, launch=6)
+        begin = self.cursor
+        self.start(run, "cut by a core reset", data, some, 2)
+        self.write(run, ADDR_CONTROL, 0x0001, "core reset", begin + 150)
+        self.start(run, "after the core reset", data, some, 2)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the start that waits")
+        self.write(run, BCAST_ADDR_START, 0x0002, "abort", self.cursor + 30)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS, BCAST_ADDR_SENT, BCAST_ADDR_REFUSED], "after the abort")
+
+        # an abort with a start in the same write
+        begin = self.cursor
+        self.start(run, "aborted with a start", data, some, 2)
+        self.write(run, BCAST_ADDR_START, 0x0003, "abort and start", begin + 40)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the abort and start")
+
+        # the watchdog's core reset, with a start in the first cycle after it
+        self.load(run, "cut by the watchdog", long_data, some, launch=0)
+        begin = self.cursor
+        self.start(run, "cut by the watchdog", long_data, some)
+        frame = self.watchdog_frame or begin + 200
+        self.start(run, "in the cycle after the watchdog reset", long_data, some, frame=frame)
+        self.cursor = max(self.cursor, self.message_end(frame, len(long_data), wait=12))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_STATUS], "after the watchdog")
+
+        # a long message in which rst_ni is asserted
+        self.load(run, "cut by rst_ni", long_data, 0xFFFFFF & ((1 << run.build.channels) - 1), launch=4)
+        begin = self.cursor
+        self.start(run, "cut by rst_ni", long_data, 0xFFFFFF & ((1 << run.build.channels) - 1))
+        self.cursor = max(self.cursor, self.message_end(begin, len(long_data)))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "end")
+
+    def _start_named(self, tag):
+        return next(start for start in self.starts if start["tag"] == tag)
+
+    def _hold(self, run, event):
+        first = FRAME_CYCLES * (event - WATCHDOG_FRAMES + 1)
+        run.holds.append((first, FRAME_CYCLES * event + 1 - first))
+
+    def plan(self, run):
+        super().plan(run)
+        if self.watchdog_frame is not None:
+            access = run.access_cycle(self.watchdog_frame)
+            self._hold(run, (access - 1) // FRAME_CYCLES - 1)
+
+    def retry(self, run):
+        after = self._start_named("in the cycle after the watchdog reset")
+        if self.watchdog_frame is None:
+            self.watchdog_frame = after["request"].frame
+            return REPLAN
+        uplink = run.uplink
+        access = self.access_of(run, after["request"])
+        if access % FRAME_CYCLES != 1 or uplink.watchdog_events != [access // FRAME_CYCLES - 1]:
+            raise RuntimeError(f"watchdog events {uplink.watchdog_events} for an access in cycle {access}")
+        resets = [FRAME_CYCLES * n for n in uplink.core_resets]
+        if access - 1 not in resets or len(resets) != 2:
+            raise RuntimeError(f"core resets in cycles {resets}, the start in cycle {access}")
+
+        # every payload around the start of the hold has a boundary in each half
+        half = PAYLOAD_BYTES // 2
+        for first, _ in run.holds:
+            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
+                starts = uplink.record_starts[n]
+                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
+                    raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
+
+        jobs = {start["tag"]: self.job_of(run, start) for start in self.starts}
+        if any(job is None for job in jobs.values()) or len(run.bcast.jobs) != len(self.starts):
+            raise RuntimeError("a start was not accepted")
+        for tag in ("cut by a core reset", "after the core reset", "aborted with a start", "cut by the watchdog"):
+            if jobs[tag].cut is None:
+                raise RuntimeError(f"'{tag}' was not cut")
+        cut = jobs["cut by a core reset"]
+        if not cut.sends[1][0] < cut.cut < cut.sends[1][1]:
+            raise RuntimeError("the core reset is not in the second send")
+        waited = jobs["after the core reset"]
+        if waited.earliest != cut.high + 10 * FRAME_CYCLES or not waited.first < waited.cut < waited.sends[0][1]:
+            raise RuntimeError("the start after the core reset does not wait for the idle time or is not aborted "
+                               "in its first send")
+        watched_job = jobs["cut by the watchdog"]
+        if jobs["in the cycle after the watchdog reset"].first != watched_job.cut + 99:
+            raise RuntimeError("the start after the watchdog reset is not in cycle T + 99")
+        last = jobs["cut by rst_ni"]
+        waveform = run.bcast.lines.waveform(run.cycles)
+        if [value for cycle, value in waveform if cycle <= self.reset_at][-1] != 0:
+            raise RuntimeError(f"the lines are not low in cycle {self.reset_at}, where rst_ni is asserted")
+        if not last.first + 90 < self.reset_at < last.end - 90:
+            raise RuntimeError(f"rst_ni in cycle {self.reset_at} is not in the last message, cycles {last.first} "
+                               f"to {last.end}")
+        soft = jobs["under soft resets"]
+        if not (soft.first < min(uplink.channel_resets[0][0], uplink.priority_resets[0]) * FRAME_CYCLES
+                and max(uplink.channel_resets[0][0], uplink.priority_resets[0]) * FRAME_CYCLES < soft.end):
+            raise RuntimeError("the soft resets are not inside the message")
+        self.expect_statuses(run, [("abort", 0x00), ("abort and start", 0x00), ("channel reset", 0x00)])
+        self.expect(run, [("BCAST_STATUS after the soft resets", 1), ("BCAST_SENT after the soft resets", 1),
+                          ("BCAST_STATUS after the start that waits", 3), ("BCAST_STATUS after the abort", 4),
+                          ("BCAST_SENT after the abort", 2), ("BCAST_REFUSED after the abort", 0),
+                          ("BCAST_STATUS after the abort and start", 4), ("BCAST_SENT after the watchdog", 3),
+                          ("BCAST_SENT end", 4), ("BCAST_REFUSED end", 0), ("BCAST_STATUS end", 0)])
+        return None
+
+
+
+class BcastLarge(BcastScenario):
+    name = "bcast_large"
+    frames = 520
+    receivers = ((0, 0), (16, 400), (31, 900), (30, 200))
+
+    def broadcasts(self, run):
+        if run.build.channels != 32:
+            raise ValueError(f"{self.name} needs 32 channels")
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        data = [0xE1, 0x1E, 0xB4, 0x4B]
+        self.load(run, "every line", data, 0xFFFFFFFF, repeats=1, launch=0)
+        begin = self.cursor
+        self.start(run, "every line", data, 0xFFFFFFFF, 1)
+        self.cursor = max(self.cursor, self.message_end(begin, len(data), 1))
+        self.bcast_reads(run, [BCAST_ADDR_MASK_LOW, BCAST_ADDR_MASK_HIGH], "every line")
+        data = [0x96]
+        self.load(run, "line 31", data, 1 << 31)
+        begin = self.cursor
+        self.start(run, "line 31", data, 1 << 31)
+        self.cursor = max(self.cursor, self.message_end(begin, len(data)))
+        self.bcast_reads(run, [BCAST_ADDR_MASK_LOW, BCAST_ADDR_MASK_HIGH, BCAST_ADDR_SENT], "line 31")
+
+    def retry(self, run):
+        self.expect(run, [("BCAST_MASK_LOW every line", 0xFFFF), ("BCAST_MASK_HIGH every line", 0xFFFF),
+                          ("BCAST_MASK_LOW line 31", 0), ("BCAST_MASK_HIGH line 31", 0x8000),
+                          ("BCAST_SENT line 31", 3)])
+        return None
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge)})

@@ -2160,7 +2160,7 @@ def test_check_registers_are_routed_at_their_access_cycle():
     assert registers.read(ADDR_CHECK_COUNTER_BASE + 7, 200) == 0x1234
     assert registers.write(ADDR_CHECK_STATUS, 0xFFFF, 210)
     assert registers.read(0x0035, 220) is None and not registers.write(0x0037, 1, 220)
-    assert registers.read(0x0070, 220) is None
+    assert registers.read(0x0079, 220) is None
     assert unit.accesses == [("write", ADDR_CHECK_CONTROL, 0x0101, 120), ("read", ADDR_CHECK_COUNTER_BASE + 7, 200)]
     assert unit.loop == [0] * 200
 
@@ -2176,7 +2176,7 @@ def test_seu_check_counter_follows_unit_12():
     assert registers.write(0x002C, 0, 200)
     assert registers.read(0x002C, 400) == 1
     assert registers.read(0x002D, 400) == 0
-    assert registers.read(0x002E, 400) is None
+    assert registers.read(0x002F, 400) is None
 
 
 def test_check_scenario_writes_its_loopback_events(tmp_path):

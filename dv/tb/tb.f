@@ -7,5 +7,7 @@ tb_up_sink.sv
 tb_fc_monitor.sv
 tb_lock_monitor.sv
 tb_bcnt_check.sv
+tb_cfg_check.sv
+tb_fe_receiver.sv
 tb_upsets.sv
 tb_top.sv

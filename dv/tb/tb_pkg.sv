@@ -8,10 +8,11 @@ package tb_pkg;
     CheckReset,
     CheckAlarm,
     CheckKnown,
+    CheckCfg,
     CheckFigure
   } check_e;
 
-  localparam int CheckKinds = 8;
+  localparam int CheckKinds = 9;
   localparam int MessageLimit = 30;
 
   // meta.hex entries
@@ -42,6 +43,7 @@ package tb_pkg;
       CheckReset: return "reset outputs";
       CheckAlarm: return "upset alarm";
       CheckKnown: return "known outputs";
+      CheckCfg: return "configuration lines";
       default: return "figures";
     endcase
   endfunction

@@ -43,6 +43,7 @@ module tb_top;
   localparam int ResetSkew = 377;
   localparam int WatchdogSlack = 1000;
   localparam int FrameCycles = KK_FRAME_CYCLES;
+  localparam int Receivers = 8;
 
   typedef struct packed {
     logic [31:0] cycle;
@@ -72,6 +73,7 @@ module tb_top;
   logic                      dl_locked_o;
   logic                      seu_alarm_o;
   logic                      clk_mon_i;
+  logic [Channels-1:0]       fe_cfg_o;
   logic                      checking;
 
   // the netlist is synthesized at the default configuration and takes no parameter
@@ -96,7 +98,8 @@ module tb_top;
       .dl_user_valid_o(dl_user_valid_o),
       .dl_locked_o(dl_locked_o),
       .seu_alarm_o(seu_alarm_o),
-      .clk_mon_i(clk_mon_i)
+      .clk_mon_i(clk_mon_i),
+      .fe_cfg_o(fe_cfg_o)
   );
 
   tb_fe_source #(
@@ -141,6 +144,24 @@ module tb_top;
       .bcnt(bcnt_o),
       .fc(fc_o)
   );
+
+  tb_cfg_check #(
+      .Channels(Channels)
+  ) u_cfg (
+      .clk(clk_i),
+      .enable(checking),
+      .fe_cfg(fe_cfg_o)
+  );
+
+  for (genvar r = 0; r < Receivers; r++) begin : g_receiver
+    tb_fe_receiver #(
+        .Lines(Channels),
+        .Index(r)
+    ) u_receiver (
+        .fe_clk(clk_mon_i),
+        .lines(fe_cfg_o)
+    );
+  end
 
   tb_upsets u_upsets ();
 
@@ -190,6 +211,75 @@ module tb_top;
     $display("vectors: %0d cycles, %0d frames, %0d fast-command and %0d lock events, %0d actions, seed %0d",
              cycles, meta[MetaFrames], meta[MetaFcEvents], meta[MetaLockEvents], meta[MetaActions],
              meta[MetaSeed]);
+  endtask
+
+  // front-end receivers: count and last cycle, then line, skew, setup and hold in ps, one receiver a line
+  int receivers;
+
+  task automatic load_receivers();
+    int fd;
+    int line_index;
+    longint skew_ps;
+    longint setup_ps;
+    longint hold_ps;
+    int limit;
+    fd = open_vector(vec_dir, "rx.txt");
+    if ($fscanf(fd, "%d %d", receivers, limit) != 2) short_vector("rx.txt", 0, 1);
+    if (receivers < 0 || receivers > Receivers) $fatal(1, "rx.txt asks for %0d receivers of %0d", receivers, Receivers);
+    for (int i = 0; i < receivers; i++) begin
+      if ($fscanf(fd, "%d %d %d %d", line_index, skew_ps, setup_ps, hold_ps) != 4) begin
+        short_vector("rx.txt", i + 1, receivers + 1);
+      end
+      configure_receiver(i, line_index, skew_ps, setup_ps, hold_ps, limit);
+    end
+    close_vector(fd, "rx.txt", receivers + 1);
+  endtask
+
+  task automatic configure_receiver(input int index, input int line_index, input longint skew_ps,
+                                    input longint setup_ps, input longint hold_ps, input int limit);
+    case (index)
+      0: g_receiver[0].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      1: g_receiver[1].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      2: g_receiver[2].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      3: g_receiver[3].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      4: g_receiver[4].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      5: g_receiver[5].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      6: g_receiver[6].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+      default: g_receiver[7].u_receiver.configure(line_index, skew_ps, setup_ps, hold_ps, seed, limit);
+    endcase
+  endtask
+
+  task automatic restart_receivers();
+    g_receiver[0].u_receiver.restart();
+    g_receiver[1].u_receiver.restart();
+    g_receiver[2].u_receiver.restart();
+    g_receiver[3].u_receiver.restart();
+    g_receiver[4].u_receiver.restart();
+    g_receiver[5].u_receiver.restart();
+    g_receiver[6].u_receiver.restart();
+    g_receiver[7].u_receiver.restart();
+  endtask
+
+  task automatic stop_receivers();
+    g_receiver[0].u_receiver.stop();
+    g_receiver[1].u_receiver.stop();
+    g_receiver[2].u_receiver.stop();
+    g_receiver[3].u_receiver.stop();
+    g_receiver[4].u_receiver.stop();
+    g_receiver[5].u_receiver.stop();
+    g_receiver[6].u_receiver.stop();
+    g_receiver[7].u_receiver.stop();
+  endtask
+
+  task automatic write_receivers(input string dir);
+    g_receiver[0].u_receiver.write(dir);
+    g_receiver[1].u_receiver.write(dir);
+    g_receiver[2].u_receiver.write(dir);
+    g_receiver[3].u_receiver.write(dir);
+    g_receiver[4].u_receiver.write(dir);
+    g_receiver[5].u_receiver.write(dir);
+    g_receiver[6].u_receiver.write(dir);
+    g_receiver[7].u_receiver.write(dir);
   endtask
 
   task automatic match_build(input int index, input int value, input string what);
@@ -366,9 +456,9 @@ module tb_top;
 
   // reset
   task automatic reset_outputs_quiet();
-    check(CheckReset, !up_frame_o && up_data_o == '0 && fc_o == '0 && !dl_user_valid_o,
-          $sformatf("outputs not quiet in reset: frame %0b data %h fc %h user valid %0b", up_frame_o,
-                    up_data_o, fc_o, dl_user_valid_o));
+    check(CheckReset, !up_frame_o && up_data_o == '0 && fc_o == '0 && !dl_user_valid_o && fe_cfg_o == '1,
+          $sformatf("outputs not quiet in reset: frame %0b data %h fc %h user valid %0b lines %h", up_frame_o,
+                    up_data_o, fc_o, dl_user_valid_o, fe_cfg_o));
   endtask
 
   // The netlist starts from unknown register values, so every output is checked
@@ -376,14 +466,15 @@ module tb_top;
   // The user bits count only while they are valid.
   task automatic check_outputs_known(input int at);
     bit known;
-    known = !$isunknown({up_data_o, up_frame_o, fc_o, bcnt_o, dl_user_valid_o, dl_locked_o, seu_alarm_o})
+    known = !$isunknown({up_data_o, up_frame_o, fc_o, bcnt_o, dl_user_valid_o, dl_locked_o, seu_alarm_o, fe_cfg_o})
         && !(dl_user_valid_o && $isunknown(dl_user_o));
     if (known) begin
       check(CheckKnown, 1'b1, "");
     end else begin
       check(CheckKnown, 1'b0, $sformatf(
-            "cycle %0d: output unknown: frame %b data %h fc %h bcnt %h user %b/%h locked %b alarm %b", at,
-            up_frame_o, up_data_o, fc_o, bcnt_o, dl_user_valid_o, dl_user_o, dl_locked_o, seu_alarm_o));
+            "cycle %0d: output unknown: frame %b data %h fc %h bcnt %h user %b/%h locked %b alarm %b lines %h",
+            at, up_frame_o, up_data_o, fc_o, bcnt_o, dl_user_valid_o, dl_user_o, dl_locked_o, seu_alarm_o,
+            fe_cfg_o));
     end
   endtask
 
@@ -425,6 +516,7 @@ module tb_top;
     u_fc.restart();
     u_lock.restart();
     u_bcnt.restart();
+    u_cfg.restart();
     u_upsets.restart();
     u_loop.restart();
     next_action = 0;
@@ -434,6 +526,7 @@ module tb_top;
     alarm_values.delete();
     power_up(traffic_from);
     u_clk.restart();
+    restart_receivers();
     checking = 1'b1;
     for (cycle = 0; cycle < last; cycle++) begin
       @(negedge clk_i);
@@ -443,6 +536,7 @@ module tb_top;
         u_fc.sample(cycle);
         u_lock.sample(cycle);
         u_bcnt.sample(cycle);
+        u_cfg.sample(cycle);
       end
       u_fe.drive(cycle);
       u_dl.drive(cycle);
@@ -461,6 +555,7 @@ module tb_top;
       @(posedge clk_i);
     end
     checking = 1'b0;
+    stop_receivers();
     if (hold_end >= 0) release_boundary();
     u_up.close(stop_at < 0);
     u_fc.close(last < cycles ? last : cycles);
@@ -471,6 +566,9 @@ module tb_top;
       u_dl.drive(stop_at);
       #(ResetSkew) rst_ni = 1'b0;
       $display("rst_ni asserted in cycle %0d", stop_at);
+      // the lines go high as rst_ni is asserted, well before the next clock edge
+      #(ResetSkew);
+      check(CheckReset, fe_cfg_o == '1, $sformatf("fe_cfg_o is %h just after rst_ni is asserted", fe_cfg_o));
     end
   endtask
 
@@ -520,8 +618,8 @@ module tb_top;
     end
     if (upsets > 0) begin
       check(CheckAlarm, alarm_seen, "seu_alarm_o never rose after the first upset");
-      figure("seu_changed", $sformatf("%0d", u_up.changed + u_fc.changed()), "<=0",
-             u_up.changed + u_fc.changed() == 0);
+      figure("seu_changed", $sformatf("%0d", u_up.changed + u_fc.changed() + u_cfg.changed), "<=0",
+             u_up.changed + u_fc.changed() + u_cfg.changed == 0);
       $display("upsets injected: %0d in %0d events over %0d sites", u_upsets.injected, u_upsets.events,
                u_upsets.site_count());
     end
@@ -594,6 +692,8 @@ module tb_top;
     u_dl.load(vec_dir, cycles);
     u_loop.load(vec_dir);
     u_clk.load(vec_dir);
+    u_cfg.load(vec_dir);
+    load_receivers();
     u_up.load(vec_dir, int'(meta[MetaFrames]));
     u_fc.load(vec_dir, int'(meta[MetaFcEvents]));
     u_lock.load(vec_dir, int'(meta[MetaLockEvents]));
@@ -612,6 +712,7 @@ module tb_top;
     running = 1'b0;
 
     u_up.write(out_dir);
+    write_receivers(out_dir);
     if (upsets > 0 || alarm_check) write_alarm_changes(out_dir);
     report_figures();
     report();

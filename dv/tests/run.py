@@ -768,6 +768,9 @@ def run_one(test, args, binaries, slots, position):
     clkmon_ok = True
     if test.plusarg("CLKMON_CHECK") is not None:
         clkmon_ok = model_check("clkmon", "clkmon.json", "clock-phase", vec, out, folder, slots, lines)
+    bcast_ok = True
+    if test.plusarg("BCAST_CHECK") is not None:
+        bcast_ok = model_check("bcast", "bcast.json", "front-end receiver", vec, out, folder, slots, lines)
 
     alarm_ok = True
     if (plan is not None or test.plusarg("ALARM_CHECK") is not None) and result.returncode == 0:
@@ -797,6 +800,8 @@ def run_one(test, args, binaries, slots, position):
         return finish(False, "seu_alarm_o differs from the model")
     if not clkmon_ok:
         return finish(False, "clock-phase monitor reads or flags differ from the model")
+    if not bcast_ok:
+        return finish(False, "bytes of the front-end receivers differ from the model")
     return finish(True)
 
 
