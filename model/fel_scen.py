@@ -4322,16 +4322,17 @@ class BcastStartOffset(BcastStart):
 
 class BcastResets(BcastScenario):
     name = "bcast_resets"
-    frames = 1700
+    frames = 1800
     # every register access is in cycle 9m + 1, the first cycle after a frame enable
     drop = 40
     # rst_ni in the middle of the last message, as the test's RESET_AT gives it
-    reset_at = 13100
+    reset_at = 13711
     channel = 1
     receivers = ((1, 0), (2, 700), (9, 1500))
 
     def __init__(self):
         self.watchdog_frame = None
+        self.exact_frame = None
 
     def profile(self, run, channel):
         return "random" if channel == 1 else "tiny"
@@ -4370,6 +4371,14 @@ class BcastResets(BcastScenario):
         self.write(run, BCAST_ADDR_START, 0x0003, "abort and start", begin + 40)
         self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the abort and start")
 
+        # a written core reset at the frame enable in which the first of two sends ends
+        data = [0x81]
+        self.load(run, "ended at the core reset", data, some, repeats=1, launch=1)
+        begin = self.cursor
+        self.start(run, "ended at the core reset", data, some, 1)
+        self.write(run, ADDR_CONTROL, 0x0001, "core reset at the end of a send", self.exact_frame or begin + 25)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS, BCAST_ADDR_SENT], "after the core reset at the end of a send")
+
         # the watchdog's core reset, with a start in the first cycle after it
         self.load(run, "cut by the watchdog", long_data, some, launch=0)
         begin = self.cursor
@@ -4401,15 +4410,19 @@ class BcastResets(BcastScenario):
 
     def retry(self, run):
         after = self._start_named("in the cycle after the watchdog reset")
-        if self.watchdog_frame is None:
+        ended = self.job_of(run, self._start_named("ended at the core reset"))
+        exact = next(request for request in run.requests if request.label == "core reset at the end of a send")
+        wanted = exact.frame + (ended.sends[0][1] - FRAME_CYCLES + 1 - self.access_of(run, exact)) // FRAME_CYCLES
+        if self.watchdog_frame is None or self.exact_frame != wanted:
             self.watchdog_frame = after["request"].frame
+            self.exact_frame = wanted
             return REPLAN
         uplink = run.uplink
         access = self.access_of(run, after["request"])
         if access % FRAME_CYCLES != 1 or uplink.watchdog_events != [access // FRAME_CYCLES - 1]:
             raise RuntimeError(f"watchdog events {uplink.watchdog_events} for an access in cycle {access}")
         resets = [FRAME_CYCLES * n for n in uplink.core_resets]
-        if access - 1 not in resets or len(resets) != 2:
+        if access - 1 not in resets or ended.sends[0][1] not in resets or len(resets) != 3:
             raise RuntimeError(f"core resets in cycles {resets}, the start in cycle {access}")
 
         # every payload around the start of the hold has a boundary in each half
@@ -4423,7 +4436,8 @@ class BcastResets(BcastScenario):
         jobs = {start["tag"]: self.job_of(run, start) for start in self.starts}
         if any(job is None for job in jobs.values()) or len(run.bcast.jobs) != len(self.starts):
             raise RuntimeError("a start was not accepted")
-        for tag in ("cut by a core reset", "after the core reset", "aborted with a start", "cut by the watchdog"):
+        for tag in ("cut by a core reset", "after the core reset", "aborted with a start", "ended at the core reset",
+                    "cut by the watchdog"):
             if jobs[tag].cut is None:
                 raise RuntimeError(f"'{tag}' was not cut")
         cut = jobs["cut by a core reset"]
@@ -4451,8 +4465,11 @@ class BcastResets(BcastScenario):
         self.expect(run, [("BCAST_STATUS after the soft resets", 1), ("BCAST_SENT after the soft resets", 1),
                           ("BCAST_STATUS after the start that waits", 3), ("BCAST_STATUS after the abort", 4),
                           ("BCAST_SENT after the abort", 2), ("BCAST_REFUSED after the abort", 0),
-                          ("BCAST_STATUS after the abort and start", 4), ("BCAST_SENT after the watchdog", 3),
-                          ("BCAST_SENT end", 4), ("BCAST_REFUSED end", 0), ("BCAST_STATUS end", 0)])
+                          ("BCAST_STATUS after the abort and start", 4),
+                          ("BCAST_STATUS after the core reset at the end of a send", 4),
+                          ("BCAST_SENT after the core reset at the end of a send", 3),
+                          ("BCAST_SENT after the watchdog", 4),
+                          ("BCAST_SENT end", 5), ("BCAST_REFUSED end", 0), ("BCAST_STATUS end", 0)])
         return None
 
 
