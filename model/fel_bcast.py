@@ -183,8 +183,10 @@ def messages_of(events):
             index += 1
             continue
         data = [event[2] for event in body[:-1]]
-        out.append((cycle, data, crc8([length] + data) == body[-1][2]))
-        index += length + 2
+        good = crc8([length] + data) == body[-1][2]
+        out.append((cycle, data, good))
+        # a bad CRC may come from a false length byte, so the search goes on at the next byte
+        index += length + 2 if good else 1
     return out
 
 

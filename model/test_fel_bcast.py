@@ -233,3 +233,10 @@ def test_receiver_reads_a_clean_line_and_flags_a_change_in_its_window():
 def test_decoder_waits_for_a_high_sample_after_a_framing_error():
     samples = [(0, c, bit, False) for c, bit in enumerate([1, 0] + [1] * 8 + [0, 0, 0, 1, 0] + [0] * 8 + [1])]
     assert decode(samples) == [("F", 1, 0xFF), ("B", 14, 0x00)]
+
+
+def test_messages_are_found_after_a_false_length_byte():
+    good = message_bytes([0x12, 0x34])
+    events = [("B", 0, 0x03), ("B", 90, 0x77)] + [("B", 180 + 90 * k, value) for k, value in enumerate(good)]
+    assert messages_of(events)[-1] == (180, [0x12, 0x34], True)
+    assert [data for _, data, ok in messages_of(events) if ok] == [[0x12, 0x34]]
