@@ -333,6 +333,62 @@ package kk_pkg;
     logic [KK_CLKMON_COUNTERS-1:0][KK_CNT_W-1:0] counter;
   } kk_clkmon_hw2reg_t;
 
+  // configuration broadcast
+  localparam int unsigned KK_BCAST_BYTES = 32;
+  localparam int unsigned KK_BCAST_WORDS = KK_BCAST_BYTES / 2;
+  localparam int unsigned KK_BCAST_LENGTH_W = 6;
+  localparam int unsigned KK_BCAST_REPEAT_W = 4;
+  localparam int unsigned KK_BCAST_LAUNCH_MAX = KK_FRAME_CYCLES - 1;
+  localparam int unsigned KK_BCAST_IDLE_CYCLES = 90;
+  localparam int unsigned KK_BCAST_SAMPLE_DELAY = 4;
+  localparam int unsigned KK_BCAST_DECIDE_CYCLES = 2;
+  localparam int unsigned KK_BCNT_W = 12;
+
+  typedef logic [KK_BCNT_W-1:0] kk_bcnt_t;
+  typedef logic [3:0] kk_launch_t;
+
+  // control register fields
+  localparam int unsigned KK_BCAST_CTRL_REPEAT_LSB = 8;
+  localparam int unsigned KK_BCAST_CTRL_MODE = 12;
+
+  // start register bits, write one
+  localparam int unsigned KK_BCAST_START_GO = 0;
+  localparam int unsigned KK_BCAST_START_ABORT = 1;
+
+  // status register bits
+  localparam int unsigned KK_BCAST_STAT_BUSY = 0;
+  localparam int unsigned KK_BCAST_STAT_WAITING = 1;
+  localparam int unsigned KK_BCAST_STAT_ABORTED = 2;
+
+  localparam logic [15:0] KK_BCAST_CONTROL_RESET = 16'h0001;
+
+  // start modes
+  typedef enum logic {
+    KK_BCAST_NOW   = 1'b0,
+    KK_BCAST_BUNCH = 1'b1
+  } kk_bcast_mode_e;
+
+  // register file to broadcast, stored registers and pulses
+  typedef struct packed {
+    logic [KK_BCAST_BYTES-1:0][7:0]    buffer;
+    logic [KK_MAX_CHANNELS-1:0]        mask;
+    logic [KK_BCAST_LENGTH_W-1:0]      length;
+    logic [KK_BCAST_REPEAT_W-1:0]      repeat_count;
+    kk_bcast_mode_e                    mode;
+    kk_bcnt_t                          bunch;
+    kk_launch_t                        launch;
+    logic                              start;
+    logic                              abort_request;
+  } kk_bcast_reg2hw_t;
+
+  // broadcast to register file
+  typedef struct packed {
+    logic busy;
+    logic waiting;
+    logic aborted;
+    logic sent;
+  } kk_bcast_hw2reg_t;
+
   // slow control words
   localparam logic [3:0] KK_SC_START_TAG = 4'hA;
   localparam logic [3:0] KK_SC_CMD_WRITE = 4'h1;
@@ -341,6 +397,8 @@ package kk_pkg;
   localparam int unsigned KK_SC_REQUEST_WORDS = 4;
   localparam logic [7:0] KK_SC_OK = 8'h00;
   localparam logic [7:0] KK_SC_BAD_ADDRESS = 8'h01;
+  localparam logic [7:0] KK_SC_BUSY = 8'h02;
+  localparam logic [7:0] KK_SC_RANGE = 8'h03;
 
   typedef struct packed {
     logic [3:0] tag;
@@ -369,9 +427,17 @@ package kk_pkg;
     logic [KK_REG_DATA_W-1:0] wdata;
   } kk_reg_req_t;
 
+  // outcome of a register access, in the order of the reply status codes
+  typedef enum logic [1:0] {
+    KK_REG_OK          = 2'd0,
+    KK_REG_BAD_ADDRESS = 2'd1,
+    KK_REG_BUSY        = 2'd2,
+    KK_REG_RANGE       = 2'd3
+  } kk_reg_status_e;
+
   typedef struct packed {
     logic                     valid;
-    logic                     error;
+    kk_reg_status_e           status;
     logic [KK_REG_DATA_W-1:0] rdata;
   } kk_reg_rsp_t;
 
@@ -411,6 +477,16 @@ package kk_pkg;
   localparam logic [15:0] KK_ADDR_CLKMON_COMMAND = 16'h004B;
   localparam logic [15:0] KK_ADDR_CLKMON_BIN_BASE = 16'h0050;
   localparam logic [15:0] KK_ADDR_CLKMON_COUNTER_BASE = 16'h0060;
+  localparam logic [15:0] KK_ADDR_BCAST_CONTROL = 16'h0070;
+  localparam logic [15:0] KK_ADDR_BCAST_BUNCH = 16'h0071;
+  localparam logic [15:0] KK_ADDR_BCAST_LAUNCH = 16'h0072;
+  localparam logic [15:0] KK_ADDR_BCAST_MASK_LOW = 16'h0073;
+  localparam logic [15:0] KK_ADDR_BCAST_MASK_HIGH = 16'h0074;
+  localparam logic [15:0] KK_ADDR_BCAST_START = 16'h0075;
+  localparam logic [15:0] KK_ADDR_BCAST_STATUS = 16'h0076;
+  localparam logic [15:0] KK_ADDR_BCAST_SENT = 16'h0077;
+  localparam logic [15:0] KK_ADDR_BCAST_REFUSED = 16'h0078;
+  localparam logic [15:0] KK_ADDR_BCAST_DATA_BASE = 16'h0080;
   localparam logic [15:0] KK_ADDR_CHANNEL_BASE = 16'h0100;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
@@ -490,9 +566,10 @@ package kk_pkg;
     KK_UNIT_REGFILE = 4'd10,
     KK_UNIT_MONITOR = 4'd11,
     KK_UNIT_CHECK   = 4'd12,
-    KK_UNIT_CLKMON  = 4'd13
+    KK_UNIT_CLKMON  = 4'd13,
+    KK_UNIT_BCAST   = 4'd14
   } kk_unit_e;
-  localparam int unsigned KK_NUM_UNITS = 14;
+  localparam int unsigned KK_NUM_UNITS = 15;
 
   // per-channel register offsets
   localparam logic [3:0] KK_CH_CONTROL = 4'd0;
