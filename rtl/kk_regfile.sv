@@ -14,10 +14,12 @@ module kk_regfile
     output kk_ch_reg2hw_t     [CFG.channels-1:0] ch_reg2hw_o,
     output kk_chk_reg2hw_t                       chk_reg2hw_o,
     output kk_clkmon_reg2hw_t                    clkmon_reg2hw_o,
+    output kk_bcast_reg2hw_t                     bcast_reg2hw_o,
     input  kk_hw2reg_t                           hw2reg_i,
     input  kk_ch_hw2reg_t     [CFG.channels-1:0] ch_hw2reg_i,
     input  kk_chk_hw2reg_t                       chk_hw2reg_i,
     input  kk_clkmon_hw2reg_t                    clkmon_hw2reg_i,
+    input  kk_bcast_hw2reg_t                     bcast_hw2reg_i,
     output logic                                 mismatch_o
 );
 
@@ -25,7 +27,7 @@ module kk_regfile
   localparam int unsigned DataWidth = KK_REG_DATA_W;
   localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
   localparam int unsigned ChannelCounters = 4;
-  localparam int unsigned CellsGlobal = 8;
+  localparam int unsigned CellsGlobal = 9;
   localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
   localparam int unsigned NumCells =
       CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS + Channels * CellsPerChannel;
@@ -153,6 +155,9 @@ module kk_regfile
   kk_code_state_t                                              code_state;
   logic                                                        pending_fec8;
   kk_frame_num_t                                               switch_frame;
+  logic                                                        bcast_hit;
+  data_t                                                       bcast_read;
+  kk_reg_status_e                                              bcast_status;
 
   // request decode
   assign write = reg_req_i.valid && reg_req_i.write;
@@ -382,6 +387,23 @@ module kk_regfile
           write_to(write, addr, KK_ADDR_CLKMON_COUNTER_BASE + 16'(k));
     end
   end
+
+  // configuration broadcast registers
+  kk_regfile_bcast #(
+      .CFG(CFG)
+  ) u_bcast (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .write_i   (write && global_page),
+      .addr_i    (addr),
+      .wdata_i   (wdata),
+      .hw2reg_i  (bcast_hw2reg_i),
+      .reg2hw_o  (bcast_reg2hw_o),
+      .hit_o     (bcast_hit),
+      .read_o    (bcast_read),
+      .status_o  (bcast_status),
+      .mismatch_o(cell_mismatch[8])
+  );
 
   // global counters
   for (genvar i = 0; i < KK_NUM_COUNTERS; i++) begin : g_counter
@@ -681,6 +703,8 @@ module kk_regfile
           end else if (global_offset >= KK_ADDR_CLKMON_COUNTER_BASE[7:0] &&
               global_offset < KK_ADDR_CLKMON_COUNTER_BASE[7:0] + 8'(KK_CLKMON_COUNTERS)) begin
             read_value = clkmon_counter_table[global_offset[2:0]];
+          end else if (bcast_hit) begin
+            read_value = bcast_read;
           end else begin
             hit = 1'b0;
           end
@@ -696,7 +720,11 @@ module kk_regfile
   always_comb begin
     rsp_d = '0;
     rsp_d.valid = reg_req_i.valid;
-    rsp_d.error = reg_req_i.valid && !hit;
+    if (reg_req_i.valid && !hit) begin
+      rsp_d.status = KK_REG_BAD_ADDRESS;
+    end else if (write) begin
+      rsp_d.status = bcast_status;
+    end
     rsp_d.rdata = reg_req_i.valid && !reg_req_i.write ? read_value : '0;
   end
 
@@ -727,7 +755,7 @@ module kk_regfile
 
   a_error_reads_zero :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      reg_rsp_o.error |-> reg_rsp_o.rdata == '0);
+      reg_rsp_o.status != KK_REG_OK |-> reg_rsp_o.rdata == '0);
 
   a_check_active_at_enable :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n) !frame_en_i |=> $stable(

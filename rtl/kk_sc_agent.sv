@@ -54,10 +54,10 @@ module kk_sc_agent
   // last executed request and its reply, held as one codeword
   typedef struct packed {
     logic                     valid;
-    logic                     error;
+    kk_reg_status_e           status;
     request_t                 request;
     logic [KK_REG_DATA_W-1:0] reply_data;
-    logic [1:0]               pad;
+    logic                     pad;
   } stored_t;
 
   typedef struct packed {
@@ -295,7 +295,7 @@ module kk_sc_agent
     if (exec_q.fill) begin
       stored_next = '0;
       stored_next.valid = 1'b1;
-      stored_next.error = reg_rsp_i.error;
+      stored_next.status = reg_rsp_i.status;
       stored_next.request = request_q;
       stored_next.reply_data = fill_data;
     end
@@ -315,10 +315,19 @@ module kk_sc_agent
   end
 
   // reply message
+  function automatic logic [7:0] reply_status(kk_reg_status_e status);
+    case (status)
+      KK_REG_BAD_ADDRESS: return KK_SC_BAD_ADDRESS;
+      KK_REG_BUSY: return KK_SC_BUSY;
+      KK_REG_RANGE: return KK_SC_RANGE;
+      default: return KK_SC_OK;
+    endcase
+  endfunction
+
   // an executed reply is queued with its request fields and completed from the response in
   // the next cycle
   assign fill_data   = request_q.cmd == KK_SC_CMD_WRITE ? request_q.data : reg_rsp_i.rdata;
-  assign fill_status = reg_rsp_i.error ? KK_SC_BAD_ADDRESS : KK_SC_OK;
+  assign fill_status = reply_status(reg_rsp_i.status);
 
   always_comb begin
     reply_msg = '0;
@@ -330,7 +339,7 @@ module kk_sc_agent
     if (exec_q.duplicate) begin
       reply_msg[5] = stored.reply_data[15:8];
       reply_msg[6] = stored.reply_data[7:0];
-      reply_msg[7] = stored.error ? KK_SC_BAD_ADDRESS : KK_SC_OK;
+      reply_msg[7] = reply_status(stored.status);
     end
   end
 
