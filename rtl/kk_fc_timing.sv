@@ -8,6 +8,7 @@ module kk_fc_timing
     input  kk_dl_fields_t                    fields_i,
     output kk_fc_t                           fc_o,
     output logic          [            11:0] bcnt_o,
+    output logic          [             3:0] bcnt_step_o,
     output logic          [KK_DL_USER_W-1:0] dl_user_o,
     output logic                             dl_user_valid_o,
     output logic                             dl_locked_o,
@@ -153,6 +154,9 @@ module kk_fc_timing
       .q_o         (bcnt_o),
       .mismatch_o  (bcnt_mismatch)
   );
+
+  // cycles until bcnt_o shows its next value, counting on without a BC0
+  assign bcnt_step_o = 4'(KK_FRAME_CYCLES) - phase_q;
 
   assign mismatch_o = frame_mismatch || delay_mismatch || out_mismatch || phase_mismatch ||
       bcnt_mismatch;

@@ -33,6 +33,7 @@ rtl/kk_dl_decoder.sv
 rtl/kk_fc_timing.sv
 rtl/kk_prio_queue.sv
 rtl/kk_sc_agent.sv
+rtl/kk_regfile_bcast.sv
 rtl/kk_regfile.sv
 rtl/kk_seu_monitor.sv
 rtl/kk_up_rs_syndrome.sv
@@ -46,4 +47,5 @@ rtl/kk_up_check.sv
 rtl/kk_sync_tmr.sv
 rtl/kk_clk_mon_hist.sv
 rtl/kk_clk_mon.sv
+rtl/kk_fe_bcast.sv
 rtl/kk_fel_top.sv

@@ -17,7 +17,8 @@ module kk_fel_top
     output logic                           dl_locked_o,
     output logic                           seu_alarm_o,
     input  logic   [KK_UP_WORD_W-1:0]      up_loop_i,
-    input  logic                           clk_mon_i
+    input  logic                           clk_mon_i,
+    output logic   [CFG.channels-1:0]      fe_cfg_o
 );
 
   localparam int unsigned Channels = CFG.channels;
@@ -59,6 +60,8 @@ module kk_fel_top
   kk_chk_hw2reg_t                   chk_hw2reg;
   kk_clkmon_reg2hw_t                clkmon_reg2hw;
   kk_clkmon_hw2reg_t                clkmon_hw2reg;
+  kk_bcast_reg2hw_t                 bcast_reg2hw;
+  kk_bcast_hw2reg_t                 bcast_hw2reg;
 
   // channel ingest
   kk_ingest_status_t [Channels-1:0] ingest_status;
@@ -323,7 +326,8 @@ module kk_fel_top
   );
 
   // fast commands and bunch counter
-  logic fc_mismatch;
+  logic       fc_mismatch;
+  logic [3:0] bcnt_step;
 
   kk_fc_timing #(
       .CFG(CFG)
@@ -333,6 +337,7 @@ module kk_fel_top
       .fields_i       (fields),
       .fc_o           (fc_o),
       .bcnt_o         (bcnt_o),
+      .bcnt_step_o    (bcnt_step),
       .dl_user_o      (dl_user_o),
       .dl_user_valid_o(dl_user_valid_o),
       .dl_locked_o    (dl_locked_o),
@@ -354,6 +359,24 @@ module kk_fel_top
       .hw2reg_o     (clkmon_hw2reg),
       .clock_alarm_o(clock_alarm),
       .mismatch_o   (clkmon_mismatch)
+  );
+
+  // configuration broadcast
+  logic bcast_mismatch;
+
+  kk_fe_bcast #(
+      .CFG(CFG)
+  ) u_bcast (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .frame_en_i  (frame_en),
+      .reg2hw_i    (bcast_reg2hw),
+      .hw2reg_o    (bcast_hw2reg),
+      .bcnt_i      (bcnt_o),
+      .bcnt_step_i (bcnt_step),
+      .core_clear_i(core_clear),
+      .fe_cfg_o    (fe_cfg_o),
+      .mismatch_o  (bcast_mismatch)
   );
 
   // slow control and registers
@@ -407,10 +430,12 @@ module kk_fel_top
       .ch_reg2hw_o    (ch_reg2hw),
       .chk_reg2hw_o   (chk_reg2hw),
       .clkmon_reg2hw_o(clkmon_reg2hw),
+      .bcast_reg2hw_o (bcast_reg2hw),
       .hw2reg_i       (hw2reg),
       .ch_hw2reg_i    (ch_hw2reg),
       .chk_hw2reg_i   (chk_hw2reg),
       .clkmon_hw2reg_i(clkmon_hw2reg),
+      .bcast_hw2reg_i (bcast_hw2reg),
       .mismatch_o     (regfile_mismatch)
   );
 
@@ -436,6 +461,7 @@ module kk_fel_top
     unit_mismatch[KK_UNIT_MONITOR] = monitor_mismatch;
     unit_mismatch[KK_UNIT_CHECK] = check_mismatch;
     unit_mismatch[KK_UNIT_CLKMON] = clkmon_mismatch;
+    unit_mismatch[KK_UNIT_BCAST] = bcast_mismatch;
   end
 
   kk_seu_monitor #(

@@ -40,6 +40,7 @@ UNITS = (
     ("u_reset", 11),
     ("u_check", 12),
     ("u_clk_mon", 13),
+    ("u_bcast", 14),
 )
 
 
