@@ -39,6 +39,16 @@
 #define KK_FEL_CLKMON_COMMAND        0x004Bu
 #define KK_FEL_CLKMON_BIN_BASE       0x0050u
 #define KK_FEL_CLKMON_COUNTER_BASE   0x0060u
+#define KK_FEL_BCAST_CONTROL         0x0070u
+#define KK_FEL_BCAST_BUNCH           0x0071u
+#define KK_FEL_BCAST_LAUNCH          0x0072u
+#define KK_FEL_BCAST_MASK_LOW        0x0073u
+#define KK_FEL_BCAST_MASK_HIGH       0x0074u
+#define KK_FEL_BCAST_START           0x0075u
+#define KK_FEL_BCAST_STATUS          0x0076u
+#define KK_FEL_BCAST_SENT            0x0077u
+#define KK_FEL_BCAST_REFUSED         0x0078u
+#define KK_FEL_BCAST_DATA_BASE       0x0080u
 #define KK_FEL_CHANNEL_BASE          0x0100u
 #define KK_FEL_CHANNEL_STRIDE        0x0010u
 
@@ -65,6 +75,12 @@
 #define KK_FEL_CLKMON_OFFSET_REF_RESET 0x0000u
 #define KK_FEL_CLKMON_OFFSET_LIMIT_RESET 36u
 #define KK_FEL_CLKMON_STATUS_RESET   0x0000u
+#define KK_FEL_BCAST_CONTROL_RESET   0x0001u
+#define KK_FEL_BCAST_BUNCH_RESET     0x0000u
+#define KK_FEL_BCAST_LAUNCH_RESET    0x0000u
+#define KK_FEL_BCAST_MASK_RESET      0x0000u
+#define KK_FEL_BCAST_STATUS_RESET    0x0000u
+#define KK_FEL_BCAST_DATA_RESET      0x0000u
 #define KK_FEL_COUNTER_RESET         0x0000u
 #define KK_FEL_COUNTER_MAX           0xFFFFu
 
@@ -171,7 +187,8 @@
 #define KK_FEL_UNIT_MONITOR 11u
 #define KK_FEL_UNIT_CHECK   12u
 #define KK_FEL_UNIT_CLKMON  13u
-#define KK_FEL_NUM_UNITS    14u
+#define KK_FEL_UNIT_BCAST   14u
+#define KK_FEL_NUM_UNITS    15u
 
 /* CHECK_CONTROL, shadow except the write-one bit 8 */
 #define KK_FEL_CHECK_CONTROL_ENABLE_SHIFT       0u
@@ -279,6 +296,39 @@
 #define KK_FEL_CLKMON_CNT_WINDOWS_LOST   5u
 #define KK_FEL_CLKMON_NUM_COUNTERS       6u
 
+/* BCAST_CONTROL, refused while the broadcast is busy */
+#define KK_FEL_BCAST_CONTROL_LENGTH_SHIFT 0u
+#define KK_FEL_BCAST_CONTROL_LENGTH_MASK  0x003Fu
+#define KK_FEL_BCAST_CONTROL_REPEAT_SHIFT 8u
+#define KK_FEL_BCAST_CONTROL_REPEAT_MASK  0x0F00u
+#define KK_FEL_BCAST_CONTROL_MODE_SHIFT   12u
+#define KK_FEL_BCAST_CONTROL_AT_BUNCH     0x1000u
+#define KK_FEL_BCAST_LENGTH_MAX           32u
+#define KK_FEL_BCAST_REPEAT_MAX           15u
+
+/* BCAST_BUNCH and BCAST_LAUNCH */
+#define KK_FEL_BCAST_BUNCH_MASK  0x0FFFu
+#define KK_FEL_BCAST_LAUNCH_MASK 0x000Fu
+#define KK_FEL_BCAST_LAUNCH_MAX  8u
+
+/* BCAST_START, write one */
+#define KK_FEL_BCAST_START_GO_SHIFT    0u
+#define KK_FEL_BCAST_START_GO          0x0001u
+#define KK_FEL_BCAST_START_ABORT_SHIFT 1u
+#define KK_FEL_BCAST_START_ABORT       0x0002u
+
+/* BCAST_STATUS */
+#define KK_FEL_BCAST_STATUS_BUSY_SHIFT    0u
+#define KK_FEL_BCAST_STATUS_BUSY          0x0001u
+#define KK_FEL_BCAST_STATUS_WAITING_SHIFT 1u
+#define KK_FEL_BCAST_STATUS_WAITING       0x0002u
+#define KK_FEL_BCAST_STATUS_ABORTED_SHIFT 2u
+#define KK_FEL_BCAST_STATUS_ABORTED       0x0004u
+
+/* BCAST_DATA k, buffer byte 2k in bits 15:8 and byte 2k + 1 in bits 7:0 */
+#define KK_FEL_BCAST_DATA_WORDS     16u
+#define KK_FEL_BCAST_DATA_HIGH_SHIFT 8u
+
 /* channel registers, offsets from the channel's base */
 #define KK_FEL_CH_CONTROL        0x0u
 #define KK_FEL_CH_STATUS         0x1u
@@ -343,6 +393,8 @@
 #define KK_FEL_PRIO_QUEUE_DEPTH   6u
 #define KK_FEL_REPLY_OK           0x00u
 #define KK_FEL_REPLY_BAD_ADDRESS  0x01u
+#define KK_FEL_REPLY_BUSY         0x02u
+#define KK_FEL_REPLY_RANGE        0x03u
 
 /* status message flags, byte 4 */
 #define KK_FEL_STATUS_FLAG_LOCKED       0x01u

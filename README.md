@@ -37,6 +37,8 @@ and release 1.1 (the run-time FEC8 mode). Its version is the value of the
                                                    |--> slow-control word --> kk_sc_agent
                                                    |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
                                                    |--> user bits --> dl_user_o
+ kk_regfile (buffer, mask, control) --> kk_fe_bcast (framing, CRC-8, launch cycle) <-- bcnt_o
+                                          '--> fe_cfg_o, one line per front end
  clk_mon_i --> kk_sync_tmr (three synchronizers, voted) --> kk_clk_mon (edge histogram, faults,
                                   edge and downlink-offset phases, alarm) <-- aligner offset
  kk_seu_monitor: disagreement counters, watchdog      kk_reset_tmr: one reset net per copy
