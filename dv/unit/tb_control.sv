@@ -83,10 +83,21 @@ module tb_control;
   localparam logic [15:0] AddrClkmonCommand = 16'h004B;
   localparam logic [15:0] AddrClkmonBins = 16'h0050;
   localparam logic [15:0] AddrClkmonCounters = 16'h0060;
+  localparam logic [15:0] AddrBcastControl = 16'h0070;
+  localparam logic [15:0] AddrBcastBunch = 16'h0071;
+  localparam logic [15:0] AddrBcastLaunch = 16'h0072;
+  localparam logic [15:0] AddrBcastMaskLow = 16'h0073;
+  localparam logic [15:0] AddrBcastMaskHigh = 16'h0074;
+  localparam logic [15:0] AddrBcastStart = 16'h0075;
+  localparam logic [15:0] AddrBcastStatus = 16'h0076;
+  localparam logic [15:0] AddrBcastSent = 16'h0077;
+  localparam logic [15:0] AddrBcastRefused = 16'h0078;
+  localparam logic [15:0] AddrBcastData = 16'h0080;
+  localparam int unsigned BcastWords = 16;
   localparam int unsigned ClkmonBins = 9;
   localparam int unsigned ClkmonCounters = 6;
   localparam int unsigned NumCounters = 13;
-  localparam int unsigned NumUnits = 14;
+  localparam int unsigned NumUnits = 15;
   localparam int unsigned CheckCounters = 8;
   localparam int unsigned CntDlCorrected = 0;
   localparam int unsigned CntScCrc = 2;
@@ -99,6 +110,7 @@ module tb_control;
   localparam int unsigned UnitMonitor = 11;
   localparam int unsigned UnitCheck = 12;
   localparam int unsigned UnitClkmon = 13;
+  localparam int unsigned UnitBcast = 14;
   localparam int unsigned ChannelCounters = 4;
   localparam int unsigned SuppressChannel = Channels - 1;
   localparam logic [15:0] AddrSuppressed = AddrChannels + 16'(16 * SuppressChannel) + 16'd11;
@@ -158,6 +170,29 @@ module tb_control;
     logic [9:0]      pulses;
   } clkmon_log_t;
 
+  // broadcast registers as read back, the two counters and the abort expected in this cycle
+  typedef struct packed {
+    logic [15:0]       control;
+    logic [11:0]       bunch;
+    logic [3:0]        launch;
+    logic [31:0]       mask;
+    logic [15:0][15:0] data;
+    logic [15:0]       sent;
+    logic [15:0]       refused;
+    logic              abort_request;
+  } bcast_model_t;
+
+  // outcome of one access to the broadcast registers
+  typedef struct packed {
+    logic [7:0] status;
+    logic       refused;
+    logic       sent_clear;
+    logic       refused_clear;
+    logic       abort_request;
+  } bcast_events_t;
+
+  localparam bcast_model_t BcastReset = '{control: 16'h0001, default: '0};
+
   localparam clkmon_config_t ClkmonReset = '{
       edge_enable: 1'b0,
       offset_enable: 1'b0,
@@ -194,12 +229,14 @@ module tb_control;
   logic dl_user_valid;
   logic dl_locked;
   logic fc_mismatch;
+  logic [3:0] bcnt_step;
   kk_fc_t fc_short;
   logic [11:0] bcnt_short;
   logic [23:0] dl_user_short;
   logic dl_user_valid_short;
   logic dl_locked_short;
   logic fc_short_mismatch;
+  logic [3:0] bcnt_step_short;
 
   kk_fc_timing #(
       .CFG(Cfg)
@@ -209,6 +246,7 @@ module tb_control;
       .fields_i       (fields),
       .fc_o           (fc),
       .bcnt_o         (bcnt),
+      .bcnt_step_o    (bcnt_step),
       .dl_user_o      (dl_user),
       .dl_user_valid_o(dl_user_valid),
       .dl_locked_o    (dl_locked),
@@ -223,6 +261,7 @@ module tb_control;
       .fields_i       (fields),
       .fc_o           (fc_short),
       .bcnt_o         (bcnt_short),
+      .bcnt_step_o    (bcnt_step_short),
       .dl_user_o      (dl_user_short),
       .dl_user_valid_o(dl_user_valid_short),
       .dl_locked_o    (dl_locked_short),
@@ -257,6 +296,8 @@ module tb_control;
   kk_chk_hw2reg_t chk_status = '0;
   kk_clkmon_reg2hw_t clkmon_reg2hw;
   kk_clkmon_hw2reg_t clkmon_status = '0;
+  kk_bcast_reg2hw_t bcast_reg2hw;
+  kk_bcast_hw2reg_t bcast_status = '0;
 
   kk_sc_agent #(
       .CFG  (Cfg),
@@ -312,10 +353,12 @@ module tb_control;
       .ch_reg2hw_o    (ch_reg2hw),
       .chk_reg2hw_o   (chk_reg2hw),
       .clkmon_reg2hw_o(clkmon_reg2hw),
+      .bcast_reg2hw_o (bcast_reg2hw),
       .hw2reg_i       (hw2reg),
       .ch_hw2reg_i    (ch_hw2reg),
       .chk_hw2reg_i   (chk_status),
       .clkmon_hw2reg_i(clkmon_status),
+      .bcast_hw2reg_i (bcast_status),
       .mismatch_o     (regfile_mismatch)
   );
 
@@ -546,6 +589,7 @@ module tb_control;
   clkmon_config_t m_clkmon_shadow;
   clkmon_config_t m_clkmon_active;
   clkmon_config_t m_clkmon_shadow_before;
+  bcast_model_t m_bcast;
 
   fc_out_t m_fc_pending[longint unsigned];
   fc_out_t m_fc_out;
@@ -637,6 +681,7 @@ module tb_control;
     m_check_active = '0;
     m_clkmon_shadow = ClkmonReset;
     m_clkmon_active = ClkmonReset;
+    m_bcast = BcastReset;
     for (int c = 0; c < Channels; c++) begin
       m_ch_enable[c] = 1'b1;
       m_ch_suppress[c] = 1'b0;
@@ -825,6 +870,8 @@ module tb_control;
       value = chk_status.counter[addr-AddrCheckCounters];
     end else if (addr >= AddrClkmonControl && addr < AddrClkmonCounters + 16'h0010) begin
       return clkmon_read(addr, value);
+    end else if (addr >= AddrBcastControl && addr < AddrBcastData + 16'(BcastWords)) begin
+      return bcast_read(addr, value);
     end else if (channel_address(addr, channel, offset)) begin
       case (offset)
         0: value = 16'(m_ch_enable[channel]) | (16'(m_ch_suppress[channel]) << 2);
@@ -951,6 +998,7 @@ module tb_control;
                         m_clkmon_active))
     `TB_CHECK(clkmon_pulse_view() == expected_clkmon,
               $sformatf("clock-phase pulses %b, expected %b", clkmon_pulse_view(), expected_clkmon))
+    check_bcast_outputs(check_write);
     for (int c = 0; c < Channels; c++) begin
       `TB_CHECK(
           ch_reg2hw[c].enable == m_ch_enable[c] &&
@@ -1024,6 +1072,7 @@ module tb_control;
     fc_out_t issued;
     bit bc0;
     logic [NumUnits-1:0] seu_now;
+    bcast_events_t bcast_events;
 
     for (int e = 0; e < 4; e++) begin
       events[e] = 1'b0;
@@ -1043,6 +1092,7 @@ module tb_control;
     end
     have_reply = 1'b0;
     reply = '0;
+    bcast_events = '0;
 
     // code schedule at the enable, from the requested code before this cycle's write
     if (frame_en) begin
@@ -1109,6 +1159,7 @@ module tb_control;
       end else begin
         logic [15:0] value;
         bit hit;
+        logic [7:0] reply_status;
         request_t r;
         int channel;
         int offset;
@@ -1150,6 +1201,9 @@ module tb_control;
             m_clkmon_shadow.offset_ref = r.data[6:0] > 7'd71 ? 7'd71 : r.data[6:0];
           end else if (r.addr == AddrClkmonOffsetLimit) begin
             m_clkmon_shadow.offset_limit = r.data[5:0] > 6'd36 ? 6'd36 : r.data[5:0];
+          end else if (r.addr >= AddrBcastControl && r.addr < AddrBcastData + 16'(BcastWords))
+          begin
+            bcast_write(r.addr, r.data, bcast_events);
           end else if (r.addr >= AddrCounters && r.addr < AddrCounters + 16'(NumCounters)) begin
             counter_clear[r.addr-AddrCounters] = 1'b1;
           end else if (r.addr >= AddrSeu && r.addr < AddrSeu + 16'(NumUnits)) begin
@@ -1178,6 +1232,7 @@ module tb_control;
             endcase
           end
         end
+        reply_status = hit ? bcast_events.status : 8'h01;
         if (!hit) begin
           value = r.cmd == 4'h2 ? 16'h0000 : r.data;
         end
@@ -1189,7 +1244,7 @@ module tb_control;
         reply.bytes[4] = r.addr[7:0];
         reply.bytes[5] = value[15:8];
         reply.bytes[6] = value[7:0];
-        reply.bytes[7] = hit ? 8'h00 : 8'h01;
+        reply.bytes[7] = reply_status;
         m_stored_valid = 1'b1;
         m_stored_req   = r;
         m_stored_msg   = reply;
@@ -1292,6 +1347,7 @@ module tb_control;
       m_ch_pulse[c] = next_ch_pulse[c];
     end
     m_pulse = next_pulse;
+    bcast_count(bcast_events);
 
     // active copies take the shadow as it was before this cycle's write
     if (frame_en) begin
@@ -3200,6 +3256,293 @@ module tb_control;
     end
   endtask
 
+  // configuration broadcast registers
+  // the unit itself is not built here, so its status bits and sent pulses are driven directly
+  kk_bcast_hw2reg_t bcast_drive = '0;
+  int bcast_sent_pulses = 0;
+
+  always @(negedge clk) begin
+    bcast_status <= bcast_drive;
+    bcast_status.sent <= bcast_sent_pulses > 0;
+    if (bcast_sent_pulses > 0) begin
+      bcast_sent_pulses <= bcast_sent_pulses - 1;
+    end
+  end
+
+  function automatic bit bcast_guarded(logic [15:0] addr);
+    return (addr >= AddrBcastControl && addr <= AddrBcastStart) || addr >= AddrBcastData;
+  endfunction
+
+  function automatic bit bcast_read(logic [15:0] addr, output logic [15:0] value);
+    value = '0;
+    if (addr >= AddrBcastData) begin
+      value = m_bcast.data[addr-AddrBcastData];
+      return 1'b1;
+    end
+    case (addr)
+      AddrBcastControl: value = m_bcast.control;
+      AddrBcastBunch: value = 16'(m_bcast.bunch);
+      AddrBcastLaunch: value = 16'(m_bcast.launch);
+      AddrBcastMaskLow: value = m_bcast.mask[15:0];
+      AddrBcastMaskHigh: value = m_bcast.mask[31:16];
+      AddrBcastStart: value = '0;
+      AddrBcastStatus:
+      value = 16'(bcast_status.busy) | (16'(bcast_status.waiting) << 1) |
+          (16'(bcast_status.aborted) << 2);
+      AddrBcastSent: value = m_bcast.sent;
+      AddrBcastRefused: value = m_bcast.refused;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic void bcast_write(logic [15:0] addr, logic [15:0] data,
+                                      inout bcast_events_t events);
+    logic [5:0] length;
+    logic [15:0] ignored;
+    if (!bcast_read(addr, ignored)) begin
+      return;
+    end
+    if (addr == AddrBcastStart && data[1] && bcast_status.busy) begin
+      events.abort_request = 1'b1;
+    end else if (bcast_guarded(addr) && bcast_status.busy) begin
+      events.status  = 8'h02;
+      events.refused = 1'b1;
+    end else if (addr == AddrBcastBunch && int'(data[11:0]) >= Cfg.orbit_length) begin
+      events.status  = 8'h03;
+      events.refused = 1'b1;
+    end else if (addr >= AddrBcastData) begin
+      m_bcast.data[addr-AddrBcastData] = data;
+    end else begin
+      case (addr)
+        AddrBcastControl: begin
+          length = data[5:0];
+          if (length == 6'd0) begin
+            length = 6'd1;
+          end else if (length > 6'd32) begin
+            length = 6'd32;
+          end
+          m_bcast.control = {3'b000, data[12:8], 2'b00, length};
+        end
+        AddrBcastBunch: m_bcast.bunch = data[11:0];
+        AddrBcastLaunch: m_bcast.launch = data[3:0] > 4'd8 ? 4'd8 : data[3:0];
+        AddrBcastMaskLow: m_bcast.mask[15:0] = data & 16'((64'd1 << Channels) - 1);
+        AddrBcastMaskHigh: m_bcast.mask[31:16] = data & 16'(((64'd1 << Channels) - 1) >> 16);
+        AddrBcastSent: events.sent_clear = 1'b1;
+        AddrBcastRefused: events.refused_clear = 1'b1;
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // counters at the end of a cycle, where a clear beats an event
+  function automatic void bcast_count(bcast_events_t events);
+    m_bcast.abort_request = events.abort_request;
+    if (events.sent_clear) begin
+      m_bcast.sent = '0;
+    end else if (bcast_status.sent && m_bcast.sent != 16'hFFFF) begin
+      m_bcast.sent++;
+    end
+    if (events.refused_clear) begin
+      m_bcast.refused = '0;
+    end else if (events.refused && m_bcast.refused != 16'hFFFF) begin
+      m_bcast.refused++;
+    end
+  endfunction
+
+  task automatic check_bcast_outputs(bit write_now);
+    logic expected_start;
+    bit buffer_equal;
+    expected_start = write_now && m_exec_req.addr == AddrBcastStart && m_exec_req.data[0] &&
+        !bcast_status.busy;
+    buffer_equal = 1'b1;
+    for (int k = 0; k < BcastWords; k++) begin
+      buffer_equal &= {bcast_reg2hw.buffer[2*k], bcast_reg2hw.buffer[2*k+1]} == m_bcast.data[k];
+    end
+    `TB_CHECK(bcast_reg2hw.start == expected_start && bcast_reg2hw.abort_request == m_bcast.abort_request,
+              $sformatf("broadcast start %b and abort %b, expected %b and %b", bcast_reg2hw.start,
+                        bcast_reg2hw.abort_request, expected_start, m_bcast.abort_request))
+    `TB_CHECK(
+        bcast_reg2hw.length == m_bcast.control[5:0] && bcast_reg2hw.repeat_count == m_bcast.control[11:8] && bcast_reg2hw.mode == kk_bcast_mode_e'(m_bcast.control[12]) && bcast_reg2hw.bunch == m_bcast.bunch && bcast_reg2hw.launch == m_bcast.launch && bcast_reg2hw.mask == m_bcast.mask && buffer_equal,
+        $sformatf("broadcast registers %p, expected %p", bcast_reg2hw, m_bcast))
+  endtask
+
+  task automatic bcast_write_status(logic [15:0] addr, logic [15:0] value, logic [7:0] status,
+                                    string what);
+    msg_t expected[$];
+    msg_t got[$];
+    mark_log();
+    expected.push_back(reply_bytes(next_seq, 4'h1, addr, value, status));
+    send_request(4'h1, next_seq, addr, value);
+    next_seq++;
+    drain();
+    take_replies(got);
+    expect_true(got.size() == 1 && got[0] == expected[0], $sformatf(
+                "%s: write of %h to %h got %0d replies, status %h, expected %h", what, value,
+                addr, got.size(), got.size() == 1 ? got[0].bytes[7] : 8'hFF, status));
+  endtask
+
+  // start and abort as the unit sees them in the access cycle and the cycle after it
+  task automatic expect_bcast_pulses(logic [15:0] data, bit start_expected, bit abort_expected,
+                                     string what);
+    bit seen;
+    logic at_access;
+    logic abort_at_access;
+    logic abort_after;
+    seen = 1'b0;
+    at_access = 1'b0;
+    abort_at_access = 1'b0;
+    abort_after = 1'b0;
+    send_request(4'h1, next_seq, AddrBcastStart, data);
+    next_seq++;
+    for (int wait_count = 0; wait_count < 200 && !seen; wait_count++) begin
+      @(negedge clk);
+      #2;
+      if (reg_req.valid) begin
+        at_access = bcast_reg2hw.start;
+        abort_at_access = bcast_reg2hw.abort_request;
+        @(negedge clk);
+        #2;
+        abort_after = bcast_reg2hw.abort_request;
+        expect_true(!bcast_reg2hw.start, $sformatf("%s: start lasts one cycle", what));
+        seen = 1'b1;
+      end
+    end
+    expect_true(seen, $sformatf("%s: no register access", what));
+    expect_true(at_access == start_expected && !abort_at_access, $sformatf(
+                "%s: start %b and abort %b in the access cycle, expected %b and 0", what,
+                at_access, abort_at_access, start_expected));
+    expect_true(abort_after == abort_expected, $sformatf(
+                "%s: abort %b in the cycle after the access, expected %b", what, abort_after,
+                abort_expected));
+    drain();
+  endtask
+
+  task automatic test_bcast_registers();
+    logic [15:0] value;
+    logic [7:0] status;
+    logic [15:0] guarded[$];
+    begin_test("bcast_registers");
+    hw_random = 1'b0;
+    bcast_drive = '0;
+    do_reset(2);
+    tx_q.delete();
+
+    // reset values
+    expect_read(AddrBcastControl, 16'h0001, "BCAST_CONTROL reset value");
+    expect_read(AddrBcastBunch, 16'h0000, "BCAST_BUNCH reset value");
+    expect_read(AddrBcastLaunch, 16'h0000, "BCAST_LAUNCH reset value");
+    expect_read(AddrBcastMaskLow, 16'h0000, "BCAST_MASK_LOW reset value");
+    expect_read(AddrBcastMaskHigh, 16'h0000, "BCAST_MASK_HIGH reset value");
+    expect_read(AddrBcastStart, 16'h0000, "BCAST_START reads zero");
+    expect_read(AddrBcastStatus, 16'h0000, "BCAST_STATUS with the unit idle");
+    expect_read(AddrBcastSent, 16'h0000, "BCAST_SENT reset value");
+    expect_read(AddrBcastRefused, 16'h0000, "BCAST_REFUSED reset value");
+    for (int k = 0; k < BcastWords; k += 5) begin
+      expect_read(AddrBcastData + 16'(k), 16'h0000, $sformatf("BCAST_DATA%0d reset value", k));
+    end
+    for (int a = 16'h0079; a <= 16'h007F; a += 3) begin
+      read_register(16'(a), value, status);
+      expect_true(value == 16'h0000 && status == 8'h01, $sformatf("read of the gap at %h", a));
+    end
+    read_register(AddrBcastData + 16'(BcastWords), value, status);
+    expect_true(status == 8'h01, "read past BCAST_DATA15");
+    expect_read(AddrSeu + 16'(UnitBcast), 16'h0000, "SEU_BCAST reset value");
+
+    // fields and clamps
+    write_register(AddrBcastControl, 16'h0040);
+    expect_read(AddrBcastControl, 16'h0001, "length 0 stores 1");
+    write_register(AddrBcastControl, 16'h0021);
+    expect_read(AddrBcastControl, 16'h0020, "length 33 stores 32");
+    write_register(AddrBcastControl, 16'hFFFF);
+    expect_read(AddrBcastControl, 16'h1F20, "length 63 stores 32 beside repeat 15 and mode 1");
+    write_register(AddrBcastControl, 16'h0A05);
+    expect_read(AddrBcastControl, 16'h0A05, "length 5, repeat 10, mode 0");
+    write_register(AddrBcastLaunch, 16'h0009);
+    expect_read(AddrBcastLaunch, 16'h0008, "launch 9 stores 8");
+    write_register(AddrBcastLaunch, 16'hFFF3);
+    expect_read(AddrBcastLaunch, 16'h0003, "launch field of 0xFFF3");
+    write_register(AddrBcastBunch, 16'h0DEB);
+    expect_read(AddrBcastBunch, 16'h0DEB, "bunch 3563");
+    bcast_write_status(AddrBcastBunch, 16'h0DEC, 8'h03, "bunch 3564");
+    expect_read(AddrBcastBunch, 16'h0DEB, "bunch kept after a refused write");
+    expect_read(AddrBcastRefused, 16'h0001, "a bunch out of range is counted");
+    bcast_write_status(AddrBcastBunch, 16'h1FFF, 8'h03, "bunch 4095 with bit 12 set");
+    write_register(AddrBcastBunch, 16'hF123);
+    expect_read(AddrBcastBunch, 16'h0123, "bunch field of 0xF123");
+    write_register(AddrBcastMaskLow, 16'hFFFF);
+    expect_read(AddrBcastMaskLow, 16'hFFFF, "mask of channels 15 to 0");
+    write_register(AddrBcastMaskHigh, 16'hFFFF);
+    expect_read(AddrBcastMaskHigh, 16'h00FF, "mask bits of absent channels read zero");
+    for (int k = 0; k < BcastWords; k++) begin
+      write_register(AddrBcastData + 16'(k), 16'h1357 ^ 16'(k * 16'h0911));
+    end
+    for (int k = 0; k < BcastWords; k++) begin
+      expect_read(AddrBcastData + 16'(k), 16'h1357 ^ 16'(k * 16'h0911),
+                  $sformatf("BCAST_DATA%0d", k));
+    end
+    expect_true({bcast_reg2hw.buffer[0], bcast_reg2hw.buffer[1]} == 16'h1357 &&
+                    {bcast_reg2hw.buffer[30], bcast_reg2hw.buffer[31]} ==
+                    (16'h1357 ^ 16'(15 * 16'h0911)),
+                "buffer byte 2k in bits 15:8 of BCAST_DATA k");
+    write_register(AddrBcastStatus, 16'hFFFF);
+    expect_read(AddrBcastStatus, 16'h0000, "BCAST_STATUS ignores writes");
+    write_register(AddrBcastRefused, 16'h5555);
+    expect_read(AddrBcastRefused, 16'h0000, "BCAST_REFUSED cleared by a write");
+
+    // status bits as the unit drives them
+    bcast_drive = '{busy: 1'b1, waiting: 1'b1, aborted: 1'b0, sent: 1'b0};
+    expect_read(AddrBcastStatus, 16'h0003, "busy and waiting");
+    bcast_drive = '{busy: 1'b1, waiting: 1'b0, aborted: 1'b1, sent: 1'b0};
+    expect_read(AddrBcastStatus, 16'h0005, "busy after an abort was recorded");
+    bcast_drive = '{busy: 1'b0, waiting: 1'b0, aborted: 1'b1, sent: 1'b0};
+    expect_read(AddrBcastStatus, 16'h0004, "aborted");
+
+    // sends counted and cleared
+    bcast_sent_pulses = 3;
+    wait_cycles(6);
+    expect_read(AddrBcastSent, 16'h0003, "three sends counted");
+    write_register(AddrBcastSent, 16'h0000);
+    expect_read(AddrBcastSent, 16'h0000, "BCAST_SENT cleared by a write");
+
+    // writes refused while busy, each with no effect and counted
+    bcast_drive = '{busy: 1'b1, waiting: 1'b0, aborted: 1'b0, sent: 1'b0};
+    guarded = '{AddrBcastControl, AddrBcastBunch, AddrBcastLaunch, AddrBcastMaskLow,
+                AddrBcastMaskHigh, AddrBcastStart, AddrBcastData, AddrBcastData + 16'd15};
+    foreach (guarded[i]) begin
+      bcast_write_status(guarded[i], 16'h0001, 8'h02, $sformatf("write of %h while busy",
+                                                                guarded[i]));
+    end
+    bcast_write_status(AddrBcastBunch, 16'h0FFF, 8'h02, "bunch out of range while busy");
+    expect_read(AddrBcastControl, 16'h0A05, "BCAST_CONTROL kept while busy");
+    expect_read(AddrBcastBunch, 16'h0123, "BCAST_BUNCH kept while busy");
+    expect_read(AddrBcastLaunch, 16'h0003, "BCAST_LAUNCH kept while busy");
+    expect_read(AddrBcastMaskLow, 16'hFFFF, "BCAST_MASK_LOW kept while busy");
+    expect_read(AddrBcastMaskHigh, 16'h00FF, "BCAST_MASK_HIGH kept while busy");
+    expect_read(AddrBcastData, 16'h1357, "BCAST_DATA0 kept while busy");
+    expect_read(AddrBcastStatus, 16'h0001, "reads are never refused");
+    expect_read(AddrBcastRefused, 16'(guarded.size() + 1), "refused writes counted");
+
+    // abort while busy, never refused and not counted
+    expect_bcast_pulses(16'h0002, 1'b0, 1'b1, "abort while busy");
+    expect_bcast_pulses(16'h0003, 1'b0, 1'b1, "abort and start while busy");
+    expect_read(AddrBcastRefused, 16'(guarded.size() + 1), "aborts are not counted");
+    write_register(AddrBcastRefused, 16'h0000);
+    expect_read(AddrBcastRefused, 16'h0000, "BCAST_REFUSED cleared while busy");
+    bcast_write_status(AddrBcastData + 16'd3, 16'hBEEF, 8'h02, "data write while busy");
+    expect_read(AddrBcastRefused, 16'h0001, "counting goes on after a clear");
+
+    // start and abort while idle
+    bcast_drive = '0;
+    expect_bcast_pulses(16'h0001, 1'b1, 1'b0, "start while idle");
+    expect_bcast_pulses(16'h0003, 1'b1, 1'b0, "start with the abort bit while idle");
+    expect_bcast_pulses(16'h0002, 1'b0, 1'b0, "abort while idle");
+    write_register(AddrBcastLaunch, 16'h0005);
+    expect_read(AddrBcastLaunch, 16'h0005, "BCAST_LAUNCH written once the unit is idle");
+    expect_read(AddrBcastRefused, 16'h0001, "nothing refused while idle");
+    end_test();
+  endtask
+
   task automatic test_clkmon_registers();
     logic [15:0] value;
     logic [7:0] status;
@@ -3512,6 +3855,7 @@ module tb_control;
     test_shadow_timing();
     test_check_registers();
     test_clkmon_registers();
+    test_bcast_registers();
     test_enable_cycle_read();
     test_status_code_flags();
     test_counter_saturation();
