@@ -38,7 +38,7 @@ KEEP_MODULES := kk_tmr_* kk_reset_*
 # units laid out one by one, each from the default build unless UNIT_LIST_name names another
 UNITS := kk_frame_timer kk_ch_ingest kk_buf_mgr kk_readout kk_up_code kk_up_framer kk_up_encoder \
          kk_up_check kk_dl_aligner kk_dl_decoder kk_fc_timing kk_sc_agent kk_regfile kk_seu_monitor \
-         kk_clk_mon
+         kk_clk_mon kk_fe_bcast
 
 NETLIST     = $(BUILD_DIR)/$(1)/netlist/$(1).v
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
