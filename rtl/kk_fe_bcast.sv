@@ -59,45 +59,45 @@ module kk_fe_bcast
     logic sent;
   } flags_t;
 
-  state_e                              state_d;
-  state_e                              state_q;
-  engine_t                             engine_d;
-  engine_t                             engine_q;
-  engine_t                             engine_start;
-  flags_t                              flags_d;
-  flags_t                              flags_q;
-  logic             [  Channels-1:0]   line_d;
-  logic             [  Channels-1:0]   line_q;
-  logic             [  Channels-1:0]   mask;
-  logic             [PhaseWidth-1:0]   phase_q;
-  logic             [QuietWidth-1:0]   quiet_q;
-  logic                                quiet_clear;
+  state_e                    state_d;
+  state_e                    state_q;
+  engine_t                   engine_d;
+  engine_t                   engine_q;
+  engine_t                   engine_start;
+  flags_t                    flags_d;
+  flags_t                    flags_q;
+  logic     [  Channels-1:0] line_d;
+  logic     [  Channels-1:0] line_q;
+  logic     [  Channels-1:0] mask;
+  logic     [PhaseWidth-1:0] phase_q;
+  logic     [QuietWidth-1:0] quiet_q;
+  logic                      quiet_clear;
 
-  logic             [PhaseWidth-1:0]   arm_phase;
-  logic             [PhaseWidth-1:0]   advance_phase;
-  logic                                arm;
-  logic                                advance;
-  logic             [IndexWidth-1:0]   length;
-  logic             [IndexWidth-1:0]   last_index;
-  logic                                in_gap;
-  logic                                last_send;
-  kk_bcnt_t                            bcnt_next;
-  kk_bcnt_t                            bcnt_predicted;
-  logic                                bunch_match;
-  logic                                start_due;
-  logic                                launching;
-  logic                                finishing;
-  logic                                abandon;
-  logic                                stepping;
-  logic             [WordWidth-1:0]    fetched;
+  logic     [PhaseWidth-1:0] arm_phase;
+  logic     [PhaseWidth-1:0] advance_phase;
+  logic                      arm;
+  logic                      advance;
+  logic     [IndexWidth-1:0] length;
+  logic     [IndexWidth-1:0] last_index;
+  logic                      in_gap;
+  logic                      last_send;
+  kk_bcnt_t                  bcnt_next;
+  kk_bcnt_t                  bcnt_predicted;
+  logic                      bunch_match;
+  logic                      start_due;
+  logic                      launching;
+  logic                      finishing;
+  logic                      abandon;
+  logic                      stepping;
+  logic     [ WordWidth-1:0] fetched;
 
-  logic                                state_mismatch;
-  logic                                state_illegal;
-  logic                                engine_mismatch;
-  logic                                flags_mismatch;
-  logic                                line_mismatch;
-  logic                                phase_mismatch;
-  logic                                quiet_mismatch;
+  logic                      state_mismatch;
+  logic                      state_illegal;
+  logic                      engine_mismatch;
+  logic                      flags_mismatch;
+  logic                      line_mismatch;
+  logic                      phase_mismatch;
+  logic                      quiet_mismatch;
 
   // frame phase, 0 in the cycle of each frame enable
   kk_tmr_counter #(
@@ -242,9 +242,8 @@ module kk_fe_bcast
     end
     if (stepping) begin
       if (engine_q.bit_count == '0) begin
-        engine_d.crc = engine_q.byte_index <= length ? kk_crc8_byte(
-            engine_q.crc, engine_q.word[8:1]
-        ) : CrcInit;
+        engine_d.crc = engine_q.byte_index <= length ?
+            kk_crc8_byte(engine_q.crc, engine_q.word[8:1]) : CrcInit;
       end
       if (engine_q.bit_count == 4'd9) begin
         engine_d.word = engine_q.next_word;

@@ -370,15 +370,15 @@ package kk_pkg;
 
   // register file to broadcast, stored registers and pulses
   typedef struct packed {
-    logic [KK_BCAST_BYTES-1:0][7:0]    buffer;
-    logic [KK_MAX_CHANNELS-1:0]        mask;
-    logic [KK_BCAST_LENGTH_W-1:0]      length;
-    logic [KK_BCAST_REPEAT_W-1:0]      repeat_count;
-    kk_bcast_mode_e                    mode;
-    kk_bcnt_t                          bunch;
-    kk_launch_t                        launch;
-    logic                              start;
-    logic                              abort_request;
+    logic [KK_BCAST_BYTES-1:0][7:0] buffer;
+    logic [KK_MAX_CHANNELS-1:0]     mask;
+    logic [KK_BCAST_LENGTH_W-1:0]   length;
+    logic [KK_BCAST_REPEAT_W-1:0]   repeat_count;
+    kk_bcast_mode_e                 mode;
+    kk_bcnt_t                       bunch;
+    kk_launch_t                     launch;
+    logic                           start;
+    logic                           abort_request;
   } kk_bcast_reg2hw_t;
 
   // broadcast to register file

@@ -47,25 +47,25 @@ module kk_regfile_bcast
       launch: '0
   };
 
-  settings_t                         settings_d;
-  settings_t                         settings_q;
-  buffer_t                           buffer_d;
-  buffer_t                           buffer_q;
-  logic                              abort_q;
-  data_t                             sent_count;
-  data_t                             refused_count;
-  logic      [            Cells-1:0] cell_mismatch;
+  settings_t                    settings_d;
+  settings_t                    settings_q;
+  buffer_t                      buffer_d;
+  buffer_t                      buffer_q;
+  logic                         abort_q;
+  data_t                        sent_count;
+  data_t                        refused_count;
+  logic       [      Cells-1:0] cell_mismatch;
 
-  logic                              data_page;
-  logic      [                  3:0] data_index;
-  logic                              guarded;
-  logic                              start_write;
-  logic                              abort_now;
-  logic                              refused_busy;
-  logic                              refused_range;
-  logic                              accepted;
-  logic      [LengthWidth-1:0]       length_written;
-  kk_launch_t                        launch_written;
+  logic                         data_page;
+  logic       [            3:0] data_index;
+  logic                         guarded;
+  logic                         start_write;
+  logic                         abort_now;
+  logic                         refused_busy;
+  logic                         refused_range;
+  logic                         accepted;
+  logic       [LengthWidth-1:0] length_written;
+  kk_launch_t                   launch_written;
 
   // access decode
   // every write that could change a message in flight is refused while busy, except an abort
@@ -132,7 +132,7 @@ module kk_regfile_bcast
   always_comb begin
     buffer_d = buffer_q;
     if (accepted && data_page) begin
-      buffer_d[2*data_index] = wdata_i[15:8];
+      buffer_d[2*data_index]   = wdata_i[15:8];
       buffer_d[2*data_index+1] = wdata_i[7:0];
     end
   end
@@ -241,8 +241,11 @@ module kk_regfile_bcast
   assign rst_vote_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
   a_stable_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-      hw2reg_i.busy |=> $stable(settings_q) && $stable(buffer_q));
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) hw2reg_i.busy |=> $stable(
+      settings_q
+  ) && $stable(
+      buffer_q
+  ));
 
   a_fields_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
