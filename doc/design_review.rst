@@ -856,7 +856,7 @@ written.
      - high
      - A register chooses the launch cycle within the frame, set from the
        clock-phase monitor, and a start at a bunch count refers to that cycle.
-     - none yet
+     - top-level ``bcast_phases``, ``bcast_launch``
    * - 82
      - The plan launched a start at a bunch count in the launch cycle of the
        frame at which ``bcnt_o`` equals B, but ``bcnt_o`` advances at a phase
@@ -869,7 +869,7 @@ written.
      - The first bit goes out at phase L in the cycle whose front-end sample
        falls at the bunch count B (row 85 corrected the first form of this
        fix).
-     - none yet
+     - top-level ``bcast_start``, ``bcast_start_offset``
    * - 83
      - Nothing kept the line idle between messages. A start in the cycle in
        which busy fell, or soon after an uplink core reset cut a message in
@@ -880,7 +880,8 @@ written.
      - Every message, like every repeat, starts no earlier than ten frames
        after the last stop bit, the abort or ``rst_ni``. A run of ten high
        bits cannot occur within a message.
-     - none yet
+     - top-level ``bcast_resets`` (a start after a core reset waits for the
+       idle time), ``bcast_start`` (repeats)
    * - 84
      - A bunch count of ``orbit_length`` or more is never shown by
        ``bcnt_o``. A start at it stayed busy for ever and refused every later
@@ -888,7 +889,7 @@ written.
      - medium
      - A write of ``BCAST_BUNCH`` with such a value is refused with reply
        status ``0x03``.
-     - none yet
+     - top-level ``bcast_start``
    * - 85
      - A front end samples a bit four cycles after its launch cycle, in cycle
        s + 4 for L = (p + 5) mod 9. With ``bcnt_o`` stepping in cycles 9m and
@@ -900,7 +901,7 @@ written.
      - In mode 1 the start bit goes out at phase L in the cycle s for which the
        bunch count predicted for cycle s + 4, from ``bcnt_o`` in cycle s - 2
        counting on without a BC0, is B.
-     - none yet
+     - top-level ``bcast_start``, ``bcast_start_offset``
    * - 86
      - An uplink core reset set the lines high in cycle T + 1, which is a launch
        cycle only for L = 1. With L = 6 the change fell at the start of the
@@ -911,7 +912,7 @@ written.
      - The bit on the lines in cycle T is held to its end and the lines return
        high at the first launch cycle h after T, which becomes the idle
        point.
-     - none yet
+     - top-level ``bcast_resets``
    * - 87
      - A send whose last stop bit ended in cycle T, the frame enable of a core
        reset, for example L = 1, n = 1 and s = 9m + 1 with T = 9m + 270, was
@@ -919,7 +920,7 @@ written.
      - medium
      - A send whose last cycle is T or earlier is complete and counted, and the
        aborted bit is set only if something remains after T.
-     - none yet
+     - top-level ``bcast_resets``
    * - 88
      - A start at a bunch count that ``bcnt_o`` never shows, with BC0 every 100
        frames and B = 200, kept the unit busy and every broadcast write
@@ -929,7 +930,7 @@ written.
      - medium
      - ``BCAST_START`` bit 1 aborts the unit alone, as a core reset does, and is
        never refused.
-     - none yet
+     - top-level ``bcast_resets``
    * - 89
      - A BC0 that moves the counter can also lengthen a value of ``bcnt_o``,
        for example a wrap to zero in cycle 9m and a BC0 in cycle 9m + 5, so
@@ -937,21 +938,22 @@ written.
      - low
      - The rule takes the first cycle that meets it, and the specification
        states that a BC0 can shorten or lengthen a value.
-     - none yet
+     - none, no test moves the counter while a start waits
    * - 90
      - The reset text said that busy reads 0 from cycle T + 1 after every core
        reset, while a concurrent-request row accepted a start in cycle T on an
        idle unit, which is then busy from cycle T + 1.
      - low
      - Busy falls at T + 1 only when the core reset abandoned a message.
-     - none yet
+     - the model's tests only (a core reset at the last cycle of the last
+       send)
    * - 91
      - A receiver still inside a message cut short took the next length byte for
        its next data byte, because no rule told it where a message ends.
      - low
      - The bytes of a message follow each other without a gap, so a high line
        where a start bit is due ends the message.
-     - none yet
+     - top-level ``bcast_resets`` (receivers after messages cut short)
    * - 92
      - The first accesses after ``rst_ni`` and after a written core reset that the
        text gave (cycle 0 and cycle T + 1) cannot be made through slow
@@ -960,4 +962,5 @@ written.
      - The specification states which first accesses can occur: after lock
        following ``rst_ni``, and in cycle T + 1 after the watchdog's core reset
        or an abort.
-     - none yet
+     - top-level ``bcast_resets`` (a start in cycle T + 1 after the watchdog's
+       core reset)

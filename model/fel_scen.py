@@ -4170,7 +4170,8 @@ class BcastStart(BcastScenario):
     drop = 10
     orbit_wait = True
     bunch_ahead = 820
-    launch_ahead = 3
+    # the counter steps one to four cycles after the first bit, so the count differs at s and s + 4
+    launch_ahead = 5
     receivers = ((0, 0), (3, 500), (12, 900), (23, 200))
     refusals = ((BCAST_ADDR_CONTROL, 0x0105), (BCAST_ADDR_BUNCH, 5), (BCAST_ADDR_LAUNCH, 2), (BCAST_ADDR_MASK_LOW, 0),
                 (BCAST_ADDR_MASK_HIGH, 0), (BCAST_ADDR_START, 1), (BCAST_ADDR_DATA_BASE + 5, 0xDEAD))
@@ -4266,9 +4267,10 @@ class BcastStart(BcastScenario):
         for tag, key, offset in (("at the earliest cycle", "earliest", 3), ("just passed", "passed", 2)):
             if tag == "just passed" and not self.orbit_wait:
                 continue
+            # the front end samples the first bit four cycles after it is launched
             cycle = self.access_of(run, self._start_named(tag)["request"]) + offset
             values[f"launch {key}"] = cycle % FRAME_CYCLES
-            values[f"bunch {key}"] = run.bcast.predicted(cycle)
+            values[f"bunch {key}"] = timeline.bcnt(cycle + 4)
         if values != self.values:
             self.values = values
             return REPLAN
@@ -4278,8 +4280,9 @@ class BcastStart(BcastScenario):
             if job is None or job.first is None or job.cut is not None:
                 raise RuntimeError(f"start {start['tag']} did not send")
         ahead = self.job_of(run, self._start_named("ahead"))
-        if timeline.bcnt(ahead.first + 4) != self.bunch_ahead or ahead.first % FRAME_CYCLES != self.launch_ahead:
-            raise RuntimeError("the ahead start is not at its count")
+        if (timeline.bcnt(ahead.first + 4) != self.bunch_ahead or timeline.bcnt(ahead.first) == self.bunch_ahead
+                or ahead.first % FRAME_CYCLES != self.launch_ahead):
+            raise RuntimeError("the ahead start is not at its count, or the count does not step after its first bit")
         earliest = self.job_of(run, self._start_named("at the earliest cycle"))
         if earliest.first != earliest.earliest:
             raise RuntimeError("the start at the earliest cycle waits")
@@ -4317,6 +4320,7 @@ class BcastStartOffset(BcastStart):
     drop = 50
     orbit_wait = False
     bunch_ahead = 820
+    launch_ahead = 0
 
 
 
