@@ -114,7 +114,8 @@ build). Besides the directed cases of the requirements it holds ``burst32``,
 every frame compared), ``dl_prbs`` and ``dl_prbs_gap`` (``DL_PRBS`` read back
 exactly, with gaps in the checked stream), ``sched_status``, ``sbe``,
 ``status_wrap`` (263 status messages), ``seu_campaign_short`` (600 upsets,
-status messages with the alarm set and two alarm clears by slow control) and
+status messages with the alarm set, two alarm clears by slow control and a
+configuration broadcast on every line) and
 ``seu_counters`` (``SEU_*`` counters read after upsets).
 
 The double-bit tests cover every kind of SEC-DED word. ``ded`` and its variants
@@ -574,6 +575,167 @@ without its wrap, D_e and D_o without their wraps, spacing 5 taken as doubled,
 no hold for a release in the cycle of a finish, the window number restarted by
 an uplink core reset, 15-bit bins, and one more count in ``SEU_CLKMON``).
 Seeds other than 1, ``make coverage`` and the CI run were not run for them.
+
+Top-level tests of the configuration broadcast
+----------------------------------------------
+
+The broadcast's model, ``model/fel_bcast.py``, is written from the
+specification. It frames a message (length byte, bytes and CRC-8), keeps the
+registers with their clamps, the busy window, refused writes and both
+counters, finds the first cycle s of a start from the earliest cycle, the
+launch cycle and, in mode 1, the bunch count predicted for cycle s + 4 from the
+downlink's BC0 commands, places the repeats, and applies an uplink core reset
+or an abort at T with the bit of cycle T held to its end and the lines high
+from the next launch cycle. From this it gives the level of every line in
+every cycle and the reply to every broadcast access, including the refusal
+statuses ``0x02`` and ``0x03``. Every scenario writes the lines as a list of
+changes (``cfg.hex``), so every top-level test, not only the broadcast's own,
+compares ``fe_cfg_o`` with the model in every cycle and checks that the lines
+are high in reset and just after ``rst_ni`` is asserted. Its tests
+(``model/test_fel_bcast.py``) work through the specification's examples
+(``01 A5 B0`` and ``02 12 34 0C``), the framing, the start after ``rst_ni``,
+the idle time, the repeats, the refusals, a counter clear in the cycle of a
+count, a core reset in mid-bit and at the last cycle of a send, the abort, the
+predicted bunch count, a count just passed and the launch-cycle rule.
+
+The testbench holds up to eight front-end receivers (``dv/tb/tb_fe_receiver.sv``).
+Each samples one line at the rising edges of ``clk_mon_i``, moved by its own
+skew, and a change of the line from its setup time before a sample to its hold
+time after it gives a value taken from a hash of the seed, the receiver and the
+sample number, which the model computes in the same way. The receiver finds
+start bits, shifts eight bits with bit 7 first, checks the stop bit and, after
+a framing error, waits for a high sample. It writes every byte with the cycle
+of its start bit, or a framing error, and its counts of samples and of changes
+inside its window. ``fel.py bcast`` compares all of this with the model's
+prediction for the same clock and lines (``+BCAST_CHECK``). It also checks
+that every send of a completed start to the receiver's line, where the model
+predicts no change inside the window, is found with a good CRC and the bytes
+that the scenario wrote.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``bcast_phases``
+     - The edge monitor on with W = 5 and the front ends' clock at four
+       phases in turn (1.5 cycles with a jitter of +-0.1, 8.95 and 4.0 with
+       +-0.3, which dither across a cycle boundary, and 6.6 with +-0.1), moved
+       between them by drifts of at most 0.45 cycle a frame. For each phase a
+       whole window is held, its nine bins are read through slow control, and
+       the launch cycle is set from them as the specification tells software
+       to (the earlier of two adjacent bins, L = (p + 5) mod 9). A message of 6
+       to 12 bytes then goes out on one, some or all lines, and four receivers
+       with skews of 0 to 1,200 ps decode every byte and the CRC with no
+       change inside their windows (1,300 frames).
+   * - ``bcast_launch``
+     - The clock 56 ps before the start of cycle 4, no jitter, and a one-byte
+       message at each launch cycle 0 to 8, two of them repeated once. Of four
+       receivers, one samples at the edge and one 80 ps after the start of
+       cycle 5, so the lines change inside their windows at launch cycles 4
+       and 5, and one with a setup time of 2,760 ps also at launch cycle 3. The
+       model predicts the changes inside each window and the bytes that follow
+       from them, and every other launch cycle is decoded without error (820
+       frames).
+   * - ``bcast_start``
+     - The reset values, 32 bytes on every line with each register that
+       refuses writes (control, bunch count, launch cycle, both mask words,
+       start and a data word) written while they go out and answered with
+       ``0x02``, ``BCAST_SENT`` and ``BCAST_REFUSED`` read and cleared, one
+       byte on one line sent four times, bunch counts of 3564 and 4095 refused
+       with ``0x03``, a start at count 820 at a launch cycle where ``bcnt_o``
+       steps to 820 between the first bit and the front end's sample of it, a
+       start whose first bit falls on the earliest cycle w + 3, a count whose cycle has just
+       passed, which waits for the next orbit while busy and waiting and
+       refuses a start, and a retried start, which sends once (4,820 frames).
+   * - ``bcast_start_offset``
+     - ``bcast_start`` without the orbit wait at another downlink bit offset,
+       so that ``bcnt_o`` steps at another cycle of the frame. The start at
+       count 820 goes out at launch cycle 0 here and 5 there, and both are
+       sampled while ``bcnt_o`` shows 820 (1,200 frames).
+   * - ``bcast_resets``
+     - Every access in the first cycle after a frame enable. A channel reset of
+       a masked channel and a priority reset in mid-message, which change
+       nothing. A written core reset in the second of three sends, with a start
+       right after it that waits for ten idle frames from the cycle h at which
+       the lines returned high, and is then aborted by ``BCAST_START`` bit 1 in
+       its first send. An abort with a start in one write, a written core reset
+       at the frame enable in which a send ends with a repeat still to come,
+       the watchdog's core reset in mid-message with a start in cycle T + 1
+       (first bit in cycle T + 99 at L = 0), and ``rst_ni`` while every line
+       is low (``+RESET_AT``), after which the whole run is repeated from
+       reset (1,800 frames).
+   * - ``bcast_large``
+     - The 32-channel build: four bytes on all 32 lines sent twice, then one
+       byte on line 31 alone, with both mask words read back (520 frames).
+   * - ``seu_campaign_short``
+     - ``seu_alarm`` now also sends a 16-byte message 14 times on every line
+       from frame 111 to frame 2,760, while the 600 upsets, which include the
+       broadcast's own voted cells (unit 14), are injected. Every line is
+       compared with the model in every cycle and counts in the
+       ``seu_changed`` figure (3,000 frames).
+
+Each test was run at seed 1 in both simulators, except ``seu_campaign_short``,
+which runs in Verilator only, and all pass. No design failure was found. The
+table gives the seconds of each test's own steps (model, simulation and
+checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
+the team simulator and with ``SIM=verilator`` for Verilator, on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames
+     - Team simulator (s)
+     - Verilator (s)
+   * - ``bcast_phases``
+     - 1,300
+     - 8
+     - 5
+   * - ``bcast_launch``
+     - 820
+     - 8
+     - 3
+   * - ``bcast_start``
+     - 4,820
+     - 14
+     - 14
+   * - ``bcast_start_offset``
+     - 1,200
+     - 8
+     - 3
+   * - ``bcast_resets``
+     - 1,800
+     - 10
+     - 10
+   * - ``bcast_large``
+     - 520
+     - 9
+     - 2
+   * - ``seu_campaign_short``
+     - 3,000
+     - not run
+     - 26
+
+Each test was also made to fail with one rule of the model changed, run in
+the team simulator unless named: the CRC initial value 0x00
+(``bcast_phases``, the lines differ from cycle 2,094), the lines launched one
+cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
+``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted for cycle s
+instead of s + 4 (``bcast_start_offset``), the lines returned high at T + 1
+instead of h (``bcast_resets``), repeats without the idle byte
+(``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
+Verilator). The line check fails in every one of them. For the late launch
+and the bunch count the scenario's own check of the model (the receivers'
+windows, and the first bit sampled at the count) already stops the run before
+the simulation, so each was run again with that check removed to show the line
+check failing. The receiver check was made to fail on its own, with the lines
+unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
+reversed bytes in the messages that the scenario expects (``bcast_phases``).
+Seeds other than 1, ``make coverage``, the CI run and ``seu_campaign_short``
+in the team simulator were not run for these tests.
 
 Unit testbenches
 ----------------
