@@ -938,7 +938,9 @@ written.
      - low
      - The rule takes the first cycle that meets it, and the specification
        states that a BC0 can shorten or lengthen a value.
-     - none, no test moves the counter while a start waits
+     - top-level ``bcast_start_offset`` (the first BC0 after ``rst_ni``
+       moves the counter while a start waits), which does not reach a
+       lengthened value
    * - 90
      - The reset text said that busy reads 0 from cycle T + 1 after every core
        reset, while a concurrent-request row accepted a start in cycle T on an

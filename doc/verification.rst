@@ -644,16 +644,19 @@ that the scenario wrote.
        start and a data word) written while they go out and answered with
        ``0x02``, ``BCAST_SENT`` and ``BCAST_REFUSED`` read and cleared, one
        byte on one line sent four times, bunch counts of 3564 and 4095 refused
-       with ``0x03``, a start at count 820 at a launch cycle where ``bcnt_o``
-       steps to 820 between the first bit and the front end's sample of it, a
+       with ``0x03``, a start at count 900 at a launch cycle where ``bcnt_o``
+       steps to 900 between the first bit and the front end's sample of it, a
        start whose first bit falls on the earliest cycle w + 3, a count whose cycle has just
        passed, which waits for the next orbit while busy and waiting and
-       refuses a start, and a retried start, which sends once (4,820 frames).
+       refuses a start, and a retried start, which sends once (4,900 frames).
    * - ``bcast_start_offset``
      - ``bcast_start`` without the orbit wait at another downlink bit offset,
        so that ``bcnt_o`` steps at another cycle of the frame. The start at
-       count 820 goes out at launch cycle 0 here and 5 there, and both are
-       sampled while ``bcnt_o`` shows 820 (1,200 frames).
+       count 900 goes out at launch cycle 0 here and 5 there, and both are
+       sampled while ``bcnt_o`` shows 900. It begins with a start at count 5
+       before the first BC0, which the counter running from ``rst_ni`` has
+       passed, so the start waits until the BC0 moves ``bcnt_o`` back to zero
+       and goes out when it shows 5 (1,340 frames).
    * - ``bcast_resets``
      - Every access in the first cycle after a frame enable. A channel reset of
        a masked channel and a priority reset in mid-message, which change
@@ -699,13 +702,13 @@ machine.
      - 8
      - 3
    * - ``bcast_start``
-     - 4,820
-     - 14
-     - 14
+     - 4,900
+     - 17
+     - 16
    * - ``bcast_start_offset``
-     - 1,200
+     - 1,340
      - 8
-     - 3
+     - 5
    * - ``bcast_resets``
      - 1,800
      - 10
@@ -724,7 +727,7 @@ the team simulator unless named: the CRC initial value 0x00
 (``bcast_phases``, the lines differ from cycle 2,094), the lines launched one
 cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
 ``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted for cycle s
-instead of s + 4 (``bcast_start_offset``), the lines returned high at T + 1
+instead of s + 4 (``bcast_start_offset``, the lines differ from cycle 414), the lines returned high at T + 1
 instead of h (``bcast_resets``), repeats without the idle byte
 (``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
 Verilator). The line check fails in every one of them. For the late launch
@@ -734,8 +737,8 @@ the simulation, so each was run again with that check removed to show the line
 check failing. The receiver check was made to fail on its own, with the lines
 unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
 reversed bytes in the messages that the scenario expects (``bcast_phases``).
-Seeds other than 1, ``make coverage``, the CI run and ``seu_campaign_short``
-in the team simulator were not run for these tests.
+In Verilator every test also passes at seed 2. Other seeds, ``make coverage``, the CI run and ``seu_campaign_short`` in the team
+simulator were not run for these tests.
 
 Unit testbenches
 ----------------

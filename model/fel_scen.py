@@ -4166,13 +4166,14 @@ class BcastLaunch(BcastScenario):
 
 class BcastStart(BcastScenario):
     name = "bcast_start"
-    frames = 4820
+    frames = 4900
     drop = 10
     orbit_wait = True
-    bunch_ahead = 820
+    bunch_ahead = 900
     # the counter steps one to four cycles after the first bit, so the count differs at s and s + 4
     launch_ahead = 5
     receivers = ((0, 0), (3, 500), (12, 900), (23, 200))
+    early_bunch = None
     refusals = ((BCAST_ADDR_CONTROL, 0x0105), (BCAST_ADDR_BUNCH, 5), (BCAST_ADDR_LAUNCH, 2), (BCAST_ADDR_MASK_LOW, 0),
                 (BCAST_ADDR_MASK_HIGH, 0), (BCAST_ADDR_START, 1), (BCAST_ADDR_DATA_BASE + 5, 0xDEAD))
 
@@ -4188,9 +4189,18 @@ class BcastStart(BcastScenario):
         some = 0x801009 & full
         run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
         launch = 0
-        self.bcast_reads(run, [BCAST_ADDR_CONTROL, BCAST_ADDR_BUNCH, BCAST_ADDR_LAUNCH, BCAST_ADDR_MASK_LOW,
-                               BCAST_ADDR_MASK_HIGH, BCAST_ADDR_STATUS, BCAST_ADDR_SENT, BCAST_ADDR_REFUSED,
-                               BCAST_ADDR_DATA_BASE], "after rst_ni")
+        if self.early_bunch is None:
+            self.bcast_reads(run, [BCAST_ADDR_CONTROL, BCAST_ADDR_BUNCH, BCAST_ADDR_LAUNCH, BCAST_ADDR_MASK_LOW,
+                                   BCAST_ADDR_MASK_HIGH, BCAST_ADDR_STATUS, BCAST_ADDR_SENT, BCAST_ADDR_REFUSED,
+                                   BCAST_ADDR_DATA_BASE], "after rst_ni")
+        else:
+            # a count that the free-running counter passed before the first BC0 moves it back to zero
+            self.write(run, BCAST_ADDR_CONTROL, control_value(1, 0, 1), "control of before the first BC0")
+            self.write(run, BCAST_ADDR_MASK_LOW, some & 0xFFFF, "mask low of before the first BC0")
+            self.write(run, BCAST_ADDR_BUNCH, self.early_bunch, "bunch of before the first BC0")
+            begin = self.cursor
+            self.start(run, "before the first BC0", [0x00], some & 0xFFFF)
+            self.cursor = max(self.cursor, self.message_end(begin, 1, wait=40))
 
         # 32 bytes on every line, with each register that refuses writes written while they go out
         data = [(7 * k + 0xA1) & 0xFF for k in range(32)]
@@ -4296,31 +4306,40 @@ class BcastStart(BcastScenario):
                     "request"])):
             raise RuntimeError("the retried start is not one message")
 
+        if self.early_bunch is not None:
+            early = self.job_of(run, self._start_named("before the first BC0"))
+            first_bc0 = timeline.bc0_cycles[0]
+            if not (early.accepted < first_bc0 < early.first and timeline.bcnt(early.first + 4) == self.early_bunch
+                    and timeline.bcnt(early.accepted) > self.early_bunch):
+                raise RuntimeError("the start before the first BC0 is not placed across it")
         kinds = len(self.refused_kinds(run))
-        sent = 1 + 4 + 2 + int(self.orbit_wait) + 1
+        sent = 1 + 4 + 2 + int(self.orbit_wait) + 1 + int(self.early_bunch is not None)
         refused = kinds + 2 + int(self.orbit_wait)
         self.expect_statuses(run, [(f"busy {BCAST_NAMES[address]}", REPLY_BUSY)
                                    for address, _ in self.refused_kinds(run)]
                              + [("bunch at the orbit length", REPLY_RANGE), ("bunch 4095", REPLY_RANGE)]
                              + ([("start while waiting", REPLY_BUSY)] if self.orbit_wait else []))
-        self.expect(run, [("BCAST_CONTROL after rst_ni", 1), ("BCAST_STATUS after rst_ni", 0),
+        self.expect(run, ([("BCAST_CONTROL after rst_ni", 1), ("BCAST_STATUS after rst_ni", 0)]
+                          if self.early_bunch is None else []) + [
                           ("BCAST_STATUS while busy", 1), ("BCAST_REFUSED while busy", kinds),
-                          ("BCAST_SENT after 32 bytes", 1), ("BCAST_SENT after the repeats", 4),
+                          ("BCAST_SENT after 32 bytes", 1 + int(self.early_bunch is not None)),
+                          ("BCAST_SENT after the repeats", 4),
                           ("BCAST_CONTROL after 32 bytes", 32), ("BCAST_DATA5 after 32 bytes",
                                                            data_words([(7 * k + 0xA1) & 0xFF for k in range(32)])[5]),
-                          ("BCAST_BUNCH after the range refusals", 0),
+                          ("BCAST_BUNCH after the range refusals", self.early_bunch or 0),
                           ("BCAST_REFUSED after the range refusals", kinds + 2),
-                          ("BCAST_SENT end", sent - 1), ("BCAST_REFUSED end", refused), ("BCAST_STATUS end", 0)]
+                          ("BCAST_SENT end", sent - 1 - int(self.early_bunch is not None)), ("BCAST_REFUSED end", refused), ("BCAST_STATUS end", 0)]
                     + ([("BCAST_STATUS while waiting for the orbit", 3)] if self.orbit_wait else []))
         return None
 
 class BcastStartOffset(BcastStart):
     name = "bcast_start_offset"
-    frames = 1200
+    frames = 1340
     drop = 50
     orbit_wait = False
-    bunch_ahead = 820
     launch_ahead = 0
+    first_frame = 14
+    early_bunch = 5
 
 
 
