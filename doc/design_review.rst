@@ -829,3 +829,140 @@ were written from the specification.
        is unchanged, and its weakness stays a known issue.
      - top-level ``core_reset_run_sc``, ``core_reset_run_sc_large``,
        ``fec8_core_reset_run_sc``, ``fec8_core_reset_run_sc_large``
+
+Configuration broadcast
+-----------------------
+
+The plan of the configuration broadcast carried row 12 of the review of the
+later work, given here as row 81. Rows 82 to 84 were found in the plan while its
+specification was written, and rows 85 to 92 by a reader of the specification
+who had not written it. The specification was corrected before the RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 81
+     - The broadcast line changed at a fixed local cycle. A front end whose
+       40 MHz sampling edge falls near that cycle reads every bit at random,
+       and modules on either side of it see the start one bunch crossing
+       apart.
+     - high
+     - A register chooses the launch cycle within the frame, set from the
+       clock-phase monitor, and a start at a bunch count refers to that cycle.
+     - top-level ``bcast_phases``, ``bcast_launch``
+   * - 82
+     - The plan launched a start at a bunch count in the launch cycle of the
+       frame at which ``bcnt_o`` equals B, but ``bcnt_o`` advances at a phase
+       set by the downlink, not at the local frame enable. With the counter
+       advancing in cycles 9n + 4 and L = 6, ``bcnt_o`` is B - 1 at the frame
+       enable 9m and B at enable 9m + 9, so the bit went out in cycle
+       9m + 15, where ``bcnt_o`` is B + 1. A module whose counter advances at
+       the enables sent in crossing B, so the two started one crossing apart.
+     - high
+     - The first bit goes out at phase L in the cycle whose front-end sample
+       falls at the bunch count B (row 85 corrected the first form of this
+       fix).
+     - top-level ``bcast_start``, ``bcast_start_offset``
+   * - 83
+     - Nothing kept the line idle between messages. A start in the cycle in
+       which busy fell, or soon after an uplink core reset cut a message in
+       mid-byte, put the next start bit one bit time after the last high bit.
+       A front end that had lost framing took it for the next byte of the old
+       message, failed its CRC and lost the new message as well.
+     - medium
+     - Every message, like every repeat, starts no earlier than ten frames
+       after the last stop bit, the abort or ``rst_ni``. A run of ten high
+       bits cannot occur within a message.
+     - top-level ``bcast_resets`` (a start after a core reset waits for the
+       idle time), ``bcast_start`` (repeats)
+   * - 84
+     - A bunch count of ``orbit_length`` or more is never shown by
+       ``bcnt_o``. A start at it stayed busy for ever and refused every later
+       write, until an uplink core reset.
+     - medium
+     - A write of ``BCAST_BUNCH`` with such a value is refused with reply
+       status ``0x03``.
+     - top-level ``bcast_start``
+   * - 85
+     - A front end samples a bit four cycles after its launch cycle, in cycle
+       s + 4 for L = (p + 5) mod 9. With ``bcnt_o`` stepping in cycles 9m and
+       a front end at p = 0 (L = 5), the first bit went out in cycle 9m + 5
+       while ``bcnt_o`` showed B and was sampled in cycle 9m + 9 at B + 1. A
+       front end at p = 4 (L = 0) sampled it at B, so row 82's fix only moved
+       the split of one crossing from the launch to the front end.
+     - high
+     - In mode 1 the start bit goes out at phase L in the cycle s for which the
+       bunch count predicted for cycle s + 4, from ``bcnt_o`` in cycle s - 2
+       counting on without a BC0, is B.
+     - top-level ``bcast_start``, ``bcast_start_offset``
+   * - 86
+     - An uplink core reset set the lines high in cycle T + 1, which is a launch
+       cycle only for L = 1. With L = 6 the change fell at the start of the
+       cycle holding the front end's sampling edge, and with L = 0 and a
+       message starting in cycle T the line carried a low pulse of one
+       cycle.
+     - medium
+     - The bit on the lines in cycle T is held to its end and the lines return
+       high at the first launch cycle h after T, which becomes the idle
+       point.
+     - top-level ``bcast_resets``
+   * - 87
+     - A send whose last stop bit ended in cycle T, the frame enable of a core
+       reset, for example L = 1, n = 1 and s = 9m + 1 with T = 9m + 270, was
+       both counted in cycle e_k and abandoned as a send of a busy unit.
+     - medium
+     - A send whose last cycle is T or earlier is complete and counted, and the
+       aborted bit is set only if something remains after T.
+     - top-level ``bcast_resets``
+   * - 88
+     - A start at a bunch count that ``bcnt_o`` never shows, with BC0 every 100
+       frames and B = 200, kept the unit busy and every broadcast write
+       refused, and only an uplink core reset, which flushes every channel,
+       could end it. A count that had just passed blocked the unit for a whole
+       orbit with no way to cancel.
+     - medium
+     - ``BCAST_START`` bit 1 aborts the unit alone, as a core reset does, and is
+       never refused.
+     - top-level ``bcast_resets``
+   * - 89
+     - A BC0 that moves the counter can also lengthen a value of ``bcnt_o``,
+       for example a wrap to zero in cycle 9m and a BC0 in cycle 9m + 5, so
+       two cycles at one launch phase could meet the start rule.
+     - low
+     - The rule takes the first cycle that meets it, and the specification
+       states that a BC0 can shorten or lengthen a value.
+     - top-level ``bcast_start_offset`` (the first BC0 after ``rst_ni``
+       moves the counter while a start waits), which does not reach a
+       lengthened value
+   * - 90
+     - The reset text said that busy reads 0 from cycle T + 1 after every core
+       reset, while a concurrent-request row accepted a start in cycle T on an
+       idle unit, which is then busy from cycle T + 1.
+     - low
+     - Busy falls at T + 1 only when the core reset abandoned a message.
+     - the model's tests only (a core reset at the last cycle of the last
+       send)
+   * - 91
+     - A receiver still inside a message cut short took the next length byte for
+       its next data byte, because no rule told it where a message ends.
+     - low
+     - The bytes of a message follow each other without a gap, so a high line
+       where a start bit is due ends the message.
+     - top-level ``bcast_resets`` (receivers after messages cut short)
+   * - 92
+     - The first accesses after ``rst_ni`` and after a written core reset that the
+       text gave (cycle 0 and cycle T + 1) cannot be made through slow
+       control, so a verifier could not know which first access to test.
+     - low
+     - The specification states which first accesses can occur: after lock
+       following ``rst_ni``, and in cycle T + 1 after the watchdog's core reset
+       or an abort.
+     - top-level ``bcast_resets`` (a start in cycle T + 1 after the watchdog's
+       core reset)
