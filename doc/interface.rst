@@ -2045,7 +2045,9 @@ cycle T is abandoned and not counted: the rest of a send, a start waiting for
 its cycle or its bunch count, and the repeats still to come. If anything was
 abandoned, the bit on the lines in cycle T is held to its end, and the lines
 are high from cycle h, the first cycle after T with h mod 9 = L, so they still
-change only at launch cycles. Busy and waiting then read 0 from cycle T + 1,
+change only at launch cycles. Each cycle's L is the value stored in the cycle
+before, so a write of ``BCAST_LAUNCH`` in cycles T + 1 to h - 1, which only the
+watchdog's core reset leaves room for, moves h to the new launch cycle. Busy and waiting then read 0 from cycle T + 1,
 ``BCAST_STATUS`` bit 2 (aborted) reads 1 from cycle T + 1, and the idle point q
 becomes h. A core reset that finds nothing to abandon leaves the unit as it is.
 The core reset and the abort keep the buffer, mask, control word, bunch count,
@@ -3251,7 +3253,8 @@ disagreement of the three synchronized resets separately.
      - ``kk_bcast_reg2hw_t``
      - buffer, mask, length, repeat count, start mode, B and L as stored, from
        cycle w + 1 after an access in cycle w; ``start`` for one cycle, in the
-       cycle of an accepted start access
+       cycle of an accepted start access; ``abort`` for one cycle, in cycle
+       w + 1 after an abort access in cycle w while the unit is busy
    * - configuration broadcast
      - register file
      - ``kk_bcast_hw2reg_t``
