@@ -2171,8 +2171,8 @@ Global registers
    * - ``0x0001``
      - ``VERSION``
      - RO
-     - ``0x0104``
-     - 15:8 major, 7:0 minor (release 1.4)
+     - ``0x0105``
+     - 15:8 major, 7:0 minor (release 1.5)
    * - ``0x0002``
      - ``BUILD``
      - RO

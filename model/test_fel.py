@@ -1612,7 +1612,7 @@ def test_code_registers_read_back():
     uplink.registers = registers
     assert registers.write(0x000B, 0x0701, 9 * 5)
     assert registers.read(0x000B, 9 * 5 + 1) == 0x0001
-    assert registers.read(0x0001, 0) == 0x0104
+    assert registers.read(0x0001, 0) == 0x0105
     for n in range(12):
         uplink.codes.enable(n)
     assert registers.read(0x000B, 9 * 6) == 0x0001 and registers.read(0x000C, 9 * 6) == 0

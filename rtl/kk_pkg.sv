@@ -491,7 +491,7 @@ package kk_pkg;
   localparam int unsigned KK_CHANNEL_STRIDE = 16;
 
   localparam logic [15:0] KK_ID_VALUE = 16'h4B46;
-  localparam logic [15:0] KK_VERSION_VALUE = 16'h0104;
+  localparam logic [15:0] KK_VERSION_VALUE = 16'h0105;
   localparam logic [15:0] KK_STATUS_INTERVAL_RESET = 16'd1024;
   localparam logic [15:0] KK_STATUS_INTERVAL_MIN = 16'd64;
 

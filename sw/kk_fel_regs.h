@@ -54,7 +54,7 @@
 
 /* reset values */
 #define KK_FEL_ID_VALUE              0x4B46u
-#define KK_FEL_VERSION_VALUE         0x0104u
+#define KK_FEL_VERSION_VALUE         0x0105u
 #define KK_FEL_CONTROL_RESET         0x0000u
 #define KK_FEL_UP_MODE_RESET         0x0000u
 #define KK_FEL_STATUS_INTERVAL_RESET 1024u

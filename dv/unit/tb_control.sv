@@ -59,7 +59,7 @@ module tb_control;
   localparam logic [15:0] AddrUpCode = 16'h000B;
   localparam logic [15:0] AddrUpSwitch = 16'h000C;
   localparam logic [15:0] AddrSuppressKeep = 16'h000D;
-  localparam logic [15:0] VersionValue = 16'h0104;
+  localparam logic [15:0] VersionValue = 16'h0105;
   localparam logic [15:0] AddrCounters = 16'h0010;
   localparam logic [15:0] AddrSeu = 16'h0020;
   localparam logic [15:0] AddrChannels = 16'h0100;

@@ -12,10 +12,12 @@ marked to the back end instead of being passed on. The only other flops are the
 datapath of the uplink check unit, a self-test receiver off the data path,
 whose control and counters are voted.
 
-This is release 1.4 of the block, which adds the clock-phase monitor to
-release 1.3 (per-channel zero suppression), release 1.2 (the uplink check unit)
-and release 1.1 (the run-time FEC8 mode). Its version is the value of the
-`VERSION` register given in the specification (`0x0104`).
+This is release 1.5 of the block, which adds the configuration broadcast to
+release 1.4 (the clock-phase monitor), release 1.3 (per-channel zero
+suppression), release 1.2 (the uplink check unit) and release 1.1 (the run-time
+FEC8 mode), so every item of the later work in the requirements is built. Its
+version is the value of the `VERSION` register given in the specification
+(`0x0105`).
 
 ```
  fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
