@@ -24,6 +24,7 @@ PROOFS = [
     ("ingest", "formal/ingest/kk_ch_ingest.sby", {}, False),
     ("up_find", "formal/up_check/kk_up_find.sby", {}, True),
     ("clk_mon", "formal/clk_mon/kk_clk_mon.sby", {}, False),
+    ("fe_bcast", "formal/fe_bcast/kk_fe_bcast.sby", {}, False),
     ("up_rs_dec", "formal/up_check/kk_up_rs_dec.sby",
      {task: f"result step {step} of {step + 1} cycles" for task, step in
       [("standard", 43), ("fec8", 43), ("standard_two", 43), ("fec8_four", 43), ("cover", 43),
