@@ -1,3 +1,4 @@
+dv/coverage/cover_bcast.sv
 dv/coverage/cover_check.sv
 dv/coverage/cover_clk_mon.sv
 dv/coverage/cover_fc.sv
@@ -7,3 +8,4 @@ dv/coverage/cover_records.sv
 dv/coverage/cover_sc_agent.sv
 dv/coverage/cover_sched.sv
 dv/coverage/cover_top.sv
+formal/fe_bcast/kk_fe_bcast_sva.sv
