@@ -71,6 +71,21 @@ Missing features and unfinished checks
      - The six faults drawn for zero suppression came from the ingest's
        changed lines. None was drawn from the register file's new registers,
        which are checked by the control unit test and the top-level tests.
+   * - Broadcast faults outside CI
+     - Planted fault m69 (the broadcast's frame-phase and idle-time
+       disagreements joined by ``&&``) survives, because no test upsets one
+       copy of either counter and then reads the broadcast's disagreement
+       counter. The broadcast's rows stay out of the CI list of ``make
+       mutants`` until such a test is added.
+   * - Broadcast abort while waiting
+     - No top-level test aborts a start of the broadcast while it waits for
+       its cycle or bunch count, so cover point ``c_bcast_abort_waiting`` is
+       not hit and ``make coverage`` fails on it.
+   * - Broadcast checks in the simulator
+     - The legal state and the length of a held bit are bound to the
+       broadcast from ``formal/fe_bcast/kk_fe_bcast_sva.sv``, which the
+       coverage builds list. The testbench's own file list does not, so the
+       team simulator's runs do not check them.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and

@@ -988,6 +988,21 @@ formal-long``. A frame is nine cycles.
        settings at frame boundaries, at W of 0 to 2
      - ``kk_clk_mon_hist``
      - unbounded (k-induction, depth 4)
+   * - the lines change only in the cycle after an advance, an unmasked line
+       stays high while a message is sent, every line is high while the unit
+       neither sends nor holds a cut bit, a launch puts a start bit 0 on
+       every masked line and 1 on the others, the state stays legal and the
+       sent pulse comes only at an advance
+     - ``kk_fe_bcast`` (2 channels)
+     - unbounded (abc pdr)
+   * - a send of a message of M bytes with R repeats lasts less than
+       90 (M (R + 1) + R) cycles, and the bit engine stays in range
+     - ``kk_fe_bcast`` (2 channels)
+     - unbounded (k-induction, depth 12)
+   * - a start of mode 0 waits at most 108 cycles, and a cut bit is held for
+       less than two frames
+     - ``kk_fe_bcast`` (2 channels)
+     - unbounded (k-induction, depth 12)
 
 The decoding core's proof checks only its result step (the skip option), with
 smtbmc and bitwuzla, which was far faster there than abc bmc3. The step from
@@ -1244,6 +1259,12 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - 300
      - 11, 2
      - 8, 1
+   * - ``fe_bcast:lines``, ``send``, ``wait``
+     - prove, abc pdr, and prove, smtbmc yices twice
+     - unbounded
+     - 300
+     - 6, 29, 1
+     - 5, 28, 1
 
 The times were measured with ``make formal JOBS=2`` on two cores of the shared
 machine (``taskset -c 3-4``), with little else on them. The run passed its 66
@@ -1308,6 +1329,34 @@ one edge per bin and frame). Each was run once against a planted fault. With an 
 counted as early, the spacing proof failed with a trace at step 22. With every
 edge counted in every bin, the induction of the bins proof failed, so the task
 did not pass.
+
+The ``fe_bcast`` proof takes the broadcast unit at two channels. Its registers
+are free while the unit is idle and hold while it is busy, a start comes only
+while it is idle, the core reset comes at frame enables, and two register
+accesses are at least two frames apart, as slow-control requests are, so at
+most one launch write lands while a cut bit is held. The three copies of every
+voted register are merged. The send task ties the cycles of a send to the bits
+sent so far and the wait task ties a wait to the idle time, which makes both
+bounds inductive. The lines task passed in 6 s, the send task in 29 s and the
+wait task in 1 s, with ``python3 formal/run.py --only fe_bcast --jobs 1`` on
+six shared cores. The properties that the unit does not state itself (a legal
+state and the length of a held bit) are bound to it from
+``formal/fe_bcast/kk_fe_bcast_sva.sv`` in the coverage builds.
+
+Each property was broken once in a copy, and each copy failed with a trace:
+lines set high at every cycle instead of every advance (step 126), unmasked
+lines following the message (step 91), the hold flag never set (step 93), a
+start bit of 1 (step 91), state code 3 written at a start (step 19), the sent
+pulse moved to the advance (step 361), the quiet time made 18 cycles longer
+(step 147) and the spacing of register accesses removed, with the facts that make the hold
+bound inductive dropped (step 22). The send
+task failed with a send bound one cycle short (step 360), with a repeat added
+to every start (step 361), with bit counts limited to 8 (step 194) and with
+byte indices kept below the gap (step 352). Its induction fails on states that
+cannot be reached before the base case reaches a send, so these traces were
+searched with abc pdr, or with abc bmc3 to depth 400 for a one-byte message
+without repeats, aborts or core resets. The bound on the send count was not
+broken on its own, because a trace needs a repeat and 470 steps.
 
 The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
 with 512-byte regions from free bytes, free suppress pairs, free clears and
@@ -1380,10 +1429,23 @@ decoded from its first frame, an inject-once landing in the first frame after
 an enable, and a saturated counter. A miscorrection cannot be told from a
 correction inside the unit, so the t + 1 points count uncorrectable codewords.
 
+The configuration broadcast adds fourteen, in ``dv/coverage/cover_bcast.sv``:
+a launch in each start mode, a start of mode 1 waiting across the wrap of the
+bunch count, one-byte and 32-byte messages, launches at cycles 0 and 8, a
+repeat sent to its end, an abort while sending and while waiting, a core reset
+while sending and in the last cycle of a send, and writes refused with status
+``0x02`` and ``0x03``. The six broadcast tests, run at seed 1 in Verilator with
+coverage (as ``make coverage-top`` runs them, one test at a time), hit
+thirteen. No test aborts a start that is still waiting, so
+``c_bcast_abort_waiting`` is not hit and ``make coverage`` fails on it (see the
+known issues). The same runs covered 74 of 76 lines and every branch of
+``kk_fe_bcast.sv``, and 60 of 64 lines and 9 of 10 branches of
+``kk_regfile_bcast.sv``.
+
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 66 deliberate test bugs, one-line faults drawn
+``dv/mutants/mutants.tsv`` holds 72 deliberate test bugs, one-line faults drawn
 by ``dv/mutants/draw.py`` with shuf, half in control logic. ``make mutants``
 applies each to a copy of the RTL and runs its unit test in the team simulator
 (``--sim verilator`` selects Verilator), as many at once as there are cores.
@@ -1650,6 +1712,58 @@ because no test put the locked offset exactly 36 bits from the reference, and
      - ``kk_clk_mon_hist.sv`` 59
      - ``-`` to ``+`` in the last frame of a window
      - ``clkmon_windows``
+     - killed
+
+Rows m67 to m72 cover the configuration broadcast. They were drawn with
+``draw.py --changed-since 70e5efa``, the revision before its RTL, four from
+``--units fe_bcast --add-control 2 --add-data 2`` and two from ``--units
+control --add-control 1 --add-data 1``, whose pool held the changed lines of
+the register file and the broadcast's register block. The unit has no
+testbench of its own, so its rows name top-level tests, chosen before the
+first run. m68 survived and is proved equivalent, because the four-bit
+decision cycle wraps modulo 16 and subtracting 8 gives the same value as
+adding it. m69 survived ``seu_counters`` and ``seu_campaign_short``. Neither
+upsets one copy of the broadcast's frame-phase or idle-time counter and then
+reads the broadcast's disagreement counter, so the unit stays out of the CI
+list of ``make mutants`` until a test does (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m67
+     - ``kk_fe_bcast.sv`` 198
+     - ``==`` to ``!=`` in the sent pulse
+     - ``bcast_start``
+     - killed
+   * - m68
+     - ``kk_fe_bcast.sv`` 122
+     - ``+`` to ``-`` in the decision cycle of launch cycles 0 and 1
+     - ``bcast_launch``
+     - proved equivalent
+   * - m69
+     - ``kk_fe_bcast.sv`` 311
+     - ``||`` to ``&&`` between the phase and idle-time disagreements
+     - ``seu_counters``
+     - survived
+   * - m70
+     - ``kk_fe_bcast.sv`` 106
+     - frame-phase counter made saturating
+     - ``bcast_launch``
+     - killed
+   * - m71
+     - ``kk_regfile_bcast.sv`` 100
+     - ``==`` to ``!=`` in the clamp of a zero length
+     - control
+     - killed
+   * - m72
+     - ``kk_regfile_bcast.sv`` 205
+     - ``&&`` to ``||`` in the start pulse
+     - control
      - killed
 
 Measured results

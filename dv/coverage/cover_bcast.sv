@@ -8,7 +8,7 @@ module cover_bcast
     input logic             [                  1:0] state_i,
     input logic                                     launch_i,
     input logic                                     abandon_i,
-    input logic                                     finishing_i,
+    input logic                                     send_end_i,
     input logic                                     sent_i,
     input logic             [KK_BCAST_REPEAT_W-1:0] send_count_i,
     input logic                                     core_clear_i,
@@ -78,7 +78,7 @@ module cover_bcast
       abandon_i && core_clear_i && state_i == StateSend);
 
   c_bcast_reset_at_end :
-  cover property (@(posedge clk_i) disable iff (!rst_vote_ni) finishing_i && core_clear_i);
+  cover property (@(posedge clk_i) disable iff (!rst_vote_ni) send_end_i && core_clear_i);
 
   // refused writes
   c_bcast_refused_busy :
@@ -99,7 +99,7 @@ bind kk_fel_top cover_bcast #(
     .state_i     (u_bcast.state_q),
     .launch_i    (u_bcast.launching && u_bcast.advance && !u_bcast.abandon),
     .abandon_i   (u_bcast.abandon),
-    .finishing_i (u_bcast.finishing),
+    .send_end_i  (u_bcast.state_q == 2'd2 && u_bcast.advance && u_bcast.in_gap),
     .sent_i      (u_bcast.flags_q.sent),
     .send_count_i(u_bcast.engine_q.send_count),
     .core_clear_i(core_clear),
