@@ -1376,7 +1376,8 @@ bounds inductive. The lines task passed in 6 s, the send task in 29 s and the
 wait task in 1 s, with ``python3 formal/run.py --only fe_bcast --jobs 1`` on
 six shared cores. The properties that the unit does not state itself (a legal
 state and the length of a held bit) are bound to it from
-``formal/fe_bcast/kk_fe_bcast_sva.sv`` in the coverage builds.
+``formal/fe_bcast/kk_fe_bcast_sva.sv`` in every top-level build of both
+simulators, but not in the netlist run.
 
 Each property was broken once in a copy, and each copy failed with a trace:
 lines set high at every cycle instead of every advance (step 126), unmasked

@@ -8,4 +8,3 @@ dv/coverage/cover_records.sv
 dv/coverage/cover_sc_agent.sv
 dv/coverage/cover_sched.sv
 dv/coverage/cover_top.sv
-formal/fe_bcast/kk_fe_bcast_sva.sv

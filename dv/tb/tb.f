@@ -10,4 +10,5 @@ tb_bcnt_check.sv
 tb_cfg_check.sv
 tb_fe_receiver.sv
 tb_upsets.sv
+../../formal/fe_bcast/kk_fe_bcast_sva.sv
 tb_top.sv

@@ -25,9 +25,12 @@ module kk_fe_bcast_sva (
 
 endmodule
 
+// the synthesized netlist keeps none of these nets
+`ifndef KK_GATES
 bind kk_fe_bcast kk_fe_bcast_sva u_fe_bcast_sva (
     .clk_i          (clk_i),
     .rst_vote_ni    (rst_vote_n),
     .state_illegal_i(state_illegal),
     .hold_i         (flags_q.hold)
 );
+`endif
