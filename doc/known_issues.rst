@@ -48,10 +48,6 @@ Missing features and unfinished checks
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
        by ``make coverage``.
-   * - Later work of the requirements
-     - The configuration broadcast is later work in the requirements and is
-       not built. The run-time FEC mode, the on-chip uplink decoder (the check
-       unit), zero suppression and the clock-phase monitor are built.
    * - Scope of the ingest proof
      - The ingest proof starts at the length bytes that the ingest stores,
        so hunt, skip and the fit test are checked in simulation only, and it
@@ -79,11 +75,6 @@ Missing features and unfinished checks
      - No top-level test aborts a start of the broadcast while it waits for
        its cycle or bunch count, so cover point ``c_bcast_abort_waiting`` is
        not hit and ``make coverage`` fails on it.
-   * - Broadcast checks in the simulator
-     - The legal state and the length of a held bit are bound to the
-       broadcast from ``formal/fe_bcast/kk_fe_bcast_sva.sv``, which the
-       coverage builds list. The testbench's own file list does not, so the
-       team simulator's runs do not check them.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and

@@ -115,6 +115,19 @@ version is the value of the `VERSION` register given in the specification
   `rst_ni`: the constraints give it the input delays of every port and bound
   its route to the three first flops by a maximum delay, because it has no
   timing relation to `clk_i`.
+- A configuration broadcast to the front ends on `fe_cfg_o`, one line per
+  front end, idle high: a message of 1 to 32 bytes from a buffer in the voted
+  register file, framed as a length byte, the bytes and a CRC-8, each byte
+  with a start bit, eight data bits MSB first and a stop bit, at one bit a
+  frame, so 32 bytes take 340 frames (8.5 us). The lines change only in a
+  programmed launch cycle of the frame, which software sets about half a frame
+  from the front ends' clock edge measured by the clock-phase monitor. A
+  message goes out at once or at a bunch count (the first bit sampled by the
+  front end while `bcnt_o` shows it, whatever the downlink offset), on the
+  lines of a channel mask, sent up to 16 times with ten idle frames
+  between sends. Writes to the broadcast registers while it is busy are
+  refused with reply status `0x02` and counted, an abort bit or an uplink core
+  reset ends it at a launch cycle, and its state and lines are voted cells.
 - PRBS and loopback payloads, a downlink PRBS check that restarts after every
   unchecked frame, per-unit upset counters that also count every corrected
   SEC-DED register word, an alarm with specified timing, and a watchdog.
@@ -201,26 +214,32 @@ gives each step.
 | Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 (64 edges a window, jitter +-0.49 cycle) | `make test TEST=clkmon_dither` |
 | Largest window, 32,768 frames on the 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
 | Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells (`SEU_CLKMON` read as 15), every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` |
+| Broadcast received at the front ends | every byte and CRC decoded with the launch cycle set from the monitor | four receivers with skews of 0 to 1,200 ps at four clock phases, two of them dithering across a cycle boundary, every byte and CRC decoded with no line change inside a receiver's window | `make test TEST=bcast_phases` |
+| Broadcast launch cycles | each of 0 to 8 against a receiver at a fixed phase | errors only at the launch cycles whose line changes fall inside a receiver's window, as the model predicts, every other launch cycle decoded | `make test TEST=bcast_launch` |
+| Broadcast start at a bunch count | first bit in the same bunch crossing at any downlink offset | sampled while `bcnt_o` shows the count at two downlink offsets (launch cycles 0 and 5), a count just passed waiting one orbit, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` |
+| Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test: masks of one, some and all of 24 and 32 lines, 1- and 32-byte messages, repeats, refused writes answered `0x02`, each reset alone in mid-message, the abort | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` |
+| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames with a 16-byte message sent 14 times on every line, every line and frame as predicted | `make test TEST=seu_campaign_short` |
 | Line and branch coverage | 90% | 99.6% of lines, 99.7% of branches, 50 of 50 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
-| Clock at the slow corner, full size before layout | 360 MHz | +49.7 ps worst setup slack (ideal clock), in the staging engine, whose RTL the clock-phase monitor did not change (earlier syntheses put that path at +48.8, +5.8 and +35.7 ps), and +55 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the monitor built in (322,939 cells, 62,771 registers) | `make synth` |
-| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +3.4 ps hold (see below) | `make pnr` |
+| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers) | `make synth` |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr`, `make pnr-unit` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.3, every output known in 2,702 of 2,702 cycles (not run on release 1.4) | `make pnr` |
 
 `make pnr` synthesizes the full default build, proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
-two bank words given double-bit errors through the macro model. On release 1.4
-the full-size synthesis (`make synth`) gave 322,939 cells, 62,771 registers and
-675 voted cells with every copy kept. The whole `make pnr`, with the full-size
+two bank words given double-bit errors through the macro model. On release 1.5
+the full-size synthesis (`make synth`) gave 327,917 cells, 64,118 registers and
+687 voted cells with every copy kept. The whole `make pnr`, with the full-size
 equivalence proof and the netlist run of `ded_short`, was last run on release
-1.3 (314,202 cells) and not on release 1.4. The block is
+1.3 (314,202 cells) and not on releases 1.4 and 1.5. The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
 (`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
 at the default size: the frame timer, one channel ingest, the buffer manager
 with its eight bank macros, the readout, the code schedule, the frame builder,
 the encoder, the check unit, the aligner, the decoder, the fast-command unit, the slow-control
-agent, the register file, the upset monitor and the clock-phase monitor. Each routed netlist is proved equal to its RTL,
+agent, the register file, the upset monitor, the clock-phase monitor and the
+configuration broadcast. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
@@ -244,18 +263,20 @@ Every unit has every net routed and no router violation.
 | kk_up_check | 31349 | 4623 | 756.1 | 910.0 | 35.3 | 5.5 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
-| kk_fc_timing | 1226 | 185 | 1251.7 | 1591.4 | 6.7 | 9.2 |
-| kk_sc_agent | 6704 | 1011 | 140.2 | 607.1 | 5.8 | 11.3 |
-| kk_regfile | 43328 | 6384 | 549.8 | 811.9 | 66.3 | 22.7 |
+| kk_fc_timing | 1247 | 187 | 1204.0 | 1571.0 | 1.8 | 11.7 |
+| kk_sc_agent | 6697 | 1013 | 142.6 | 609.5 | 12.7 | 13.3 |
+| kk_regfile | 49615 | 7285 | 525.7 | 793.8 | 72.6 | 15.7 |
 | kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
+| kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
-On release 1.4 the three units that the clock-phase monitor added or changed
+On release 1.5 the units that the configuration broadcast added or changed
 were laid out again alone, each with its routed netlist proved equal to its
-RTL: kk_clk_mon, kk_regfile and kk_sc_agent (`make pnr-unit UNIT=name`).
-kk_up_framer was laid out again alone after its boundary report to the
-watchdog moved to the cycle of the next frame enable. The other rows are those
-of release 1.3, whose units release 1.4 did not change.
+RTL (`make pnr-unit UNIT=name`): kk_fe_bcast, kk_regfile, kk_sc_agent,
+kk_fc_timing and kk_seu_monitor, and kk_up_framer after its boundary report
+to the watchdog moved to the cycle of the next frame enable. kk_clk_mon keeps
+its row of release 1.4, and the other rows are those of release 1.3, whose
+units releases 1.4 and 1.5 did not change.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
