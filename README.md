@@ -266,7 +266,7 @@ Every unit has every net routed and no router violation.
 | kk_fc_timing | 1247 | 187 | 1204.0 | 1571.0 | 1.8 | 11.7 |
 | kk_sc_agent | 6697 | 1013 | 142.6 | 609.5 | 12.7 | 13.3 |
 | kk_regfile | 49615 | 7285 | 525.7 | 793.8 | 72.6 | 15.7 |
-| kk_seu_monitor | 317 | 45 | 951.7 | 1007.8 | 3.4 | 4.5 |
+| kk_seu_monitor | 327 | 48 | 894.7 | 981.5 | 6.2 | 7.1 |
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 | kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
