@@ -224,15 +224,15 @@ gives each step.
 | CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers) | `make synth` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr`, `make pnr-unit` |
-| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.3, every output known in 2,702 of 2,702 cycles (not run on release 1.4) | `make pnr` |
+| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.5, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
 `make pnr` synthesizes the full default build, proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. On release 1.5
 the full-size synthesis (`make synth`) gave 327,917 cells, 64,118 registers and
 687 voted cells with every copy kept. The whole `make pnr`, with the full-size
-equivalence proof and the netlist run of `ded_short`, was last run on release
-1.3 (314,202 cells) and not on releases 1.4 and 1.5. The block is
+equivalence proof and the netlist run of `ded_short`, was run on release 1.5
+(see below). The block is
 past 40,000 cells, so each unit is laid out alone from one flow configuration
 (`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
 at the default size: the frame timer, one channel ingest, the buffer manager
@@ -243,9 +243,7 @@ configuration broadcast. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof. On release 1.3 the whole
-run passed in about 32 minutes on three cores of the shared machine
-(`taskset -c 5-7`), beside a CI run on the other five.
+the full-size synthesis and its equivalence proof.
 
 Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
 corners). Cells exclude fill, decap and tap cells, and area includes macros.
@@ -265,18 +263,20 @@ Every unit has every net routed and no router violation.
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1247 | 187 | 1204.0 | 1571.0 | 1.8 | 11.7 |
 | kk_sc_agent | 6697 | 1013 | 142.6 | 609.5 | 12.7 | 13.3 |
-| kk_regfile | 49615 | 7285 | 525.7 | 793.8 | 72.6 | 15.7 |
+| kk_regfile | 49351 | 7254 | 464.0 | 769.9 | 54.6 | 26.8 |
 | kk_seu_monitor | 327 | 48 | 894.7 | 981.5 | 6.2 | 7.1 |
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 | kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
-On release 1.5 the units that the configuration broadcast added or changed
-were laid out again alone, each with its routed netlist proved equal to its
-RTL (`make pnr-unit UNIT=name`): kk_fe_bcast, kk_regfile, kk_sc_agent,
-kk_fc_timing and kk_seu_monitor, and kk_up_framer after its boundary report
-to the watchdog moved to the cycle of the next frame enable. kk_clk_mon keeps
-its row of release 1.4, and the other rows are those of release 1.3, whose
-units releases 1.4 and 1.5 did not change.
+Every row comes from one run of the whole `make pnr` on release 1.5, which
+passed in 913 s with two layouts of two threads at a time on six shared cores
+(`taskset -c 2-7`, `CORES=4`), beside other simulation work. Its full-size
+synthesis gave 327,573 cells, 64,118 registers and 687 voted cells with every
+copy kept, +70.5 ps worst setup slack with an ideal clock and +43 ps
+estimated, and its netlist was proved equal to the RTL. Every unit's routed
+netlist was proved equal to its RTL, and `ded_short` passed on the netlist
+from unknown register values with every output known in 2,702 of 2,702
+cycles and 8,694 checks passed.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
