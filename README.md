@@ -222,8 +222,8 @@ gives each step.
 | Line and branch coverage | 90% | 99.6% of lines, 99.7% of branches, 50 of 50 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
-| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers) | `make synth` |
-| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr`, `make pnr-unit` |
+| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers). The synthesis inside `make pnr` gave +70.5 and +43 ps | `make synth`, `make pnr` |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.5, every output known in 2,702 of 2,702 cycles | `make pnr` |
 
 `make pnr` synthesizes the full default build, proves the netlist equal to
