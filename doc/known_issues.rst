@@ -18,15 +18,14 @@ Missing features and unfinished checks
      - ``readout:records`` (each committed byte leaves in exactly one record,
        in order, or is counted by a marker, 60 cycles) passed at the small
        size in 1141 s with 725 s of processor time on two loaded cores
-       (``python3 formal/run.py --only readout:records --jobs 1``), above a
-       quarter of its 3600 s limit. The ten steps from 50 on took seven
-       eighths of the time, the last alone about three minutes. Checking the
-       records of one channel only reached step 50 in three quarters of the
-       time of the whole check, so a split by channel was not kept. At three
-       channels and 64-byte regions it passed in 3325 s. It assumes that no
-       ring word is upset, so damaged records are checked in simulation
-       only. It runs only in ``make formal-long``,
-       as do the ``_wide`` tasks at three channels and 64-byte regions.
+       (``make formal JOBS=1 FORMAL_OPTIONS=--only=readout:records``), above
+       a quarter of its 3600 s limit. The ten steps from 50 on took seven
+       eighths of the time, the last alone about three minutes. At two
+       channels and 64-byte regions (``readout:records_wide``) it passed in
+       3325 s in ``make formal-long``. It assumes that no ring word is upset,
+       so damaged records are checked in simulation only. It runs only in
+       ``make formal-long``, as do the other ``_wide`` tasks, at three
+       channels (two for the records cover) and 64-byte regions.
        ``readout:records_cover`` runs in CI. The readout bind file checks
        grant lengths, resume points, record order, lengths, markers and marker
        reasons in every readout unit test, but not the byte values. The check
@@ -38,12 +37,9 @@ Missing features and unfinished checks
        transfers of up to T bursts. The depths of 30, 39 and 48 cycles
        (``readout:service``, ``service_2`` and ``service_3``) reach the first
        step at which the count can pass the bound, which is not shown to be
-       the worst case of the grant rule. ``service_3`` also passed at 66
-       cycles (7.3 frames) in 308 s outside CI. abc pdr did not close the
-       property for T = 1 at the small size: with the service assertion
-       alone it reached frame 21 in seven minutes without an invariant and
-       was stopped. The service check bound into simulation covers transfers
-       of one burst only.
+       the worst case of the grant rule. No make target runs these tasks
+       deeper or unbounded. The service check bound into simulation covers
+       transfers of one burst only.
    * - Expression coverage
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
@@ -61,10 +57,11 @@ Missing features and unfinished checks
        the FEC8 code, in the cycle of an alarm clear or with a written core
        reset pending. The hold needs the RTL, so the netlist run cannot fire
        the watchdog.
-   * - Planted faults on the new registers
+   * - Planted faults on the suppression registers
      - The six faults drawn for zero suppression came from the ingest's
-       changed lines. None was drawn from the register file's new registers,
-       which are checked by the control unit test and the top-level tests.
+       changed lines. None was drawn from the suppress bits and ``KEEP`` in
+       the register file, which are checked by the control unit test and the
+       top-level tests.
    * - Broadcast faults outside CI
      - Planted fault m69 (the broadcast's frame-phase and idle-time
        disagreements joined by ``&&``) survives, because no test upsets one
@@ -82,11 +79,11 @@ Missing features and unfinished checks
        ``up_rs_dec:fec8_after``, bounded at the result step, 53 cycles). The
        same frame from reset (``up_rs_dec:standard`` and ``up_rs_dec:fec8``)
        passes in 87 s and 176 s and runs only in ``make formal-long``. Two
-       forms had no verdict: t errors in one codeword (``standard_two`` and
-       ``fec8_four``, 30 minutes each) and the zero-syndrome property on free
-       received bytes (``free_root0``, 26 minutes). The step from the zero
-       codeword to any codeword rests on the linearity of the syndromes and is
-       not proved. Received words beyond t, where a wrong correctable flag
+       forms had no verdict in ``make formal-long``: t errors in one codeword
+       (``standard_two`` and ``fec8_four``, 30 minutes each) and the
+       zero-syndrome property on free received bytes (``free_root0``, 26
+       minutes). The step from the zero codeword to any codeword rests on the
+       linearity of the syndromes and is not proved. Received words beyond t, where a wrong correctable flag
        would matter, a third frame in flight and clears are checked only by
        the core's own assertions (``a_codeword``, ``a_corrected``,
        ``a_latency``) in the unit test and the top-level tests.
@@ -144,10 +141,10 @@ Weaknesses
      - Detail
    * - Channel-data share at small bursts
      - With every channel backlogged, 91.11% of the payload carries channel
-       data at 32-byte bursts (``burst32``) and 95.34% at 64 (``burst64``),
-       with no idle fill. The three-byte record header per burst bounds the
-       share at 91.43% and 95.52%, so 97% is reachable only from bursts of
-       about 103 bytes. The share targets of these two tests are checked on
+       data at 32-byte bursts (``make test TEST=burst32``) and 95.33% at 64
+       (``make test TEST=burst64``), with no idle fill. The three-byte record
+       header per burst bounds the share at 91.43% and 95.52%, so 97% is
+       reachable only from bursts of about 103 bytes. The share targets of these two tests are checked on
        the default build only.
    * - Priority queue behind repeated core resets
      - The queue depth covers one uplink core reset while messages wait. A
@@ -163,8 +160,8 @@ Weaknesses
        the drain of the held messages and the retry of a lost reply.
    * - Channel-data share in FEC8 at the status floor
      - With every channel backlogged at 128-byte bursts, the share is 97.57%
-       in FEC8 with status at its default interval (``fec8_efficiency``). At
-       the 64-frame floor of ``STATUS_INTERVAL`` the specification's bound
+       in FEC8 with status at its default interval (``make test
+       TEST=fec8_efficiency``). At the 64-frame floor of ``STATUS_INTERVAL`` the specification's bound
        falls to 96.77% in FEC8 (97.03% in the standard code). This was not
        measured.
    * - Data lost after a damaged record
@@ -173,8 +170,9 @@ Weaknesses
        because the channel's next data record that contains a packet start
        carries the start flag. The data is lost, never passed on changed, and
        it takes two upsets in one ring word while its burst is held.
-       ``ded_ring`` and ``ded_ring_burst32`` measured 1.0 to 3.0 packets per
-       damaged record (at most 253 bytes) at seeds 1 to 3.
+       ``make test TEST=ded_ring`` and ``make test TEST=ded_ring_burst32``
+       measured 1.0 to 3.0 packets per damaged record (at most 253 bytes) at
+       seeds 1 to 3 (``SEED=1`` to ``3``).
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for
@@ -214,8 +212,8 @@ Weaknesses
        and it uses three data bytes per channel, one priority message, one of
        each reset and one double-bit error, to stay under five minutes.
    * - Cell models of the gate-level run
-     - The netlist is simulated with cell models written from the Liberty
-       functions, because the kit's models ran about 18 times slower. Before
+     - The netlist is simulated in ``make pnr`` with cell models written from
+       the Liberty functions, because the kit's models are much slower. Before
        each run they are compared with the kit's models in every four-state
        input combination of the combinational cells used and in random steps
        of the flip-flop, but only with at most one of the flip-flop's set and
@@ -241,8 +239,9 @@ Weaknesses
      - The loopback words are classed against both headers in the cycle in
        which they are sampled, so ``up_loop_i`` drives a 16-bit compare, a
        popcount and the finder's next state within one cycle after the input
-       delay of the constraints. It met timing with margin when the unit was
-       laid out alone, but it is the unit's tightest input path.
+       delay of the constraints. The unit met timing with margin when laid
+       out alone in ``make pnr`` (+756.1 ps setup slack at the slow corner),
+       but this is its tightest input path.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
