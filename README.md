@@ -9,8 +9,9 @@ one-in-nine enable. Every flop on the data path is triplicated in a voted cell
 with write-back or held as a (72,64) SEC-DED codeword, so a single upset never
 changes a frame or a fast command, and a double-bit error in any SEC-DED word is
 marked to the back end instead of being passed on. The only other flops are the
-datapath of the uplink check unit, a self-test receiver off the data path,
-whose control and counters are voted.
+three-copy synchronizers of the reset and of `clk_mon_i`, whose outputs are
+voted, and the datapath of the uplink check unit, a self-test receiver off the
+data path, whose control and counters are voted.
 
 This is release 1.5 of the block, which adds the configuration broadcast to
 release 1.4 (the clock-phase monitor), release 1.3 (per-channel zero
@@ -24,7 +25,7 @@ version is the value of the `VERSION` register given in the specification
                                | commit, bypass               | reads
                                v                              v
                          kk_rd_sched (round-robin, priority) --> kk_rd_stage (64-word ring, 8 bursts)
-                                                              | ready records
+                         (both in kk_readout)                 | ready records
  kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback,
     ^    | register bus                                       |  code announcement) <-- kk_up_code
     |    v                                                    | 26 or 18 bytes per frame
@@ -44,6 +45,7 @@ version is the value of the `VERSION` register given in the specification
  clk_mon_i --> kk_sync_tmr (three synchronizers, voted) --> kk_clk_mon (edge histogram, faults,
                                   edge and downlink-offset phases, alarm) <-- aligner offset
  kk_seu_monitor: disagreement counters, watchdog      kk_reset_tmr: one reset net per copy
+ kk_frame_timer: voted one-in-nine frame enable to every unit
 ```
 
 ## Features
@@ -199,7 +201,7 @@ gives each step.
 | Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
 | Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, in both codes at 24 and 32 channels: queue at six entries, 4 replies and 1 status message lost and `SC_LOST` read as 5, the rest sent in order, the last core reset's lost reply recovered by a retry | `make test TEST=core_reset_run_sc`, `core_reset_run_sc_large`, `fec8_core_reset_run_sc`, `fec8_core_reset_run_sc_large` |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, the check unit's voted cells among the sites, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809 sites of release 1.2 with the check unit's voted cells, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
 | Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
@@ -219,8 +221,8 @@ gives each step.
 | Broadcast start at a bunch count | first bit in the same bunch crossing at any downlink offset | sampled while `bcnt_o` shows the count at two downlink offsets (launch cycles 0 and 5), a count just passed waiting one orbit, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` |
 | Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test: masks of one, some and all of 24 and 32 lines, 1- and 32-byte messages, repeats, refused writes answered `0x02`, each reset alone in mid-message, the abort | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` |
 | Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames with a 16-byte message sent 14 times on every line, every line and frame as predicted | `make test TEST=seu_campaign_short` |
-| Line and branch coverage | 90% | 99.6% of lines, 99.7% of branches, 50 of 50 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor | `make mutants` |
+| Line and branch coverage | 90% | on release 1.4, 99.6% of lines, 99.7% of branches and 50 of 50 cover points. Not measured whole on release 1.5, where the six broadcast tests alone hit 13 of its 14 cover points and `make coverage` fails on `c_bcast_abort_waiting` (see the known issues) | `make coverage`, `make coverage-top` |
+| Planted faults | 30, at most two waived | on release 1.4, 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor. Of the six broadcast faults m67, m70, m71 and m72 are killed, m68 is proved equivalent and m69 survives (see the known issues). `make mutants` now runs 68 faults (m71 and m72 with the control unit), and no whole run of it on release 1.5 is recorded | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers). The synthesis inside `make pnr` gave +70.5 and +43 ps | `make synth`, `make pnr` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr` |
