@@ -123,7 +123,8 @@ Second review
        every eight records of a channel that contain a packet start. The back
        end discards a channel's data after a lost frame until a flagged record.
      - ``make test TEST=readout`` (flags and offsets checked against the
-       testbench model); ``model/fel.py decode`` resynchronization
+       testbench model); model test
+       ``test_decode_corrects_and_resynchronizes``
    * - 12
      - Constant ``00 10`` bytes inside periodic packets let the ingest take a
        payload byte for idle after every hunt, so the channel never received a
@@ -190,7 +191,8 @@ Found while writing the specification
        from every window of an all-zero frame. The lock needs eight exact
        matches, and the scrambler makes a false match at shift seven a random
        event.
-     - ``model/test_fel.py`` (distance property); top-level ``ber``
+     - model test ``test_header_differs_from_shifted_windows``; top-level
+       ``ber``
 
 Staging engine review
 ---------------------
@@ -389,7 +391,8 @@ its figures recomputed. Rows 37 to 47 are the findings of that review.
      - high
      - The code changes on a schedule announced by a priority message, the
        switch is exact, and the header is only a check.
-     - top-level ``fec8_header_burst``; model tests of the decoder
+     - top-level ``fec8_header_burst``; model test
+       ``test_header_bursts_corrupt_no_record``
    * - 36
      - The four-entry priority queue was sized for 26 bytes a frame, and in
        FEC8 a record in flight and the markers of an uplink core reset hold
@@ -413,14 +416,15 @@ its figures recomputed. Rows 37 to 47 are the findings of that review.
      - medium
      - The fallback decodes again from the frame after the last exact header
        of the scheduled code.
-     - model tests of the decoder (missed announcement with header bursts)
+     - model test ``test_missed_announcement_is_recovered_from_the_headers``
+       (missed announcement with header bursts)
    * - 39
      - The decoder text parsed records before a fallback could decode the same
        frames again, and did not say what happened to their header errors.
      - medium
      - The decoder keeps every frame and its descrambler history and
        withdraws what a fallback decodes again.
-     - model tests of the decoder
+     - model test ``test_missed_announcement_is_recovered_from_the_headers``
    * - 40
      - A change loaded while the previous announcement was still being sent
        could overwrite the bytes of the message in flight.
@@ -449,7 +453,7 @@ its figures recomputed. Rows 37 to 47 are the findings of that review.
        values match the standard header's own figures, and three values tie.
      - low
      - The text states the rule adopted and the tie.
-     - model tests (header distance table)
+     - model test ``test_uplink_header_table``
    * - 44
      - A write of the pending code was said to change nothing in one place and
        to move the switch frame in another.
@@ -515,14 +519,14 @@ it and who worked concrete cases through the text.
      - medium
      - Header classes are formed from the source word in its sampling cycle,
        within the input delay of the constraints, and held in voted cells.
-     - ``make test TEST=up_check``; ``make formal`` (lock bound)
+     - ``make test TEST=up_check``; ``make formal`` (``up_find:lock``)
    * - 50
      - The text gave two cases where a damaged header costs more than a count.
        A burst that turns the header two frames before a change into the new
        header is a third, decoding two frames in the new code.
      - low
      - The third case is stated. Moving the rule only moves the cost.
-     - ``make test TEST=up_check``; model tests
+     - ``make test TEST=up_check``; model test ``test_loopback_code_rule``
    * - 51
      - The finder was said to unlock after four frames on a slip, but a data
        word near a header restarts the miss count in about 2% of frames.
@@ -947,8 +951,7 @@ written.
        idle unit, which is then busy from cycle T + 1.
      - low
      - Busy falls at T + 1 only when the core reset abandoned a message.
-     - the model's tests only (a core reset at the last cycle of the last
-       send)
+     - model test ``test_core_reset_at_the_last_cycle_of_a_send`` only
    * - 91
      - A receiver still inside a message cut short took the next length byte for
        its next data byte, because no rule told it where a message ends.
