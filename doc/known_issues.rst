@@ -75,10 +75,6 @@ Missing features and unfinished checks
        copy of either counter and then reads the broadcast's disagreement
        counter. The broadcast's rows stay out of the CI list of ``make
        mutants`` until such a test is added.
-   * - Broadcast abort while waiting
-     - No top-level test aborts a start of the broadcast while it waits for
-       its cycle or bunch count, so cover point ``c_bcast_abort_waiting`` is
-       not hit and ``make coverage`` fails on it.
    * - Broadcast checks in the simulator
      - The legal state and the length of a held bit are bound to the
        broadcast from ``formal/fe_bcast/kk_fe_bcast_sva.sv``, which the

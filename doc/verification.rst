@@ -698,7 +698,11 @@ that the scenario wrote.
        nothing. A written core reset in the second of three sends, with a start
        right after it that waits for ten idle frames from the cycle h at which
        the lines returned high, and is then aborted by ``BCAST_START`` bit 1 in
-       its first send. An abort with a start in one write, a written core reset
+       its first send. An abort with a start in one write. A start of mode 1 at a bunch count half
+       an orbit ahead, aborted ten frames later while it waits, which reads
+       ``BCAST_STATUS`` 3 before the abort and 4 after it, answers the abort
+       with ``0x00``, leaves the lines high and counts in neither counter. A
+       written core reset
        at the frame enable in which a send ends with a repeat still to come,
        the watchdog's core reset in mid-message with a start in cycle T + 1
        (first bit in cycle T + 99 at L = 0), and ``rst_ni`` while every line
@@ -746,8 +750,8 @@ machine.
      - 5
    * - ``bcast_resets``
      - 1,800
-     - 10
-     - 10
+     - 13
+     - 9
    * - ``bcast_large``
      - 520
      - 9
@@ -1490,9 +1494,10 @@ repeat sent to its end, an abort while sending and while waiting, a core reset
 while sending and in the last cycle of a send, and writes refused with status
 ``0x02`` and ``0x03``. The six broadcast tests, run at seed 1 in Verilator with
 coverage (as ``make coverage-top`` runs them, one test at a time), hit
-thirteen. No test aborts a start that is still waiting, so
-``c_bcast_abort_waiting`` is not hit and ``make coverage`` fails on it (see the
-known issues). The same runs covered 74 of 76 lines and every branch of
+thirteen. ``c_bcast_abort_waiting`` is hit by ``bcast_resets`` since it aborts
+a start of mode 1 that waits for its bunch count, twice in a run at seed 1
+(once before ``rst_ni`` and once after), so all fourteen are hit. The whole
+``make coverage`` was not run again after that test was added. The first runs covered 74 of 76 lines and every branch of
 ``kk_fe_bcast.sv``, and 60 of 64 lines and 9 of 10 branches of
 ``kk_regfile_bcast.sv``.
 

@@ -4413,6 +4413,7 @@ class BcastResets(BcastScenario):
     def __init__(self):
         self.watchdog_frame = None
         self.exact_frame = None
+        self.far_bunch = 0
 
     def profile(self, run, channel):
         return "random" if channel == 1 else "tiny"
@@ -4450,6 +4451,14 @@ class BcastResets(BcastScenario):
         self.start(run, "aborted with a start", data, some, 2)
         self.write(run, BCAST_ADDR_START, 0x0003, "abort and start", begin + 40)
         self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the abort and start")
+
+        # a start of mode 1 at a count half an orbit ahead, aborted while it waits
+        self.write(run, BCAST_ADDR_CONTROL, control_value(len(data), 2, 1), "control of aborted while waiting")
+        self.write(run, BCAST_ADDR_BUNCH, self.far_bunch, "bunch of aborted while waiting")
+        self.start(run, "aborted while waiting", data, some, 2)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "while waiting for a distant count")
+        self.write(run, BCAST_ADDR_START, 0x0002, "abort while waiting")
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the abort while waiting")
 
         # a written core reset at the frame enable in which the first of two sends ends
         data = [0x81]
@@ -4493,9 +4502,12 @@ class BcastResets(BcastScenario):
         ended = self.job_of(run, self._start_named("ended at the core reset"))
         exact = next(request for request in run.requests if request.label == "core reset at the end of a send")
         wanted = exact.frame + (ended.sends[0][1] - FRAME_CYCLES + 1 - self.access_of(run, exact)) // FRAME_CYCLES
-        if self.watchdog_frame is None or self.exact_frame != wanted:
+        waiting = self._start_named("aborted while waiting")
+        far_bunch = (run.timeline.bcnt(self.access_of(run, waiting["request"])) + run.build.orbit // 2) % run.build.orbit
+        if self.watchdog_frame is None or self.exact_frame != wanted or self.far_bunch != far_bunch:
             self.watchdog_frame = after["request"].frame
             self.exact_frame = wanted
+            self.far_bunch = far_bunch
             return REPLAN
         uplink = run.uplink
         access = self.access_of(run, after["request"])
@@ -4514,10 +4526,11 @@ class BcastResets(BcastScenario):
                     raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
 
         jobs = {start["tag"]: self.job_of(run, start) for start in self.starts}
+        waveform = run.bcast.lines.waveform(run.cycles)
         if any(job is None for job in jobs.values()) or len(run.bcast.jobs) != len(self.starts):
             raise RuntimeError("a start was not accepted")
-        for tag in ("cut by a core reset", "after the core reset", "aborted with a start", "ended at the core reset",
-                    "cut by the watchdog"):
+        for tag in ("cut by a core reset", "after the core reset", "aborted with a start", "aborted while waiting",
+                    "ended at the core reset", "cut by the watchdog"):
             if jobs[tag].cut is None:
                 raise RuntimeError(f"'{tag}' was not cut")
         cut = jobs["cut by a core reset"]
@@ -4527,11 +4540,17 @@ class BcastResets(BcastScenario):
         if waited.earliest != cut.high + 10 * FRAME_CYCLES or not waited.first < waited.cut < waited.sends[0][1]:
             raise RuntimeError("the start after the core reset does not wait for the idle time or is not aborted "
                                "in its first send")
+        aborted = jobs["aborted while waiting"]
+        if aborted.first is not None and aborted.first <= aborted.high:
+            raise RuntimeError("the start of a distant count is not aborted while it waits")
+        if any(aborted.accepted <= cycle <= aborted.high + FRAME_CYCLES for cycle, _ in waveform):
+            raise RuntimeError("the lines change around the abort of a waiting start")
+        if jobs["ended at the core reset"].first is None:
+            raise RuntimeError("the start after the abort of a waiting start does not go out")
         watched_job = jobs["cut by the watchdog"]
         if jobs["in the cycle after the watchdog reset"].first != watched_job.cut + 99:
             raise RuntimeError("the start after the watchdog reset is not in cycle T + 99")
         last = jobs["cut by rst_ni"]
-        waveform = run.bcast.lines.waveform(run.cycles)
         if [value for cycle, value in waveform if cycle <= self.reset_at][-1] != 0:
             raise RuntimeError(f"the lines are not low in cycle {self.reset_at}, where rst_ni is asserted")
         if not last.first + 90 < self.reset_at < last.end - 90:
@@ -4541,11 +4560,14 @@ class BcastResets(BcastScenario):
         if not (soft.first < min(uplink.channel_resets[0][0], uplink.priority_resets[0]) * FRAME_CYCLES
                 and max(uplink.channel_resets[0][0], uplink.priority_resets[0]) * FRAME_CYCLES < soft.end):
             raise RuntimeError("the soft resets are not inside the message")
-        self.expect_statuses(run, [("abort", 0x00), ("abort and start", 0x00), ("channel reset", 0x00)])
+        self.expect_statuses(run, [("abort", 0x00), ("abort and start", 0x00), ("abort while waiting", 0x00),
+                                   ("channel reset", 0x00)])
         self.expect(run, [("BCAST_STATUS after the soft resets", 1), ("BCAST_SENT after the soft resets", 1),
                           ("BCAST_STATUS after the start that waits", 3), ("BCAST_STATUS after the abort", 4),
                           ("BCAST_SENT after the abort", 2), ("BCAST_REFUSED after the abort", 0),
                           ("BCAST_STATUS after the abort and start", 4),
+                          ("BCAST_STATUS while waiting for a distant count", 3),
+                          ("BCAST_STATUS after the abort while waiting", 4),
                           ("BCAST_STATUS after the core reset at the end of a send", 4),
                           ("BCAST_SENT after the core reset at the end of a send", 3),
                           ("BCAST_SENT after the watchdog", 4),
