@@ -70,11 +70,11 @@ Missing features and unfinished checks
        changed lines. None was drawn from the register file's new registers,
        which are checked by the control unit test and the top-level tests.
    * - Broadcast faults outside CI
-     - Planted fault m69 (the broadcast's frame-phase and idle-time
-       disagreements joined by ``&&``) survives, because no test upsets one
-       copy of either counter and then reads the broadcast's disagreement
-       counter. The broadcast's rows stay out of the CI list of ``make
-       mutants`` until such a test is added.
+     - The broadcast's planted faults are not in the CI list of ``make
+       mutants``, which runs the team simulator. The test of m69,
+       ``bcast_seu``, forces upsets and has been run in Verilator only, so
+       the unit joins the list once that test has been run in the team
+       simulator.
    * - Broadcast checks in the simulator
      - The legal state and the length of a held bit are bound to the
        broadcast from ``formal/fe_bcast/kk_fe_bcast_sva.sv``, which the

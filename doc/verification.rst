@@ -98,7 +98,9 @@ draw matches the file, forces each upset into one copy of one voted flop for
 one cycle under full traffic, and compares every uplink frame, fast command and
 change of ``seu_alarm_o`` with the model. The sites are the voted flops and the
 reset synchronizer flops of the design as synthesized, listed in
-``dv/tb/tb_upset_sites.svh``. ``make upset-sites`` regenerates that list from
+``dv/tb/tb_upset_sites.svh``. ``+UPSET_UNIT=n`` keeps the draw, partners
+included, to the sites of disagreement unit n, and such a plan passes over the
+unit's sites in a new order each time instead of drawing by width. ``make upset-sites`` regenerates that list from
 the RTL, and ``make lint`` fails if the committed list differs. A test
 without upsets that names ``+ALARM_CHECK=1`` has every change of
 ``seu_alarm_o`` compared with the model in the same way.
@@ -711,6 +713,14 @@ that the scenario wrote.
    * - ``bcast_large``
      - The 32-channel build: four bytes on all 32 lines sent twice, then one
        byte on line 31 alone, with both mask words read back (520 frames).
+   * - ``bcast_seu``
+     - The upset build with ``+UPSET_UNIT=14``: 54 upsets, three passes over
+       the 18 sites of the broadcast, while 32 bytes go out twice on every
+       line.
+       ``SEU_BCAST`` is cleared at the start and read at the end, and its
+       value comes from the model's count of disagreement cycles. The scenario
+       stops unless every site of the unit takes a single upset between the
+       clear and the read (900 frames).
    * - ``seu_campaign_short``
      - ``seu_alarm`` now also sends a 16-byte message 14 times on every line
        from frame 111 to frame 2,760, while the 600 upsets, which include the
@@ -718,8 +728,8 @@ that the scenario wrote.
        compared with the model in every cycle and counts in the
        ``seu_changed`` figure (3,000 frames).
 
-Each test was run at seed 1 in both simulators, except ``seu_campaign_short``,
-which runs in Verilator only, and all pass. No design failure was found. The
+Each test was run at seed 1 in both simulators, except ``seu_campaign_short``
+and ``bcast_seu``, which run in Verilator only, and all pass. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
 checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
 the team simulator and with ``SIM=verilator`` for Verilator, on a shared
@@ -756,6 +766,10 @@ machine.
      - 520
      - 9
      - 2
+   * - ``bcast_seu``
+     - 900
+     - not run
+     - 9
    * - ``seu_campaign_short``
      - 3,000
      - not run
@@ -1781,10 +1795,11 @@ the register file and the broadcast's register block. The unit has no
 testbench of its own, so its rows name top-level tests, chosen before the
 first run. m68 survived and is proved equivalent, because the four-bit
 decision cycle wraps modulo 16 and subtracting 8 gives the same value as
-adding it. m69 survived ``seu_counters`` and ``seu_campaign_short``. Neither
-upsets one copy of the broadcast's frame-phase or idle-time counter and then
-reads the broadcast's disagreement counter, so the unit stays out of the CI
-list of ``make mutants`` until a test does (see the known issues).
+adding it. m69 survived ``seu_counters`` and ``seu_campaign_short``, because
+neither upsets one copy of the broadcast's frame-phase or idle-time counter and
+then reads the broadcast's disagreement counter. ``bcast_seu`` does both and
+kills it in Verilator. The unit is still left out of the CI list of ``make
+mutants`` (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1807,8 +1822,8 @@ list of ``make mutants`` until a test does (see the known issues).
    * - m69
      - ``kk_fe_bcast.sv`` 311
      - ``||`` to ``&&`` between the phase and idle-time disagreements
-     - ``seu_counters``
-     - survived
+     - ``bcast_seu``
+     - killed
    * - m70
      - ``kk_fe_bcast.sv`` 106
      - frame-phase counter made saturating

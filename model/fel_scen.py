@@ -4605,4 +4605,46 @@ class BcastLarge(BcastScenario):
         return None
 
 
-SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge)})
+class BcastSeu(BcastScenario):
+    name = "bcast_seu"
+    frames = 900
+    unit = 14
+    receivers = ((0, 0), (13, 600))
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the bcast_seu scenario needs an upset plan")
+        super().setup(run)
+
+    def broadcasts(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        full = (1 << run.build.channels) - 1
+        self.write(run, ADDR_SEU_BASE + self.unit, 0, "SEU_BCAST clear")
+
+        # 32 bytes sent twice on every line, while the upsets fall on the unit
+        data = [(11 * k + 0x2D) & 0xFF for k in range(32)]
+        self.load(run, "under upsets", data, full, repeats=1, launch=3, all_words=True)
+        begin = self.cursor
+        self.start(run, "under upsets", data, full, 1)
+        self.cursor = max(self.cursor, self.message_end(begin, len(data), 1))
+        self.read(run, BCAST_ADDR_SENT, "BCAST_SENT end")
+        self.read(run, ADDR_SEU_BASE + self.unit, "SEU_BCAST end")
+
+    def retry(self, run):
+        # a single upset of every site of the unit lands between the clear and the read
+        clear = self.access_of(run, next(request for request in run.requests if request.label == "SEU_BCAST clear"))
+        read = self.access_of(run, next(request for request in run.requests if request.label == "SEU_BCAST end"))
+        sites = {upset.site for upset in run.upsets if upset.unit == self.unit}
+        single = {upset.site for upset in run.upsets
+                  if upset.unit == self.unit and not upset.pair and clear < upset.cycle < read - ALARM_LATENCY}
+        if any(upset.unit != self.unit for upset in run.upsets) or single != sites:
+            raise RuntimeError(f"the upsets of unit {self.unit} after the clear reach {len(single)} of its "
+                               f"{len(sites)} sites, or other units are upset")
+        job = self.job_of(run, self.starts[0])
+        if job is None or job.cut is not None or job.end >= read:
+            raise RuntimeError("the broadcast did not go out whole during the upsets")
+        self.expect(run, [("BCAST_SENT end", 2), ("SEU_BCAST end", lambda value: value > 0)])
+        return None
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge, BcastSeu)})

@@ -634,7 +634,7 @@ module tb_top;
     if (upsets <= 0 || frames <= 0) $fatal(1, "+UPSET_PLAN_ONLY needs +UPSETS=n and +UPSET_FRAMES=n");
     if (!$value$plusargs("UPSET_PLAN=%s", plan_path)) $fatal(1, "+UPSET_PLAN_ONLY needs +UPSET_PLAN=file");
     random_seed(seed);
-    u_upsets.plan(upsets, frames * FrameCycles);
+    u_upsets.plan(upsets, frames * FrameCycles, plusarg_int("UPSET_UNIT", -1));
     u_upsets.write_plan(plan_path);
     $finish;
   endtask
@@ -703,7 +703,7 @@ module tb_top;
     end_cycle = u_up.last_frame_cycle();
     if (end_cycle < cycles) end_cycle = cycles;
     if (reset_at >= end_cycle) $fatal(1, "+RESET_AT=%0d is past the end of the vectors", reset_at);
-    if (upsets > 0) u_upsets.plan(upsets, cycles);
+    if (upsets > 0) u_upsets.plan(upsets, cycles, plusarg_int("UPSET_UNIT", -1));
     if (upsets > 0 && $value$plusargs("UPSET_PLAN=%s", plan_path)) u_upsets.check_plan(plan_path);
 
     running = 1'b1;

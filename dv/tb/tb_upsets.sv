@@ -55,6 +55,7 @@ module tb_upsets;
   } upset_t;
 
   upset_t schedule[$];
+  int pool[$];
   int next;
   int injected;
   int events;
@@ -63,14 +64,22 @@ module tb_upsets;
     return UpsetSites;
   endfunction
 
+  // sites that a plan may draw, every site or those of one unit
+  function automatic void fill_pool(int unit);
+    pool.delete();
+    for (int s = 0; s < UpsetSites; s++) begin
+      if (unit < 0 || UpsetUnit[s] == unit) pool.push_back(s);
+    end
+  endfunction
+
   // synchronizer sites first, so that a short campaign still reaches them
   function automatic void site_order(ref int order[$]);
     int others[$];
     int pick;
     order.delete();
-    for (int s = 0; s < UpsetSites; s++) begin
-      if (UpsetCopy[s] == ResetSyncCopy) order.push_back(s);
-      else others.push_back(s);
+    foreach (pool[i]) begin
+      if (UpsetCopy[pool[i]] == ResetSyncCopy) order.push_back(pool[i]);
+      else others.push_back(pool[i]);
     end
     while (others.size() > 0) begin
       pick = int'(random_below(others.size()));
@@ -82,9 +91,11 @@ module tb_upsets;
   // a partner in another voter group and another copy, never a synchronizer
   function automatic int partner(int site);
     int other;
+    int pick;
     if (UpsetCopy[site] == ResetSyncCopy) return -1;
     for (int i = 0; i < PairTries; i++) begin
-      other = int'(random_below(UpsetSites));
+      pick  = int'(random_below(pool.size()));
+      other = pool[pick];
       if (UpsetCopy[other] != ResetSyncCopy && UpsetGroup[other] != UpsetGroup[site] &&
           UpsetCopy[other] != UpsetCopy[site]) begin
         return other;
@@ -98,20 +109,23 @@ module tb_upsets;
     longint total;
     longint pick;
     total = 0;
-    for (int s = 0; s < UpsetSites; s++) total += longint'(UpsetWidth[s]);
+    foreach (pool[i]) total += longint'(UpsetWidth[pool[i]]);
     pick = longint'(random_next()) * total >> 32;
-    for (int s = 0; s < UpsetSites; s++) begin
-      if (pick < longint'(UpsetWidth[s])) return s;
-      pick -= longint'(UpsetWidth[s]);
+    foreach (pool[i]) begin
+      if (pick < longint'(UpsetWidth[pool[i]])) return pool[i];
+      pick -= longint'(UpsetWidth[pool[i]]);
     end
-    return UpsetSites - 1;
+    return pool[pool.size()-1];
   endfunction
 
-  task automatic plan(input int count, input int cycles);
+  task automatic plan(input int count, input int cycles, input int unit);
     int order[$];
+    int fresh[$];
     int spacing;
     upset_t entry;
     if (UpsetSites == 0) $fatal(1, "this build holds no upset sites");
+    fill_pool(unit);
+    if (pool.size() == 0) $fatal(1, "unit %0d holds no upset sites", unit);
     if (UpsetWidthMax > ValueWidth) $fatal(1, "an upset site is wider than %0d bits", ValueWidth);
     spacing = (cycles - 2 * Margin) / count;
     if (spacing < MinGap) begin
@@ -120,6 +134,12 @@ module tb_upsets;
     site_order(order);
     schedule.delete();
     for (int i = 0; i < count; i++) begin
+      // A plan kept to one unit passes over its sites again, so that a site drawn into a pair
+      // also takes single upsets.
+      if (unit >= 0 && i == order.size()) begin
+        site_order(fresh);
+        order = {order, fresh};
+      end
       entry.cycle  = Margin + i * spacing + int'(random_below(spacing - MinGap + 1));
       entry.site_a = (i < order.size()) ? order[i] : weighted_site();
       entry.bit_a  = int'(random_below(UpsetWidth[entry.site_a]));
@@ -127,8 +147,9 @@ module tb_upsets;
       entry.bit_b  = (entry.site_b >= 0) ? int'(random_below(UpsetWidth[entry.site_b])) : 0;
       schedule.push_back(entry);
     end
-    $display("upset plan: %0d events over %0d sites, one in %0d a pair", count, UpsetSites, PairEvery);
-    if (count < UpsetSites) $display("upset plan reaches %0d of the %0d sites", count, UpsetSites);
+    $display("upset plan: %0d events over %0d sites, one in %0d a pair", count, pool.size(), PairEvery);
+    if (unit >= 0) $display("upset plan keeps to the %0d sites of unit %0d", pool.size(), unit);
+    if (count < pool.size()) $display("upset plan reaches %0d of the %0d sites", count, pool.size());
   endtask
 
   // plan file, one line per upset, read by the reference model

@@ -586,7 +586,7 @@ def draw_upsets(test, args, binaries, slots, priority, folder, model_options, pl
     if "--frames" not in model_options:
         return None, "an upset test needs --frames in its model options"
     frames = int(model_options[model_options.index("--frames") + 1])
-    count = [item for item in plusargs if item.startswith("+UPSETS=")]
+    count = [item for item in plusargs if item.startswith("+UPSETS=") or item.startswith("+UPSET_UNIT=")]
     plan = os.path.join(folder, "upsets.txt")
     command, cwd, problem = simulation(test, args, binaries, folder, [
         "+UPSET_PLAN_ONLY", "+UPSET_PLAN=" + plan, "+UPSET_FRAMES=%d" % frames, "+SEED=%d" % args.seed] + count)
