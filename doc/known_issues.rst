@@ -63,15 +63,11 @@ Missing features and unfinished checks
        the register file, which are checked by the control unit test and the
        top-level tests.
    * - Broadcast faults outside CI
-     - Planted fault m69 (the broadcast's frame-phase and idle-time
-       disagreements joined by ``&&``) survives, because no test upsets one
-       copy of either counter and then reads the broadcast's disagreement
-       counter. The broadcast's rows stay out of the CI list of ``make
-       mutants`` until such a test is added.
-   * - Broadcast abort while waiting
-     - No top-level test aborts a start of the broadcast while it waits for
-       its cycle or bunch count, so cover point ``c_bcast_abort_waiting`` is
-       not hit and ``make coverage`` fails on it.
+     - The broadcast's planted faults are not in the CI list of ``make
+       mutants``, which runs the team simulator. The test of m69,
+       ``bcast_seu``, forces upsets and has been run in Verilator only, so
+       the unit joins the list once that test has been run in the team
+       simulator.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and
