@@ -62,12 +62,6 @@ Missing features and unfinished checks
        changed lines. None was drawn from the suppress bits and ``KEEP`` in
        the register file, which are checked by the control unit test and the
        top-level tests.
-   * - Broadcast faults outside CI
-     - The broadcast's planted faults are not in the CI list of ``make
-       mutants``, which runs the team simulator. The test of m69,
-       ``bcast_seu``, forces upsets and has been run in Verilator only, so
-       the unit joins the list once that test has been run in the team
-       simulator.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and

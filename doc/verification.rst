@@ -728,8 +728,9 @@ that the scenario wrote.
        compared with the model in every cycle and counts in the
        ``seu_changed`` figure (3,000 frames).
 
-Each test was run at seed 1 in both simulators, except ``seu_campaign_short``
-and ``bcast_seu``, which run in Verilator only, and all pass. No design failure was found. The
+Each test was run at seed 1 in both simulators, and all pass. CI runs
+``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
+test. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
 checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
 the team simulator and with ``SIM=verilator`` for Verilator, on a shared
@@ -1798,8 +1799,9 @@ decision cycle wraps modulo 16 and subtracting 8 gives the same value as
 adding it. m69 survived ``seu_counters`` and ``seu_campaign_short``, because
 neither upsets one copy of the broadcast's frame-phase or idle-time counter and
 then reads the broadcast's disagreement counter. ``bcast_seu`` does both and
-kills it in Verilator. The unit is still left out of the CI list of ``make
-mutants`` (see the known issues).
+kills it in both simulators, so the unit is in the CI list of ``make
+mutants``, whose run of m67 to m72 in the team simulator killed five and
+proved m68 equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -1888,7 +1890,7 @@ commands.
      - ``make test TEST=burst32``
    * - Channel-data share at 64-byte bursts
      - no idle fill; at least 94.52% (header bound 95.52% less one point)
-     - 95.34%, no idle fill
+     - 95.33%, no idle fill
      - ``make test TEST=burst64``
    * - Packets lost to a damaged staging-ring record
      - exactly the packets with a byte in the record
