@@ -728,7 +728,8 @@ that the scenario wrote.
        compared with the model in every cycle and counts in the
        ``seu_changed`` figure (3,000 frames).
 
-Each test was run at seed 1 in both simulators, and all pass. CI runs
+Each test but ``seu_campaign_short`` was run at seed 1 in both simulators,
+and all pass. CI runs
 ``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
 test. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
