@@ -1804,6 +1804,13 @@ kills it in both simulators, so the unit is in the CI list of ``make
 mutants``, whose run of m67 to m72 in the team simulator killed five and
 proved m68 equivalent.
 
+m13, waived since it was drawn because the agent never reads the response data
+of a write, is killed in release 1.5 by the control unit test. A write that
+the broadcast refuses is answered with a non-zero status, the register file's
+assertion ``a_error_reads_zero`` requires zero read data with it, and the
+fault returns the register's value. Its row is no longer waived, which leaves
+m09 as the one waived row.
+
 .. list-table::
    :header-rows: 1
 
