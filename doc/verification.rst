@@ -1482,10 +1482,12 @@ points on procedural code only, so continuous assignments and the conditional
 operator are not measured. Exclusions are listed with their reasons in
 ``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
 constant functions used only for parameters, and the top's property
-declaration), and the report also gives the figures before them. Ten lines are
-left uncovered although the tests reach them: the branches of the function in
-``kk_rd_head`` that decides which ring reads carry record bytes, and those of
-the check unit's header-class function. Verilator 5.052 counts no branch whose
+declaration), and the report also gives the figures before them. Fourteen
+lines are left uncovered although the tests reach them: the branches of the
+function in ``kk_rd_head`` that decides which ring reads carry record bytes,
+those of the check unit's header-class function, and those of the agent's
+function that turns the register file's status into a reply status, which
+every reply passes through. Verilator 5.052 counts no branch whose
 body ends in a ``return``, as a 20-line module with the same function shows.
 
 The cover points, in ``dv/coverage/cover_points.tsv``, are a packet spanning a
