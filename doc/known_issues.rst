@@ -62,6 +62,11 @@ Missing features and unfinished checks
        changed lines. None was drawn from the suppress bits and ``KEEP`` in
        the register file, which are checked by the control unit test and the
        top-level tests.
+   * - CI time on eight cores
+     - ``.ci/run`` was not run on eight cores. On clean clones run side by
+       side on the eight-core machine it passed in 1,310 s on six cores and
+       in 3,727 s on two, against aims of about half an hour on eight and 75
+       minutes on two.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and
@@ -84,41 +89,6 @@ Missing features and unfinished checks
        always agree, so an upset of one copy is masked by the vote. The vote
        register behind them is a voted cell and is a site. Metastability of
        the copies, which the specification bounds, is not simulated.
-
-Missed targets
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - Best figure and reason
-   * - CI time on two cores, at most 75 minutes
-     - Release 1.4 passed in 5,909 s (98 minutes) on two cores (``taskset -c
-       0,1``, clean clone, empty home), beside a six-core run for its first 31
-       minutes, with 11,770 s of processor time, 24 s above that floor.
-       Its six-core run used 13,350 s of processor time: ``make coverage``
-       7,758 s, ``make formal`` 2,367 s, ``make test`` 2,098 s, ``make
-       mutants`` 1,000 s, lint and the model's tests 127 s. Release 1.3 had
-       passed in 70 min 9 s on two cores. The release saved about 1,000 s of
-       processor time (proof engines, the planted faults' model step, lint at
-       ``-O0``, Verilator's run-time library compiled once, the readout
-       unit's largest files at ``-O0``) and packed the side steps onto one
-       job each on two cores, but the clock-phase monitor, its tests and the
-       other new tests added more: the monitor grew the default coverage
-       build's C++ from 64 MB to 81 MB. Tried and not kept: the team
-       simulator's compile cache (not written under the random start state),
-       whole top-level builds at ``-O0`` (runs four to five times slower) and
-       clang 19 (faster runs and compiles of the plain builds, but nine times
-       slower on the upset build's force files). A run of the design before
-       the monitor, while other work loaded the other six cores, was stopped
-       after 60 minutes in ``make coverage``. On two cores CI's limit of
-       two hours leaves 22 minutes, so the configuration broadcast needs
-       processor time cut first.
-   * - CI time on eight cores, about half an hour
-     - Not measured on eight cores. Six cores, beside the two-core run, took
-       41 minutes.
 
 Weaknesses
 ----------

@@ -1918,10 +1918,10 @@ commands.
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
-     - lines 99.6% (2246 of 2256; 98.7% before exclusions), branches 99.7%
-       (788 of 790), 50 of 50 cover points hit, over the unit tests, the
-       default build's top-level tests and ``clkmon_window_max``, the same
-       figures as over the whole CI list before
+     - lines 99.4% (98.6% before exclusions, 2400 of 2433), branches 99.8%
+       (836 of 838 before exclusions), 64 of 64 cover points hit, over the
+       unit tests, the default build's top-level tests and
+       ``clkmon_window_max``
      - ``make coverage``
    * - Check unit decoding, latency and counters
      - bounded distance in both codes, fixed latency
@@ -1935,23 +1935,24 @@ commands.
      - ``make formal`` (``up_find:lock``)
    * - Planted faults
      - 30, at most two waived
-     - 66 faults: 60 killed, 2 waived (``m09``, ``m13``), 4 proved equivalent
-       (``m33``, ``m39``, ``m43``, ``m44``), no survivor, in 704 s of wall
-       time and 1,000 s of processor time on one job beside the other CI steps
-       on six cores
+     - 72 faults: 66 killed, 1 waived (``m09``), 5 proved equivalent
+       (``m33``, ``m39``, ``m43``, ``m44``, ``m68``), no survivor, in 509 s
+       of wall time and 748 s of processor time on one job beside the other
+       CI steps on six cores
      - ``make mutants``
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +49.7 ps with an ideal clock, in the staging
-       engine, and +55 ps with the estimated clock tree and wires, in the
-       buffer manager's scrub, neither in the clock-phase monitor (322,939
-       cells)
-     - ``make synth``
+     - worst setup slack +7.8 ps with an ideal clock, in the staging
+       engine, and +30 ps with the estimated clock tree and wires, in the
+       buffer manager's scrub, neither in the configuration broadcast
+       (327,917 cells); the synthesis inside ``make pnr`` gave +70.5 ps and
+       +43 ps (327,573 cells)
+     - ``make synth``, ``make pnr``
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL
      - 360 MHz
-     - all fourteen units at the default size, worst setup +72.0 ps
-       (``kk_buf_mgr``, slow corner), worst hold +3.4 ps (``kk_seu_monitor``,
+     - all sixteen units at the default size, worst setup +72.0 ps
+       (``kk_buf_mgr``, slow corner), worst hold +1.8 ps (``kk_fc_timing``,
        slow corner)
      - ``make pnr``
    * - Netlist from unknown state
@@ -2660,6 +2661,76 @@ before (measured on loaded cores in both cases). The two-core time therefore
 misses the aim of 75 minutes, which the known issues list with these figures.
 No run was made on eight cores.
 
+Release 1.5 split the top-level tests between the simulators as in the table
+at the top of this section, kept the loops of the ingest and control unit
+testbenches rolled in Verilator, shortened the control unit's status wrap
+test, and added the configuration broadcast with seven top-level tests, a
+check of every ``fe_cfg_o`` line in every top-level test, a proof of three
+tasks and six planted faults. Before the broadcast, at commit f330d6c, a
+clean clone with an empty home folder passed on two cores (``taskset -c 0,1``,
+while other work kept the remaining six cores busy) in 3,390 s (56.5 minutes)
+with 6,763 s of processor time. The final design was then run on clean clones
+with an empty home folder, on six cores and on two at the same time, at commit
+013c188. The commits after it change documents and the status of planted
+fault m13 (see Planted faults), which both runs already counted as killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Six cores, clock
+     - Six cores, processor time
+     - Two cores, clock
+     - Two cores, processor time
+   * - ``make lint``
+     - 29 s
+     - 70 s
+     - 417 s
+     - 81 s
+   * - model tests
+     - 42 s
+     - 42 s
+     - 376 s
+     - 44 s
+   * - ``make test``
+     - 674 s
+     - 1,642 s
+     - 1,432 s
+     - 1,629 s
+   * - ``make elab``
+     - 1 s
+     - 2 s
+     - 2 s
+     - 1 s
+   * - ``make coverage`` (lines 99.4%, branches 99.8%, 64 of 64 cover points)
+     - 563 s
+     - 3,287 s
+     - 1,499 s
+     - 2,980 s
+   * - ``make formal`` (71 tasks, beside the steps above)
+     - 751 s
+     - 1,917 s
+     - 2,240 s
+     - 1,951 s
+   * - ``make mutants`` (72 faults, beside the steps above)
+     - 509 s
+     - 748 s
+     - 786 s
+     - 751 s
+   * - whole run
+     - 1,310 s (22 minutes)
+     - 7,707 s
+     - 3,727 s (62 minutes)
+     - 7,438 s
+
+The two-core run ended 8 s after its processor time over two, inside the aim
+of 75 minutes, and the six-core run inside the aim of about half an hour on
+eight cores. Against release 1.4 on two cores, ``make coverage`` fell from
+6,380 s to 2,980 s of processor time and ``make test`` from 1,745 s to
+1,629 s, although it now runs the broadcast's tests and checks the lines in
+every test. Between the two-core runs before and after the broadcast the
+processor time grew by 675 s. No run was made on eight cores.
+
 The split of the top-level tests between the simulators (see the table at the
 top of this section) was measured by ``make coverage`` and ``make test`` on six
 cores of the shared machine (``taskset -c 2-7``, ``JOBS=3`` each). The two ran
@@ -2745,6 +2816,33 @@ passed with 14 s of simulation. ``.ci/run`` was not run with this split.
 
 What was run
 ------------
+
+On the final design of release 1.5, with the configuration broadcast:
+
+* ``.ci/run`` on clean clones with an empty home folder, on six cores and on
+  two cores of the machine at the same time, and on two cores before the
+  broadcast (see CI time);
+* the whole ``make pnr``: the full-size synthesis with its voted-group check
+  and equivalence proof, every unit laid out alone, each routed netlist proved
+  equal to its RTL, and ``ded_short`` on the netlist, every output known in
+  2,702 of 2,702 cycles, in 913 s on six shared cores; and ``make synth`` at
+  full size (see Measured results);
+* the six broadcast tests in both simulators, ``bcast_seu`` and
+  ``seu_campaign_short`` in Verilator, ``bcast_seu`` also in the team
+  simulator, each broadcast test once against a model with one rule changed,
+  which failed (see Top-level tests of the configuration broadcast);
+* ``watchdog_boundary`` in both simulators, which failed on the frame builder
+  that reported boundaries in its build cycles and passes since it reports
+  them at the next enable;
+* ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
+  simulators before and after their builds and runs were made cheaper, with
+  the same checks;
+* the planted faults m67 to m72 in the team simulator, and m69 in Verilator.
+
+Not run on release 1.5: ``make formal-long``, ``make model``, the full ``ber``
+and ``seu_campaign`` tests, the top-level tests at seeds other than 1 (the
+broadcast tests also ran at seed 2 in Verilator), and ``.ci/run`` on eight
+cores.
 
 On the final design of release 1.4, with the clock-phase monitor:
 

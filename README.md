@@ -174,13 +174,14 @@ top-level test but those that force upsets, on all five builds, and `make
 coverage` runs the unit testbenches and the default build's tests, upset tests
 included, in Verilator, with `clkmon_window_max` as the one test of another
 build that it keeps for its cover point. CI prints the time and processor
-time of each step. On a clean clone of this release with an empty home folder,
-`.ci/run` passed in 2439 s (41 minutes) on six cores of the machine (`taskset
--c 2-7`), beside a two-core run on the other two: lint 32 s, the model's tests
-47 s, `make test` 874 s, `make elab` 2 s and `make coverage` 1483 s, with
-`make formal` (924 s, 68 tasks) and `make mutants` (704 s, 66 faults) beside
-them, and 13,350 s of processor time. The two-core run (`taskset -c 0,1`) took
-5909 s (98 minutes) with 11,770 s of processor time, 24 s above its processor time over two, which misses the aim of 75 minutes (see the known issues). [doc/verification.rst](doc/verification.rst)
+time of each step. On clean clones of this release with an empty home folder,
+run at the same time on the eight-core machine, `.ci/run` passed in 3727 s
+(62 minutes) on two cores (`taskset -c 0,1`) with 7,438 s of processor time,
+8 s above its processor time over two, and in 1310 s (22 minutes) on the other
+six (`taskset -c 2-7`) with 7,707 s: lint 29 s, the model's tests 42 s, `make
+test` 674 s, `make elab` 1 s and `make coverage` 563 s, with `make formal`
+(751 s, 71 tasks) and `make mutants` (509 s, 72 faults) beside them. No run
+was made on eight cores. [doc/verification.rst](doc/verification.rst)
 gives each step.
 
 ## Measured results
@@ -221,9 +222,9 @@ gives each step.
 | Broadcast start at a bunch count | first bit in the same bunch crossing at any downlink offset | sampled while `bcnt_o` shows the count at two downlink offsets (launch cycles 0 and 5), a count just passed waiting one orbit, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` |
 | Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test: masks of one, some and all of 24 and 32 lines, 1- and 32-byte messages, repeats, refused writes answered `0x02`, each reset alone in mid-message, the abort | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` |
 | Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames with a 16-byte message sent 14 times on every line, every line and frame as predicted | `make test TEST=seu_campaign_short` |
-| Line and branch coverage | 90% | on release 1.4, 99.6% of lines, 99.7% of branches and 50 of 50 cover points. Not measured whole on release 1.5, where the six broadcast tests alone hit 13 of its 14 cover points and `make coverage` fails on `c_bcast_abort_waiting` (see the known issues) | `make coverage`, `make coverage-top` |
-| Planted faults | 30, at most two waived | on release 1.4, 66 faults: 60 killed, 2 waived (m09, m13), 4 proved equivalent (m33, m39, m43, m44), no survivor. Of the six broadcast faults m67, m70, m71 and m72 are killed, m68 is proved equivalent and m69 survives (see the known issues). `make mutants` now runs 68 faults (m71 and m72 with the control unit), and no whole run of it on release 1.5 is recorded | `make mutants` |
-| CI time | 75 minutes on two cores, about half an hour on eight | 41 minutes on six cores beside a two-core run, 98 minutes on two cores, beside the six-core run for its first 31 minutes (missed, see the known issues) | `.ci/run` on a clean clone |
+| Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent (m33, m39, m43, m44, m68), no survivor | `make mutants` |
+| CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, side by side (56.5 minutes on two cores before the broadcast); not run on eight | `.ci/run` on a clean clone |
 | Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers). The synthesis inside `make pnr` gave +70.5 and +43 ps | `make synth`, `make pnr` |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr` |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.5, every output known in 2,702 of 2,702 cycles | `make pnr` |
