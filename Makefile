@@ -122,7 +122,7 @@ UNIT_LARGE = $(if $(filter $*,$(LARGE_AT_O0)),large=$$(find $(1) -maxdepth 1 -na
     "$$large" "$$large"; },true) > $(1)/large.mk;
 
 # The ingest and buffer testbench loops over up to 32 channels in every cycle, and unrolled into
-# its three plans these loops gave 137 MB of C++. Loops with larger bodies are kept as loops, which
+# its three plans these loops gave about 140 MB of C++. Loops with larger bodies are kept as loops, which
 # also made this unit and the control unit simulate faster.
 UNIT_VERILATOR_ingest_buf := --unroll-stmts 64
 UNIT_VERILATOR_control    := --unroll-stmts 64
