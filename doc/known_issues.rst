@@ -22,7 +22,7 @@ Missing features and unfinished checks
        a quarter of its 3600 s limit. The ten steps from 50 on took seven
        eighths of the time, the last alone about three minutes. At two
        channels and 64-byte regions (``readout:records_wide``) it passed in
-       3325 s in ``make formal-long``. It assumes that no ring word is upset,
+       1,410 s in ``make formal-long`` on release 1.5. It assumes that no ring word is upset,
        so damaged records are checked in simulation only. It runs only in
        ``make formal-long``, as do the other ``_wide`` tasks, at three
        channels (two for the records cover) and 64-byte regions.
@@ -74,10 +74,10 @@ Missing features and unfinished checks
        ``up_rs_dec:fec8_after``, bounded at the result step, 53 cycles). The
        same frame from reset (``up_rs_dec:standard`` and ``up_rs_dec:fec8``)
        passes in 87 s and 176 s and runs only in ``make formal-long``. Two
-       forms had no verdict in ``make formal-long``: t errors in one codeword
-       (``standard_two`` and ``fec8_four``, 30 minutes each) and the
-       zero-syndrome property on free received bytes (``free_root0``, 26
-       minutes). The step from the zero codeword to any codeword rests on the
+       forms had no verdict within their 60-minute limit in ``make
+       formal-long`` on release 1.5: t errors in one codeword
+       (``standard_two`` and ``fec8_four``) and the zero-syndrome property on
+       free received bytes (``free_root0`` to ``free_root3``). The step from the zero codeword to any codeword rests on the
        linearity of the syndromes and is not proved. Received words beyond t, where a wrong correctable flag
        would matter, a third frame in flight and clears are checked only by
        the core's own assertions (``a_codeword``, ``a_corrected``,

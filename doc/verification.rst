@@ -938,7 +938,8 @@ words are in the ring, that the specification's backlog recurrence equals the
 words still to be requested, that each channel's bytes reach the back end in
 order with every gap announced by a marker, that no channel has two bursts
 staging, that no region overfills, and that a channel with data is granted
-within nine enables. It explores about 4.3 million states in about 100 s, and
+within nine enables. It explores about 4.3 million states, in 25 s on
+release 1.5 (``make model``), and
 a second run with one ring word fewer makes the ring limit bind on its own.
 Cover points show that each of the three room limits stops a grant alone. What
 it leaves out is listed in the known issues.
@@ -1434,6 +1435,80 @@ The secded decoder is read through a stand-in without ``$onehot``, which the
 proof tool's front end rejects, and the proof asserts a zero syndrome on every
 word decoded, where the two agree. The three tasks took 3 s, 66 to 71 s and
 10 s on one core of the loaded machine.
+
+The whole ``make formal-long`` was run on release 1.5 with ``JOBS=4``,
+beside other simulation work on the eight-core machine. It ran 89 tasks in
+7,651 s with 8,085 s of processor time: 83 passed and six ended at their
+3,600 s limit without a verdict, so the target failed, as it must. The tasks
+that ``make formal`` leaves out gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Verdict
+     - Wall time (s)
+   * - ``readout:records``
+     - 60 cycles
+     - pass
+     - 447
+   * - ``readout:safety_wide``
+     - 60 cycles
+     - pass
+     - 253
+   * - ``readout:service_wide``
+     - 48 cycles
+     - pass
+     - 152
+   * - ``readout:service_2_wide``
+     - 57 cycles
+     - pass
+     - 289
+   * - ``readout:service_3_wide``
+     - 66 cycles
+     - pass
+     - 459
+   * - ``readout:records_wide``
+     - 60 cycles
+     - pass
+     - 1,410
+   * - ``readout:cover_wide``
+     - 36 cycles
+     - pass
+     - 84
+   * - ``readout:service_cover_wide``
+     - 60 cycles
+     - pass
+     - 361
+   * - ``readout:damage_cover_wide``
+     - 58 cycles
+     - pass
+     - 1,166
+   * - ``readout:records_cover_wide``
+     - 60 cycles
+     - pass
+     - 1,708
+   * - ``up_rs_dec:standard``
+     - result step of 44 cycles
+     - pass
+     - 39
+   * - ``up_rs_dec:fec8``
+     - result step of 44 cycles
+     - pass
+     - 86
+   * - ``up_rs_dec:standard_two``
+     - result step of 44 cycles
+     - no verdict (time-out)
+     - 3,601
+   * - ``up_rs_dec:fec8_four``
+     - result step of 44 cycles
+     - no verdict (time-out)
+     - 3,602
+   * - ``up_rs_dec:free_root0`` to ``free_root3``
+     - result step of 44 cycles
+     - no verdict (time-out), each
+     - 3,601
 
 Gate-level simulation
 ---------------------
@@ -2839,7 +2914,11 @@ On the final design of release 1.5, with the configuration broadcast:
   the same checks;
 * the planted faults m67 to m72 in the team simulator, and m69 in Verilator.
 
-Not run on release 1.5: ``make formal-long``, ``make model``, the full ``ber``
+On release 1.5 after those, ``make formal-long`` (83 of 89 tasks passed, six
+without a verdict, see Formal proofs) and ``make model`` (every model and
+every planted protocol fault as expected, see Protocol models).
+
+Not run on release 1.5: the full ``ber``
 and ``seu_campaign`` tests, the top-level tests at seeds other than 1 (the
 broadcast tests also ran at seed 2 in Verilator), and ``.ci/run`` on eight
 cores.
