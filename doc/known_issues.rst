@@ -15,23 +15,25 @@ Missing features and unfinished checks
    * - Item
      - Reason
    * - Readout proofs outside CI
-     - ``readout:records`` (each committed byte leaves in exactly one record,
-       in order, or is counted by a marker, 60 cycles) passed at the small
-       size in 1141 s with 725 s of processor time on two loaded cores
-       (``make formal JOBS=1 FORMAL_OPTIONS=--only=readout:records``), above
-       a quarter of its 3600 s limit. The ten steps from 50 on took seven
-       eighths of the time, the last alone about three minutes. At two
-       channels and 64-byte regions (``readout:records_wide``) it passed in
-       1,410 s in ``make formal-long`` on release 1.5. It assumes that no ring word is upset,
-       so damaged records are checked in simulation only. It runs only in
-       ``make formal-long``, as do the other ``_wide`` tasks, at three
-       channels (two for the records cover) and 64-byte regions.
-       ``readout:records_cover`` runs in CI. The readout bind file checks
-       grant lengths, resume points, record order, lengths, markers and marker
-       reasons in every readout unit test, but not the byte values. The check
-       that the staging unit disagrees only after a ring read with an error
-       exists in the formal harness only, because the bind file does not see
-       the ring's ports.
+     - ``readout:records`` checks that each committed byte leaves in exactly
+       one record, in order, or is counted by a marker (60 cycles). On
+       release 1.1 it passed at the small size in 1141 s with 725 s of
+       processor time on two loaded cores (``make formal JOBS=1
+       FORMAL_OPTIONS=--only=readout:records``), above a quarter of its
+       3600 s limit. The ten steps from 50 on took seven eighths of that
+       time, and the last alone about three minutes. In ``make formal-long``
+       on release 1.5 (``JOBS=4``) it passed in 447 s, and at two channels
+       and 64-byte regions (``readout:records_wide``) in 1,410 s. The
+       two-core measurement was not repeated on release 1.5. The proof
+       assumes that no ring word is upset, so damaged records are checked in
+       simulation only. It runs only in ``make formal-long``, as do the other
+       ``_wide`` tasks, at three channels (two for the records proof and its
+       cover) and 64-byte regions. ``readout:records_cover`` runs in CI. The
+       readout bind file checks grant lengths, resume points, record order,
+       lengths, markers and marker reasons in every readout unit test, but not
+       the byte values. The check that the staging unit disagrees only after
+       a ring read with an error exists in the formal harness only, because
+       the bind file does not see the ring's ports.
    * - Bounded service depths
      - At two channels the service bound is T + 1 enables with room for
        transfers of up to T bursts. The depths of 30, 39 and 48 cycles
@@ -63,25 +65,28 @@ Missing features and unfinished checks
        the register file, which are checked by the control unit test and the
        top-level tests.
    * - CI time on eight cores
-     - ``.ci/run`` was not run on eight cores. On clean clones run side by
-       side on the eight-core machine it passed in 1,310 s on six cores and
-       in 3,727 s on two, against aims of about half an hour on eight and 75
-       minutes on two.
+     - ``.ci/run`` was not run on eight cores. On clean clones of release 1.5
+       run side by side on the eight-core machine, it passed in 1,310 s on six
+       cores and in 3,727 s on two, against aims of about half an hour on
+       eight and 75 minutes on two.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and
        behind a frame in the other code (``up_rs_dec:standard_after`` and
        ``up_rs_dec:fec8_after``, bounded at the result step, 53 cycles). The
        same frame from reset (``up_rs_dec:standard`` and ``up_rs_dec:fec8``)
-       passes in 87 s and 176 s and runs only in ``make formal-long``. Two
-       forms had no verdict within their 60-minute limit in ``make
+       runs only in ``make formal-long``. It passed in 87 s and 176 s on
+       release 1.2, and in 39 s and 86 s in ``make formal-long`` on release
+       1.5. Two forms had no verdict within their 60-minute limit in ``make
        formal-long`` on release 1.5: t errors in one codeword
        (``standard_two`` and ``fec8_four``) and the zero-syndrome property on
-       free received bytes (``free_root0`` to ``free_root3``). The step from the zero codeword to any codeword rests on the
-       linearity of the syndromes and is not proved. Received words beyond t, where a wrong correctable flag
-       would matter, a third frame in flight and clears are checked only by
-       the core's own assertions (``a_codeword``, ``a_corrected``,
-       ``a_latency``) in the unit test and the top-level tests.
+       free received bytes (``free_root0`` to ``free_root3``). The step from
+       the zero codeword to any codeword rests on the linearity of the
+       syndromes and is not proved. Received words beyond t, where a wrong
+       correctable flag would matter, a third frame in flight and clears are
+       checked only by the core's own assertions (``a_codeword``,
+       ``a_corrected``, ``a_latency``) in the unit test and the top-level
+       tests.
    * - Monitored-clock synchronizer in the upset campaign
      - The six flops of ``kk_sync_tmr`` are not upset sites. The sites come
        from voted cells and reset synchronizers only, and the model has no
@@ -89,6 +94,28 @@ Missing features and unfinished checks
        always agree, so an upset of one copy is masked by the vote. The vote
        register behind them is a voted cell and is a site. Metastability of
        the copies, which the specification bounds, is not simulated.
+   * - Long tests outside CI
+     - ``ber`` (200,000 frames at a bit error rate of 1e-3) and
+       ``seu_campaign`` (5,000 upsets) are left out of CI, which runs their
+       shorter forms ``ber_short`` and ``seu_campaign_short`` instead.
+       Neither was run on release 1.5. The top-level ``ber`` test was last
+       run during release 1.0, and the ``dl_aligner`` unit test, which runs
+       the same 200,000 frames on the aligner alone, passes in CI. The full
+       campaign was last run on release 1.2, over its 1,809 sites, so the
+       voted cells of the clock-phase monitor and the configuration broadcast
+       have been upset only in the 600-upset tests of CI.
+   * - Figures of earlier releases
+     - Several measured results in the README and in Verification were taken
+       on an earlier release and not measured again on release 1.5: the lock
+       and relock times, the fast-command latency spread, the channel-data
+       shares, the replies lost across back-to-back core resets, the packets
+       lost per damaged record, the edge-position error and the run times of
+       ``clkmon_window_max``. Each names the release it was measured on.
+       Their tests run in CI and check their limits on every run.
+   * - Waived planted fault
+     - ``m09`` changes a line that drives only the sink that collects unused
+       signals of the slow-control agent, so no port and no test can see it.
+       It is the one waived row of the planted-fault table.
 
 Weaknesses
 ----------
@@ -100,12 +127,13 @@ Weaknesses
    * - Weakness
      - Detail
    * - Channel-data share at small bursts
-     - With every channel backlogged, 91.11% of the payload carries channel
-       data at 32-byte bursts (``make test TEST=burst32``) and 95.33% at 64
-       (``make test TEST=burst64``), with no idle fill. The three-byte record
-       header per burst bounds the share at 91.43% and 95.52%, so 97% is
-       reachable only from bursts of about 103 bytes. The share targets of these two tests are checked on
-       the default build only.
+     - With every channel backlogged and no idle fill, 91.11% of the payload
+       carries channel data at 32-byte bursts (``make test TEST=burst32``,
+       release 1.0) and 95.33% at 64 (``make test TEST=burst64``, release
+       1.1). The three-byte record header per burst bounds the share at
+       91.43% and 95.52%, so 97% is reachable only from bursts of about 103
+       bytes. The share targets of these two tests are checked on the default
+       build only.
    * - Priority queue behind repeated core resets
      - The queue depth covers one uplink core reset while messages wait. A
        second core reset written while the markers of the first are still
@@ -121,18 +149,18 @@ Weaknesses
    * - Channel-data share in FEC8 at the status floor
      - With every channel backlogged at 128-byte bursts, the share is 97.57%
        in FEC8 with status at its default interval (``make test
-       TEST=fec8_efficiency``). At the 64-frame floor of ``STATUS_INTERVAL`` the specification's bound
-       falls to 96.77% in FEC8 (97.03% in the standard code). This was not
-       measured.
+       TEST=fec8_efficiency``, release 1.1). At the 64-frame floor of
+       ``STATUS_INTERVAL`` the specification's bound falls to 96.77% in FEC8
+       (97.03% in the standard code). This was not measured.
    * - Data lost after a damaged record
      - After a double-bit error in a staging ring word, the back end discards
        the packets with a byte in the damaged record and nothing more,
        because the channel's next data record that contains a packet start
        carries the start flag. The data is lost, never passed on changed, and
-       it takes two upsets in one ring word while its burst is held.
-       ``make test TEST=ded_ring`` and ``make test TEST=ded_ring_burst32``
-       measured 1.0 to 3.0 packets per damaged record (at most 253 bytes) at
-       seeds 1 to 3 (``SEED=1`` to ``3``).
+       it takes two upsets in one ring word while its burst is held. On
+       release 1.1, ``make test TEST=ded_ring`` and ``make test
+       TEST=ded_ring_burst32`` measured 1.0 to 3.0 packets per damaged record
+       (at most 253 bytes) at seeds 1 to 3 (``SEED=1`` to ``3``).
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for
@@ -152,8 +180,9 @@ Weaknesses
      - ``rst_vote_no`` is a combinational majority of the three reset nets used
        as a reset. Synthesis and layout must keep it free of glitches.
    * - Aligner tie rule untested
-     - With header ``0xE4`` two exact matches can never fall in one check cycle,
-       so the rule that the lowest offset wins a tie cannot be exercised.
+     - With header ``0xE4`` two exact matches can never fall in one check
+       cycle, so the rule that the lowest offset wins a tie cannot be
+       exercised.
    * - Points the specification leaves open
      - Which good downlink frame loopback mode sends when a frame ends near
        the enable, which payload a new ``UP_MODE`` first applies to, the
@@ -200,8 +229,8 @@ Weaknesses
        which they are sampled, so ``up_loop_i`` drives a 16-bit compare, a
        popcount and the finder's next state within one cycle after the input
        delay of the constraints. The unit met timing with margin when laid
-       out alone in ``make pnr`` (+756.1 ps setup slack at the slow corner),
-       but this is its tightest input path.
+       out alone in ``make pnr`` on release 1.5 (+756.1 ps setup slack at the
+       slow corner), but this is its tightest input path.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
