@@ -2,49 +2,65 @@
 
 kathakali-fel is a radiation-tolerant front-end link concentrator. It packs up
 to 32 front-end byte streams into an uplink of 288-bit frames, each carrying 26
-scrambled payload bytes under two byte-interleaved RS(17,13) codes, or 18 under
-two RS(17,9) codes in the run-time FEC8 mode, and it terminates a 72-bit downlink that carries fast commands, slow control and user
-bits. The whole block runs on one 360 MHz clock, with the 40 MHz frame rate as a
+scrambled payload bytes under two byte-interleaved RS(17,13) codes, or 18
+under two RS(17,9) codes in the run-time FEC8 mode. It also terminates a
+72-bit downlink that carries fast commands, slow control and user bits. The
+whole block runs on one 360 MHz clock, with the 40 MHz frame rate as a
 one-in-nine enable. Every flop on the data path is triplicated in a voted cell
 with write-back or held as a (72,64) SEC-DED codeword, so a single upset never
-changes a frame or a fast command, and a double-bit error in any SEC-DED word is
-marked to the back end instead of being passed on. The only other flops are the
-three-copy synchronizers of the reset and of `clk_mon_i`, whose outputs are
-voted, and the datapath of the uplink check unit, a self-test receiver off the
-data path, whose control and counters are voted.
+changes a frame or a fast command, and a double-bit error in any SEC-DED word
+is marked to the back end instead of being passed on. The only other flops are
+the three-copy synchronizers of the reset and of `clk_mon_i`, whose outputs
+are voted, and the datapath of the uplink check unit, a self-test receiver off
+the data path, whose control and counters are voted.
 
 This is release 1.5 of the block, which adds the configuration broadcast to
 release 1.4 (the clock-phase monitor), release 1.3 (per-channel zero
-suppression), release 1.2 (the uplink check unit) and release 1.1 (the run-time
-FEC8 mode), so every item of the later work in the requirements is built. Its
-version is the value of the `VERSION` register given in the specification
-(`0x0105`).
+suppression), release 1.2 (the uplink check unit) and release 1.1 (the
+run-time FEC8 mode), so every item of the later work in the requirements is
+built. Its version is the value of the `VERSION` register given in the
+specification (`0x0105`).
 
 ```
- fe_valid_i/fe_data_i[c] --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks, SEC-DED, scrub)
-                               | commit, bypass               | reads
-                               v                              v
-                         kk_rd_sched (round-robin, priority) --> kk_rd_stage (64-word ring, 8 bursts)
-                         (both in kk_readout)                 | ready records
- kk_sc_agent --replies, status (priority queue)------------> kk_up_framer (records, PRBS, loopback,
-    ^    | register bus                                       |  code announcement) <-- kk_up_code
-    |    v                                                    | 26 or 18 bytes per frame
-    |  kk_regfile (voted, shadow and active)                  v
-    |                                                    kk_up_encoder (scrambler, 2 x RS(17,13) or
-    |                                                      RS(17,9), interleave, header, gearbox) --> up_data_o
-    |                                                         | words, payload            up_loop_i
-    |                                                         v                               |
-    |                                                    kk_up_check (frame finder, RS decoder, <-+
-    |                                                      descrambler, compare, PRBS, counters)
- dl_data_i --> kk_dl_aligner (3 voted cores) --> kk_dl_decoder (RS(8,6), descrambler)
-                                                   |--> slow-control word --> kk_sc_agent
-                                                   |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
-                                                   |--> user bits --> dl_user_o
- kk_regfile (buffer, mask, control) --> kk_fe_bcast (framing, CRC-8, launch cycle) <-- bcnt_o
+ fe_valid_i, fe_data_i --> kk_ch_ingest x N --words--> kk_buf_mgr (4 banks,
+                             | commit, bypass            | reads   SEC-DED,
+                             v                           v         scrub)
+               kk_rd_sched (round-robin, --> kk_rd_stage (64-word ring,
+                 priority)                     8 bursts)
+               (both in kk_readout)              | ready records
+                                                 v
+ kk_sc_agent --replies, status-------------> kk_up_framer (records, PRBS,
+   | register bus                              loopback, code announcement)
+   v                                             | 26 or 18         ^
+ kk_regfile (voted, shadow and active)           | bytes a frame    kk_up_code
+                                                 v
+                                           kk_up_encoder (scrambler,
+                                             2 x RS(17,13) or RS(17,9),
+                                             interleave, header, gearbox)
+                                                 | words, payload
+                                                 |--> up_data_o
+                                                 v
+                       up_loop_i ----------> kk_up_check (frame finder, RS
+                                             decoder, descrambler, compare,
+                                             PRBS, counters)
+
+ dl_data_i --> kk_dl_aligner (3 voted cores) --> kk_dl_decoder (RS(8,6),
+                                                   descrambler)
+      .--------------------------------------------------'
+      |--> slow-control word --> kk_sc_agent
+      |--> fast command --> kk_fc_timing --> fc_o, bcnt_o
+      '--> user bits --> dl_user_o
+
+ kk_regfile (buffer, mask, control) --> kk_fe_bcast (framing, CRC-8,
+                                          launch cycle) <-- bcnt_o
                                           '--> fe_cfg_o, one line per front end
- clk_mon_i --> kk_sync_tmr (three synchronizers, voted) --> kk_clk_mon (edge histogram, faults,
-                                  edge and downlink-offset phases, alarm) <-- aligner offset
- kk_seu_monitor: disagreement counters, watchdog      kk_reset_tmr: one reset net per copy
+
+ clk_mon_i --> kk_sync_tmr (three synchronizers, voted) --> kk_clk_mon
+                 (edge histogram, faults, edge and downlink-offset phases,
+                 alarm) <-- aligner offset
+
+ kk_seu_monitor: disagreement counters, watchdog
+ kk_reset_tmr: one reset net per copy
  kk_frame_timer: voted one-in-nine frame enable to every unit
 ```
 
@@ -54,88 +70,81 @@ version is the value of the `VERSION` register given in the specification
   pseudo-random skip, roll-back of bad packets, and drop of packets that do not
   fit in the channel's circular region (512 B to 4 KiB).
 - A voted register stage on the front-end inputs ahead of the ingest logic.
-- Per-channel zero suppression: a channel with its suppress bit set removes a
+- Per-channel zero suppression. A channel with its suppress bit set removes a
   good packet whose payload after its first KEEP bytes (0 to 3, one register
-  for all channels) is all zero, or, for KEEP of 1 to 3, commits it as a
-  packet of length KEEP holding those bytes, so the back end keeps its event
-  count. The suppress bit and KEEP are latched per channel at the length
-  byte, the short packet is written in the cycle of the decision while the
-  next packet's bytes arrive, it is visible to the scheduler under the same
-  rule as any packet (the frame enable at least four cycles after its second
-  CRC byte), and every suppressed packet is counted in `SUPPRESSED`.
+  for all channels) is all zero or, for KEEP of 1 to 3, commits it as a packet
+  of length KEEP holding those bytes, so the back end keeps its event count.
+  Every suppressed packet is counted in `SUPPRESSED`.
 - Four single-port banks with SEC-DED and a background scrubber.
 - A readout scheduler after the DMA channel model of the TMS320F2837xD DMA
-  register guide: burst size, transfer count, wrap region, shadow and active
-  configuration, overflow flag, round-robin with fill bursts, and a priority
-  channel for slow-control replies and status that preempts at record
-  boundaries.
-- A staging engine whose capacity is counted in words: a ring of 64 SEC-DED
+  register guide, with burst size, transfer count, wrap region, shadow and
+  active configuration, overflow flag, round-robin with fill bursts, and a
+  priority channel for slow-control replies and status that preempts at
+  record boundaries.
+- A staging engine whose capacity is counted in words, a ring of 64 SEC-DED
   words shared by up to eight held bursts, so that small bursts keep the link
   full.
 - A record stream with start offsets for resynchronization after a lost frame,
   markers for dropped data and resets, and idle fill. After a damaged staging
   record the channel's next record with a packet start carries its offset, so
   the back end loses only the packets with a byte in the damaged record.
-- Double-bit errors marked wherever they occur: bank words cut their burst with
-  a marker, staging ring words mark their record damaged and follow it with a
-  marker, and the ingest's open and roll-back words and the priority-queue
-  entries are written back poisoned, so that the reader sees the error.
+- Double-bit errors marked wherever they occur. Bank words cut their burst
+  with a marker, staging ring words mark their record damaged and follow it
+  with a marker, and the ingest's open and roll-back words and the
+  priority-queue entries are written back poisoned, so that the reader sees
+  the error.
 - Uplink scrambler x^58 + x^39 + 1 and two interleaved RS(17,13) codes (any
   burst of up to 25 bits is corrected).
-- A run-time FEC8 mode selected by `UP_CODE`: two interleaved RS(17,9) codes
-  with eight parity bytes each and 18 payload bytes a frame (any burst of up to
-  57 bits is corrected), a second header `0xF990`, and a code change that
+- A run-time FEC8 mode selected by `UP_CODE`, with two interleaved RS(17,9)
+  codes of eight parity bytes each and 18 payload bytes a frame (any burst of
+  up to 57 bits is corrected) and a second header `0xF990`. A code change
   takes effect exactly at a frame announced 16 frames ahead by a priority
-  message, with the current code and any pending change in the status
-  message. The record stream, scrambler and PRBS generator run on across a
+  message, and the status message carries the current code and any pending
+  change. The record stream, scrambler and PRBS generator run on across a
   change. The priority queue holds six messages.
 - Downlink aligner with three voted cores over all 72 bit offsets, RS(8,6)
   decoder, self-synchronizing descrambler, fixed fast-command latency, voted
   bunch counter, and slow control with sequence numbers, CRC-8, duplicate
   suppression and replay.
 - An uplink check unit that decodes either the block's own uplink words or the
-  serializer's loopback on `up_loop_i`: a frame finder over the nine word
-  phases, the code taken from the encoder or from the headers with a
-  persistence rule, bounded-distance decoding of both codewords of every frame
-  in either code (t = 2 or 4) with an inversionless Berlekamp-Massey solver, a
-  Chien search and Forney's formula, its own descrambler, a compare with the
-  frame builder's payload, a PRBS-31 check, error injection on the internal
-  source, and eight saturating counters, all at a fixed latency of 54 cycles.
-  Its datapath is not triplicated, because it never reaches the uplink, and an
-  upset there changes the counts of at most two frames.
-- A clock-phase monitor on `clk_mon_i`, the front ends' 40 MHz clock, taken
-  in through `kk_sync_tmr` (three two-flop synchronizers, their vote
-  registered, three cycles of delay). It finds the cycle of the frame in
-  which each rising edge falls, fills a nine-bin histogram over windows of
-  2^W frames (W from 0 to 15) that software reads from a held copy, judges
-  faults on the spacing of successive edges (8 to 10 cycles is good, so an
-  edge dithering from cycle 8 to the next frame's cycle 0 is no fault), and
-  keeps the edge cycle and the downlink aligner's locked bit offset as
-  wrapped differences from programmed references, each with its range, a
-  count of changes and an alarm window. The alarm is flag bit 5 of the status
-  message. `clk_mon_i` is the block's only asynchronous input besides
-  `rst_ni`: the constraints give it the input delays of every port and bound
-  its route to the three first flops by a maximum delay, because it has no
-  timing relation to `clk_i`.
+  serializer's loopback on `up_loop_i`. It finds the frame over the nine word
+  phases, takes the code from the encoder or from the headers, decodes both
+  codewords of every frame in either code (t = 2 or 4) with an inversionless
+  Berlekamp-Massey solver, a Chien search and Forney's formula, descrambles,
+  compares with the frame builder's payload, checks PRBS-31, injects errors on
+  the internal source and keeps eight saturating counters, all at a fixed
+  latency of 54 cycles. Its datapath is not triplicated, because it never
+  reaches the uplink, and an upset there changes the counts of at most two
+  frames.
+- A clock-phase monitor on `clk_mon_i`, the front ends' 40 MHz clock, taken in
+  through `kk_sync_tmr` (three two-flop synchronizers with a registered vote,
+  three cycles of delay). It fills a nine-bin histogram of the frame cycle of
+  each rising edge over windows of 2^W frames (W from 0 to 15), judges faults
+  on the spacing of successive edges, and tracks the edge cycle and the
+  downlink aligner's locked bit offset against programmed references, each
+  with its range, change count and alarm window. The alarm is flag bit 5 of
+  the status message. `clk_mon_i` is the block's only asynchronous input
+  besides `rst_ni`, so the constraints bound its route to the three first
+  flops by a maximum delay.
 - A configuration broadcast to the front ends on `fe_cfg_o`, one line per
-  front end, idle high: a message of 1 to 32 bytes from a buffer in the voted
-  register file, framed as a length byte, the bytes and a CRC-8, each byte
+  front end, idle high. A message of 1 to 32 bytes from a buffer in the voted
+  register file is framed as a length byte, the bytes and a CRC-8, each byte
   with a start bit, eight data bits MSB first and a stop bit, at one bit a
-  frame, so 32 bytes take 340 frames (8.5 us). The lines change only in a
-  programmed launch cycle of the frame, which software sets about half a frame
-  from the front ends' clock edge measured by the clock-phase monitor. A
-  message goes out at once or at a bunch count (the first bit sampled by the
-  front end while `bcnt_o` shows it, whatever the downlink offset), on the
-  lines of a channel mask, sent up to 16 times with ten idle frames
-  between sends. Writes to the broadcast registers while it is busy are
-  refused with reply status `0x02` and counted, an abort bit or an uplink core
-  reset ends it at a launch cycle, and its state and lines are voted cells.
+  frame (32 bytes take 340 frames, 8.5 us). The lines change only in a
+  programmed launch cycle of the frame, which software sets from the clock
+  edge measured by the clock-phase monitor. A message goes out at once or at
+  a bunch count, on the lines of a channel mask, up to 16 times with ten idle
+  frames between sends. Writes to the broadcast registers while it is busy
+  are refused with reply status `0x02` and counted, and an abort bit or an
+  uplink core reset ends a message at a launch cycle. Its state and lines are
+  voted cells.
 - PRBS and loopback payloads, a downlink PRBS check that restarts after every
   unchecked frame, per-unit upset counters that also count every corrected
   SEC-DED register word, an alarm with specified timing, and a watchdog.
 
-The specification is [doc/interface.rst](doc/interface.rst). The C register
-header is [sw/kk_fel_regs.h](sw/kk_fel_regs.h).
+The block is specified in the kathakali-fel interface specification, in
+`doc/`, and software sees it through the C register header
+`sw/kk_fel_regs.h`.
 
 ## Building and testing
 
@@ -145,112 +154,112 @@ The test command is:
 make test
 ```
 
-It runs every unit testbench and the top-level test list (in the team
-simulator without the tests that force upsets, which `make coverage` runs in
-Verilator). `make test
+It runs every unit testbench and the top-level test list. `make test
 TEST=aligner_slip SEED=5` runs one test, and `make test TEST=seu_campaign
-UPSETS=5000` runs the upset campaign, in Verilator unless `SIM` is given.
-Other targets are `make lint` (Verilator and slang on every shipped build, and
-a check that the upset site list matches the RTL), `make upset-sites` (regenerates that list), `make elab` (the
-synthesis tool's elaboration check), `make coverage`, `make formal` (and `make
-formal-long` with the proofs that take longer than a CI task allows), `make mutants`, `make
+UPSETS=5000` runs the upset campaign. Tests run in the team simulator unless
+`SIM=verilator` is given. A test that forces upsets and is run by name uses
+Verilator unless `SIM` is given, and the list run leaves those tests to `make
+coverage`. Other targets are `make lint` (Verilator and slang on every shipped
+build, and a check that the upset site list matches the RTL), `make
+upset-sites` (regenerates that list), `make elab` (the synthesis tool's
+elaboration check), `make coverage`, `make formal`, `make formal-long` (with
+the proofs that take longer than a CI task allows), `make mutants`, `make
 model` (protocol models), `make synth` and `make pnr`. The tools behind each
-step and their versions are listed in [tools/README.rst](tools/README.rst).
+step, their versions and their own commands are in `tools/`.
 
 The model is driven as in these examples:
 
 ```
-python3 model/fel.py vectors --frames 20000 --ber 1e-3 --slip 37 --seed 5 --out build/vec
+python3 model/fel.py vectors --frames 20000 --ber 1e-3 --slip 37 --seed 5 \
+  --out build/vec
 python3 model/fel.py decode build/up.hex
 python3 model/fel.py sc write 0x0104 0x0003 --seq 12
 ```
 
-Python needs galois, reedsolo and numpy (`requirements.txt`). `make test`
-uses the team simulator by default (`SIM=verilator` selects Verilator). CI
-(`.ci/run`) runs `make formal` and `make mutants` beside `make lint`, the
-model's own tests, `make test`, `make elab` and `make coverage`, with
-parallelism taken from the cores found. In CI the team simulator runs every
-top-level test but those that force upsets, on all five builds, and `make
-coverage` runs the unit testbenches and the default build's tests, upset tests
-included, in Verilator, with `clkmon_window_max` as the one test of another
-build that it keeps for its cover point. CI prints the time and processor
-time of each step. On clean clones of this release with an empty home folder,
-run at the same time on the eight-core machine, `.ci/run` passed in 3727 s
-(62 minutes) on two cores (`taskset -c 0,1`) with 7,438 s of processor time,
-8 s above its processor time over two, and in 1310 s (22 minutes) on the other
-six (`taskset -c 2-7`) with 7,707 s: lint 29 s, the model's tests 42 s, `make
-test` 674 s, `make elab` 1 s and `make coverage` 563 s, with `make formal`
-(751 s, 71 tasks) and `make mutants` (509 s, 72 faults) beside them. No run
-was made on eight cores. [doc/verification.rst](doc/verification.rst)
-gives each step.
+Python needs galois, reedsolo and numpy (`requirements.txt`). CI (`.ci/run`)
+runs `make formal` and `make mutants` beside `make lint`, the model's own
+tests, `make test`, `make elab` and `make coverage`, with parallelism taken
+from the cores found. In CI the team simulator runs every top-level test but
+those that force upsets, on all five builds, and `make coverage` runs the unit
+testbenches and the default build's tests, upset tests included, in
+Verilator, with `clkmon_window_max` as the one test of another build that it
+keeps for its cover point. On clean clones of release 1.5, run at the same
+time on the eight-core machine, `.ci/run` passed in 62 minutes on two cores
+and in 22 minutes on the other six. The CI time section of Verification gives
+each step.
 
 ## Measured results
 
-| Target | Required | Measured | Measured by |
-|---|---|---|---|
-| Lock from any offset | 10 frames | 8.11 frames worst over all 72 offsets | `make test TEST=dl_aligner` |
-| Lock at the top level, with output latency | 10 frames | 9.6 frames | `make test TEST=e2e_one_channel` |
-| Relock after a bit slip | 20 frames | 10.22 frames worst over slips of 1 to 71 bits | `make test TEST=dl_aligner` |
-| Relock at the top level | 20 frames | 10.4 frames (`aligner_slip`), 12.2 (`fc_relock`) | `make test TEST=aligner_slip`, `TEST=fc_relock` |
-| No unlock at BER 1e-3 | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=ber`, `TEST=dl_aligner` |
-| Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` |
-| Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` |
-| Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` |
-| Channel data at 64-byte bursts | no idle fill | 95.33%, no idle fill (header bound 95.52%) | `make test TEST=burst64` |
-| Channel data in FEC8, all backlogged, status at default | 97% | 97.57% over the FEC8 frames | `make test TEST=fec8_efficiency` |
-| Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits in captured FEC8 frames corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` |
-| Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
-| Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
-| Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, in both codes at 24 and 32 channels: queue at six entries, 4 replies and 1 status message lost and `SC_LOST` read as 5, the rest sent in order, the last core reset's lost reply recovered by a retry | `make test TEST=core_reset_run_sc`, `core_reset_run_sc_large`, `fec8_core_reset_run_sc`, `fec8_core_reset_run_sc_large` |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809 sites of release 1.2 with the check unit's voted cells, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
-| Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
-| Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
-| Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
-| Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` |
-| Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) |
-| Zero suppression at the top level | frames and counters as the rule predicts, event count kept | every frame and every `SUPPRESSED`, `BAD_PACKETS` and `DROPPED` read as the model predicts at KEEP 0 to 3, at 24 and 32 channels, in FEC8, across a channel reset and an uplink core reset in mid-packet, with packets ending from four cycles before to four after the watchdog's core reset and after a core reset written as the watchdog's would be, and packets delivered per channel equal to those sent less the bad ones and those removed with KEEP = 0 | `make test TEST=suppress_mix`, `suppress_mix_large`, `fec8_suppress_mix`, `suppress_resets`, `suppress_core_window`, `suppress_watchdog_window` |
-| Channel data with suppression on every channel, no empty packets | 97% | 97.53% | `make test TEST=efficiency_suppress` |
-| Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` |
-| Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions, with the bytes of a shortened packet | `make formal` (`ingest:pointer`, `ingest:bytes`) |
-| Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and every counter read through slow control as the model predicts, internal and loopback sources, injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal`, `check_inject`, `check_loop`, `check_enable`, `check_seu` |
-| Clock-phase monitor at the top level | reads, status flags and counts as the specification's rules give | every frame and every monitor read and clock-alarm flag as the model predicts in both simulators: an edge dithering across cycle boundaries in all nine cycles, 8 to 0 included, with no fault, no alarm and only the changes of the change rule; a drift past the alarm window and back; a lost edge, glitches at spacings 2 to 7, a stopped clock and phase jumps; a slip from offset 71 to 0 read as one step and one change, an unlock with none; windows at W = 0 and 15 with hold, loss and release; each reset alone in mid-window | `make test TEST=clkmon_dither`, `clkmon_drift`, `clkmon_faults`, `clkmon_offset`, `clkmon_windows`, `clkmon_window_max`, `clkmon_resets` |
-| Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 (64 edges a window, jitter +-0.49 cycle) | `make test TEST=clkmon_dither` |
-| Largest window, 32,768 frames on the 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` |
-| Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells (`SEU_CLKMON` read as 15), every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` |
-| Broadcast received at the front ends | every byte and CRC decoded with the launch cycle set from the monitor | four receivers with skews of 0 to 1,200 ps at four clock phases, two of them dithering across a cycle boundary, every byte and CRC decoded with no line change inside a receiver's window | `make test TEST=bcast_phases` |
-| Broadcast launch cycles | each of 0 to 8 against a receiver at a fixed phase | errors only at the launch cycles whose line changes fall inside a receiver's window, as the model predicts, every other launch cycle decoded | `make test TEST=bcast_launch` |
-| Broadcast start at a bunch count | first bit in the same bunch crossing at any downlink offset | sampled while `bcnt_o` shows the count at two downlink offsets (launch cycles 0 and 5), a count just passed waiting one orbit, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` |
-| Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test: masks of one, some and all of 24 and 32 lines, 1- and 32-byte messages, repeats, refused writes answered `0x02`, each reset alone in mid-message, the abort | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` |
-| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames with a 16-byte message sent 14 times on every line, every line and frame as predicted | `make test TEST=seu_campaign_short` |
-| Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent (m33, m39, m43, m44, m68), no survivor | `make mutants` |
-| CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, side by side (56.5 minutes on two cores before the broadcast); not run on eight | `.ci/run` on a clean clone |
-| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack (ideal clock), in the staging engine, whose RTL the broadcast did not change (earlier syntheses put that path at +49.7, +48.8, +5.8 and +35.7 ps), and +30 ps with the estimated clock tree and wires, in the buffer manager's scrub, with the broadcast built in (327,917 cells, 64,118 registers). The synthesis inside `make pnr` gave +70.5 and +43 ps | `make synth`, `make pnr` |
-| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold (see below) | `make pnr` |
-| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes on the netlist of release 1.5, every output known in 2,702 of 2,702 cycles | `make pnr` |
+Each figure names the make target that measured it, at seed 1 unless stated,
+and the release it was measured on. A row of release 1.5 whose test runs in CI
+was measured by the CI run of that release. Rows of earlier releases were not
+measured again on release 1.5 (see Known issues).
+
+| Target | Required | Measured | Measured by | Release |
+|---|---|---|---|---|
+| Lock from any offset | 10 frames | 8.11 frames worst over all 72 offsets | `make test TEST=dl_aligner` | 1.0 |
+| Lock at the top level, with output latency | 10 frames | 9.6 frames | `make test TEST=e2e_one_channel` | 1.0 |
+| Relock after a bit slip | 20 frames | 10.22 frames worst over slips of 1 to 71 bits | `make test TEST=dl_aligner` | 1.0 |
+| Relock at the top level | 20 frames | 10.4 frames (`aligner_slip`), 12.2 (`fc_relock`) | `make test TEST=aligner_slip`, `TEST=fc_relock` | 1.0 |
+| No unlock at BER 1e-3, top level | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=ber` | 1.0 |
+| No unlock at BER 1e-3, aligner alone | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=dl_aligner` | 1.5 |
+| Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` | 1.0 |
+| Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` | 1.1 |
+| Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` | 1.0 |
+| Channel data at 64-byte bursts | no idle fill | 95.33%, no idle fill (header bound 95.52%) | `make test TEST=burst64` | 1.1 |
+| Channel data in FEC8, all backlogged, status at default | 97% | 97.57% over the FEC8 frames | `make test TEST=fec8_efficiency` | 1.1 |
+| Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` | 1.1 |
+| Code changes | exactly at the announced frame | 13 switches taken at their announced frames, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` | 1.1 |
+| Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` | 1.1 |
+| Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, 4 replies and 1 status message lost and counted, the rest sent in order | `make test TEST=core_reset_run_sc` and its three variants | 1.3 |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3 over 1,809 sites, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` | 1.2 |
+| Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` | 1.5 |
+| Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record, seeds 1 to 3 | `make test TEST=ded_ring` and its three variants | 1.1 |
+| Check unit decoding | bounded distance, t = 2 or 4 | every single-symbol error, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` | 1.5 |
+| Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` | 1.5 |
+| Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) | 1.5 |
+| Zero suppression at the top level | frames and counters as predicted, event count kept | every frame and counter read as the model predicts, KEEP 0 to 3, 24 and 32 channels, FEC8, resets in mid-packet | `make test TEST=suppress_mix` and five more | 1.5 |
+| Channel data with suppression on every channel | 97% | 97.53% | `make test TEST=efficiency_suppress` | 1.3 |
+| Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` | 1.5 |
+| Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions | `make formal` (`ingest:pointer`, `ingest:bytes`) | 1.5 |
+| Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and counter as predicted on both sources, with injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal` and four more | 1.5 |
+| Clock-phase monitor at the top level | reads, flags and counts by the specification's rules | every frame, monitor read and clock-alarm flag as predicted, in both simulators | `make test TEST=clkmon_dither` and six more | 1.5 |
+| Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 | `make test TEST=clkmon_dither` | 1.4 |
+| Largest window, 32,768 frames, 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` | 1.4 |
+| Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells, every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` | 1.4 |
+| Broadcast received at the front ends | every byte and CRC decoded | four receivers with skews of 0 to 1,200 ps at four clock phases, every byte and CRC decoded | `make test TEST=bcast_phases` | 1.5 |
+| Broadcast launch cycles | each of 0 to 8 | errors only where the model predicts line changes inside a receiver's window | `make test TEST=bcast_launch` | 1.5 |
+| Broadcast start at a bunch count | first bit in that bunch crossing | sampled while `bcnt_o` shows the count at two downlink offsets, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` | 1.5 |
+| Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` | 1.5 |
+| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames, every line and frame as predicted | `make test TEST=seu_campaign_short` | 1.5 |
+| Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
+| Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
+| CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, not run on eight | `.ci/run` on a clean clone | 1.5 |
+| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack with an ideal clock, +30 ps with the estimated clock tree and wires (327,917 cells) | `make synth` | 1.5 |
+| Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold | `make pnr` | 1.5 |
+| Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes, every output known in 2,702 of 2,702 cycles | `make pnr` | 1.5 |
 
 `make pnr` synthesizes the full default build, proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
 two bank words given double-bit errors through the macro model. On release 1.5
 the full-size synthesis (`make synth`) gave 327,917 cells, 64,118 registers and
-687 voted cells with every copy kept. The whole `make pnr`, with the full-size
-equivalence proof and the netlist run of `ded_short`, was run on release 1.5
-(see below). The block is
-past 40,000 cells, so each unit is laid out alone from one flow configuration
-(`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
-at the default size: the frame timer, one channel ingest, the buffer manager
-with its eight bank macros, the readout, the code schedule, the frame builder,
-the encoder, the check unit, the aligner, the decoder, the fast-command unit, the slow-control
-agent, the register file, the upset monitor, the clock-phase monitor and the
-configuration broadcast. Each routed netlist is proved equal to its RTL,
-and `syn/check_reports.py` fails the run on a missing report or section,
-negative slack, a port without both delays, an unrouted net, a router
-violation or a failed gate-level run. The top level's own logic is checked in
-the full-size synthesis and its equivalence proof.
+687 voted cells with every copy kept. The block is past 40,000 cells, so each
+unit is laid out alone from one flow configuration (`syn/config.mk`) and one
+constraints file (`syn/constraints.sdc`), every unit at the default size. The
+units are the frame timer, one channel ingest, the buffer manager with its
+eight bank macros, the readout, the code schedule, the frame builder, the
+encoder, the check unit, the aligner, the decoder, the fast-command unit, the
+slow-control agent, the register file, the upset monitor, the clock-phase
+monitor and the configuration broadcast. Each routed netlist is proved equal
+to its RTL, and `syn/check_reports.py` fails the run on a missing report or
+section, negative slack, a port without both delays, an unrouted net, a
+router violation or a failed gate-level run. The top level's own logic is
+checked in the full-size synthesis and its equivalence proof.
 
-Measured by `make pnr` after layout at 360 MHz (slack in ps at the slow and fast
-corners). Cells exclude fill, decap and tap cells, and area includes macros.
-Every unit has every net routed and no router violation.
+The table gives the layout of each unit at 360 MHz, measured by `make pnr` on
+release 1.5, with slack in ps at the slow and fast corners. Cells exclude
+fill, decap and tap cells, and area includes macros. Every unit has every net
+routed and no router violation.
 
 | Unit | Cells | Area (µm²) | Setup slow | Setup fast | Hold slow | Hold fast |
 |---|---|---|---|---|---|---|
@@ -281,5 +290,5 @@ netlist was proved equal to its RTL, and `ded_short` passed on the netlist
 from unknown register values with every output known in 2,702 of 2,702
 cycles and 8,694 checks passed.
 
-See [doc/verification.rst](doc/verification.rst) for how each figure was
-measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
+Verification describes how each figure was measured, and Known issues lists
+what is missing.
