@@ -108,10 +108,12 @@ Missing features and unfinished checks
      - Several measured results in the README and in Verification were taken
        on an earlier release and not measured again on release 1.5: the lock
        and relock times, the fast-command latency spread, the channel-data
-       shares, the replies lost across back-to-back core resets, the packets
-       lost per damaged record, the edge-position error and the run times of
-       ``clkmon_window_max``. Each names the release it was measured on.
-       Their tests run in CI and check their limits on every run.
+       shares, the FEC8 decode counts and replies, the replies lost across
+       back-to-back core resets, the packets lost per damaged record, the
+       edge-position error, the run times of ``clkmon_window_max`` and the
+       upsets counted in the monitor by ``clkmon_seu``. Each names the
+       release it was measured on. Their tests run in CI and check their
+       limits on every run.
    * - Waived planted fault
      - ``m09`` changes a line that drives only the sink that collects unused
        signals of the slow-control agent, so no port and no test can see it.
