@@ -8,9 +8,12 @@ every uplink frame, every fast command with its cycle, every change of the
 downlink lock and of ``seu_alarm_o``, and every slow-control reply. A directed
 SystemVerilog testbench drives the top from the model's vectors and compares
 every output cycle by cycle. The hardest units also have testbenches of their
-own, the protocols were model-checked, formal proofs cover the voted cells,
-the Reed-Solomon encoder, the aligner and the readout, and every proved
-property also runs as SVA in the unit tests.
+own, and the protocols were model-checked. Formal proofs cover the voted
+cells, the Reed-Solomon encoder, the aligner, the readout, the ingest, the
+check unit's frame finder and decoding core, the clock-phase monitor and the
+configuration broadcast. The properties of the aligner, readout and encoder
+proofs also run as SVA bind files in their unit tests, and those of the
+broadcast in every top-level test.
 
 Reference model
 ---------------
@@ -53,15 +56,16 @@ payloads with their codes, the loopback words and the register writes in cycle
 order, and answers a read of a check register in any cycle from the rules of
 the specification. It decodes each frame with reedsolo and keeps a result only
 if it is a codeword within t symbols of the received word, and otherwise
-searches every set of up to t positions, so a library that miscorrects beyond
-t cannot lead it astray. Its tests (``model/test_fel_check.py``) work every
-rule of the unit through by hand: the activity window, injection once and in
-every frame, descrambler and PRBS validity after a gap, the lock at each phase
-and its bound, the near and neither classes, the unlock and its lock loss, the
-code rule at every damaged-header case, saturation and clears, and the status
-fields. A fuzz run of the decoder against an oracle that solves the syndrome
-equations directly agreed on every word, and nineteen planted faults in the
-model were each caught by these tests. Neither was kept as a test.
+searches every set of up to t positions, so a library that miscorrects beyond t
+cannot lead it astray. Its tests (``model/test_fel_check.py``) work every rule
+of the unit through by hand: the activity window, injection once and in every
+frame, descrambler and PRBS validity after a gap, the lock at each phase and
+its bound, the near and neither classes, the unlock and its lock loss, the code
+rule at every damaged-header case, saturation and clears, and the status
+fields. On release 1.2, a fuzz run of the decoder against an oracle that solves
+the syndrome equations directly agreed on every word, and nineteen planted
+faults in the model were each caught by these tests. Neither was kept as a
+test.
 
 ``fel.py losses`` compares the packets lost in captured frames with a
 prediction that the model writes with the vectors (``losses.json``). The
@@ -81,17 +85,17 @@ Top-level testbench
 ``dv/tb/tb_top.sv`` reads the model's vectors with ``$readmemh``. Its
 bus-functional models are the front-end channels, the serializer sink (which
 compares every uplink frame and writes the captured frames for ``fel.py
-decode``), a deserializer source with slips and bit errors, monitors of the fast
-commands, user bits and lock, a bunch-counter checker written from the
+decode``), a deserializer source with slips and bit errors, monitors of the
+fast commands, user bits and lock, a bunch-counter checker written from the
 specification's rule, and an action player that flips bits in the banks, the
 staging ring, the ingest's open and roll-back words and the priority-queue
 entries, and holds the record-boundary input of the upset monitor's watchdog
-low for a given number of cycles. A
-cycle watchdog ends a hung run. The run starts from a random initial state.
+low for a given number of cycles. A cycle watchdog ends a hung run. The run
+starts from a random initial state.
 
 An upset test runs the testbench twice. The first pass draws the schedule from
-the seed and writes the cycle, unit, site, bit, copy, voter group, pair flag and
-synchronizer stage of every upset. The model reads it and predicts
+the seed and writes the cycle, unit, site, bit, copy, voter group, pair flag
+and synchronizer stage of every upset. The model reads it and predicts
 ``seu_alarm_o`` in every cycle, the alarm flag of every status message,
 ``SEU_STATUS`` and the ``SEU_*`` counters. The second pass checks that its own
 draw matches the file, forces each upset into one copy of one voted flop for
@@ -100,26 +104,26 @@ change of ``seu_alarm_o`` with the model. The sites are the voted flops and the
 reset synchronizer flops of the design as synthesized, listed in
 ``dv/tb/tb_upset_sites.svh``. ``+UPSET_UNIT=n`` keeps the draw, partners
 included, to the sites of disagreement unit n, and such a plan passes over the
-unit's sites in a new order each time instead of drawing by width. ``make upset-sites`` regenerates that list from
-the RTL, and ``make lint`` fails if the committed list differs. A test
-without upsets that names ``+ALARM_CHECK=1`` has every change of
-``seu_alarm_o`` compared with the model in the same way.
+unit's sites in a new order each time instead of drawing by width. ``make
+upset-sites`` regenerates that list from the RTL, and ``make lint`` fails if
+the committed list differs. A test without upsets that names ``+ALARM_CHECK=1``
+has every change of ``seu_alarm_o`` compared with the model in the same way.
 
 The top-level tests are listed in ``dv/tests/tests.tsv``. ``make test`` runs
 the unit tests and every test marked for CI, except that the team simulator
 leaves out the tests that force upsets (see CI time). ``make test TEST=name
 SEED=n`` runs one, and a test that forces upsets then runs in Verilator unless
 ``SIM`` is given. The CI list covers the five shipped builds (default, 8
-channels with 512 B, 32 channels with 4 KiB, 13 channels with 2 KiB, and the thresholds
-build). Besides the directed cases of the requirements it holds ``burst32``,
-``burst64`` and ``efficiency`` with their share targets, ``ded_burst32``,
-``core_reset_burst32`` and ``channel_reset_queued`` for the staging ring,
-``up_mode`` (records, PRBS and loopback switched by slow control in mid-traffic,
-every frame compared), ``dl_prbs`` and ``dl_prbs_gap`` (``DL_PRBS`` read back
-exactly, with gaps in the checked stream), ``sched_status``, ``sbe``,
-``status_wrap`` (263 status messages), ``seu_campaign_short`` (600 upsets,
-status messages with the alarm set, two alarm clears by slow control and a
-configuration broadcast on every line) and
+channels with 512 B, 32 channels with 4 KiB, 13 channels with 2 KiB, and the
+thresholds build). Besides the directed cases of the requirements it holds
+``burst32``, ``burst64`` and ``efficiency`` with their share targets,
+``ded_burst32``, ``core_reset_burst32`` and ``channel_reset_queued`` for the
+staging ring, ``up_mode`` (records, PRBS and loopback switched by slow control
+in mid-traffic, every frame compared), ``dl_prbs`` and ``dl_prbs_gap``
+(``DL_PRBS`` read back exactly, with gaps in the checked stream),
+``sched_status``, ``sbe``, ``status_wrap`` (263 status messages),
+``seu_campaign_short`` (600 upsets, status messages with the alarm set, two
+alarm clears by slow control and a configuration broadcast on every line) and
 ``seu_counters`` (``SEU_*`` counters read after upsets).
 
 The double-bit tests cover every kind of SEC-DED word. ``ded`` and its variants
@@ -127,9 +131,9 @@ on the other builds put double-bit errors into bank words before their bursts
 are granted, and ``ded_short`` does the same in 300 frames for the netlist.
 ``ded_ring`` flips two bits of staging ring words under backlogged traffic: two
 records are damaged (one through word 1 at its load, one in a check bit), one
-record is both damaged and cut by a bank error and gets one ``0x04`` marker with
-the cut's count, a flip of a cut word after the record's last byte gives only
-the ``0x01`` marker, a flip of the word after a burst's last word gives no
+record is both damaged and cut by a bank error and gets one ``0x04`` marker
+with the cut's count, a flip of a cut word after the record's last byte gives
+only the ``0x01`` marker, a flip of the word after a burst's last word gives no
 marker, and a single flip is corrected (``SEU_STAGE`` is read at the end).
 ``ded_ring_burst32`` does the same at 32-byte bursts with five damaged records,
 each chosen so that its channel's next record with a packet start would not
@@ -137,8 +141,8 @@ carry the start flag without the damage, so that the forced flag shows in the
 frames. ``ded_ring_small`` and ``ded_ring_burst32_small`` repeat them on 8
 channels. These four tests also decode the captured frames and check with
 ``fel.py losses`` that the back end loses exactly the packets with a byte in a
-damaged record or in the bytes dropped by a cut, and they print the packets
-and bytes lost for each cut or damaged record. ``ded_ring_core_reset`` has an
+damaged record or in the bytes dropped by a cut, and they print the packets and
+bytes lost for each cut or damaged record. ``ded_ring_core_reset`` has an
 uplink core reset before the marker of a damaged record, which is then dropped.
 ``ded_ingest`` flips two bits of open words on four channels (one between
 words, which the next byte cleans, and one with syndrome ``0x03``, which is not
@@ -152,23 +156,23 @@ as damaged messages, and single flips are read back in ``SEU_SC`` with
 Run-time code in the model
 --------------------------
 
-The model follows the code schedule of the specification at every frame
-enable: the frame number, the switch of a pending change, the load of
-``UP_MODE`` (held while a change is pending), and the comparison of the
-requested code with the code in force, which sets a change pending only in
-record mode and never while another is pending. The announcement is available
-from the enable after the one that loaded it, record selection takes it first,
-and it is stamped with the frame number of its payload. A change whose
-announcement was not chosen by payload F - 8 is a model error, because the
-specification leaves no way for it to happen. ``SC_LOST`` counts only priority
-messages dropped on a full queue. Payloads hold 26 or 18 bytes by the code of
-their enable, in record, PRBS and loopback modes alike, and the PRBS generator
-and the scrambler run on across a change. The status message carries the code
-flags and the switch frame (seven bytes), the priority queue holds six
-messages, and ``VERSION`` read ``0x0101`` in release 1.1. An uplink core reset, a channel
-reset and a priority reset leave the schedule as it is. A read of ``UP_CODE``
-or ``UP_SWITCH`` whose register access is in the cycle of enable n returns the
-state after enable n - 1.
+The model follows the code schedule of the specification at every frame enable:
+the frame number, the switch of a pending change, the load of ``UP_MODE`` (held
+while a change is pending), and the comparison of the requested code with the
+code in force, which sets a change pending only in record mode and never while
+another is pending. The announcement is available from the enable after the one
+that loaded it, record selection takes it first, and it is stamped with the
+frame number of its payload. A change whose announcement was not chosen by
+payload F - 8 is a model error, because the specification leaves no way for it
+to happen. ``SC_LOST`` counts only priority messages dropped on a full queue.
+Payloads hold 26 or 18 bytes by the code of their enable, in record, PRBS and
+loopback modes alike, and the PRBS generator and the scrambler run on across a
+change. The status message carries the code flags and the switch frame (seven
+bytes), the priority queue holds six messages, and ``VERSION`` read ``0x0101``
+in release 1.1. An uplink core reset, a channel reset and a priority reset
+leave the schedule as it is. A read of ``UP_CODE`` or ``UP_SWITCH`` whose
+register access is in the cycle of enable n returns the state after enable n -
+1.
 
 A scenario writes ``UP_CODE`` with ``run.write_code(frame, code)``, which
 places an ordinary slow-control write in the downlink frames from the frame
@@ -227,7 +231,7 @@ to 1,000 frames, before the first status message, give the same ``up.hex``
 and ``dl.hex`` as the model of release 1.0. Only the status message, whose
 length the specification changed, differs. ``sc_roundtrip`` compares equal
 once its status messages are cut to five bytes. With these tests, ``python3
--m pytest -q model`` ran 146 tests in 36 s.
+-m pytest -q model`` ran 146 tests in 36 s on release 1.1.
 
 Top-level tests of the FEC8 code
 --------------------------------
@@ -324,16 +328,16 @@ the first write, because two slow-control requests are at least 45 cycles
 apart. The offsets of 1 to 16 frames are covered by the model's tests of the
 schedule.
 
-Each decode check was run with the model's own ``up.hex`` standing for the
-captured one, at seed 1, and passed: the share of ``fec8_efficiency`` is
-97.57% over 2,499 FEC8 frames, ``fec8_header_burst`` counts 54 header errors
-for 54 bursts, and in ``fec8_capture_burst`` 126 bursts of up to 57 bits give
-240 corrected codewords and none uncorrectable, while the 65-bit burst gives
-one uncorrectable codeword in both decodes. On the design with the code
-schedule under the reviewed rules, the whole CI list of ``make test`` at seed
-1 passed in the team simulator, every FEC8 test included. Decoded by the
-model's receiver, the captured frames of ``fec8_efficiency`` give a
-channel-data share of 97.57% over 2,499 FEC8 frames, and those of
+On release 1.1, each decode check was run with the model's own ``up.hex``
+standing for the captured one, at seed 1, and passed: the share of
+``fec8_efficiency`` is 97.57% over 2,499 FEC8 frames, ``fec8_header_burst``
+counts 54 header errors for 54 bursts, and in ``fec8_capture_burst`` 126 bursts
+of up to 57 bits give 240 corrected codewords and none uncorrectable, while the
+65-bit burst gives one uncorrectable codeword in both decodes. On the design
+with the code schedule under the reviewed rules, the whole CI list of ``make
+test`` at seed 1 passed in the team simulator, every FEC8 test included.
+Decoded by the model's receiver, the captured frames of ``fec8_efficiency``
+give a channel-data share of 97.57% over 2,499 FEC8 frames, and those of
 ``fec8_core_reset_sc`` and ``fec8_core_reset_sc_large`` hold all 13 replies,
 with ``SC_LOST`` read as zero.
 
@@ -488,7 +492,8 @@ an enable and up to one cycle before an enable, and a model that judged
 payload n - 1 one cycle earlier or later failed them and the model step of
 ``suppress_watchdog_window`` or ``watchdog_boundary``.
 
-``watchdog_boundary`` first failed on the design, which reported a boundary in
+During release 1.5, ``watchdog_boundary`` first failed on the design, which
+reported a boundary in
 the cycle after the build step in which the record began, so a payload whose
 last record began before its last build step was followed by one more count
 and the event came one enable early (at enable 166 against 167). The frame
@@ -560,14 +565,15 @@ estimate is half a cycle or more from the source.
        cycle read as cleared and the current value kept, then the clock
        resumed (540 frames).
    * - ``clkmon_faults``
-     - A lost edge, whole-cycle glitches at spacings 2 to 7 (one doubled and one
-       early edge each, no phase record, no edge alarm with L_e = 0), with
+     - A lost edge, whole-cycle glitches at spacings 2 to 7 (one doubled and
+       one early edge each, no phase record, no edge alarm with L_e = 0), with
        counters read in cycle t + 3 of the missing edge's sample t (not yet
-       counted) and in cycle t + 4 of an early edge's (counted), the
-       fault alarm kept through the global, counter and range clears, a
-       doubled edge just before the clock stops (``CLKMON_EDGE_PHASE`` still
-       shows the edge before it), a stopped clock, and phase jumps later by 3, earlier by 3, earlier by 6 and later
-       by 2 cycles with their counts and changes (600 frames).
+       counted) and in cycle t + 4 of an early edge's (counted), the fault
+       alarm kept through the global, counter and range clears, a doubled edge
+       just before the clock stops (``CLKMON_EDGE_PHASE`` still shows the edge
+       before it), a stopped clock, and phase jumps later by 3, earlier by 3,
+       earlier by 6 and later by 2 cycles with their counts and changes (600
+       frames).
    * - ``clkmon_offset``
      - The aligner locked at offset 71, a slip of one bit to offset 0 read as
        one step of D_o and one change, a slip of five bits to offset 67 with
@@ -602,16 +608,16 @@ estimate is half a cycle or more from the source.
        that include the monitor's voted cells, with every monitor register
        and ``SEU_CLKMON`` read at the end (3,000 frames).
 
-These tests were run at seed 1 in both simulators and pass. ``clkmon_seu``
-first failed on the input synchronizer's own assertion, which did not allow
-for a copy reset for one cycle by an upset of its reset synchronizer, and
-passes with that assertion corrected. Each test was also made to fail once
-with the model changed: the clock-alarm flag of the
-status messages inverted (all eight), and one rule each (the change rule
-without its wrap, D_e and D_o without their wraps, spacing 5 taken as doubled,
-no hold for a release in the cycle of a finish, the window number restarted by
-an uplink core reset, 15-bit bins, and one more count in ``SEU_CLKMON``).
-Seeds other than 1, ``make coverage`` and the CI run were not run for them.
+These tests were run at seed 1 in both simulators on release 1.4 and pass, and
+they run in CI (see CI time). ``clkmon_seu`` first failed on the input
+synchronizer's own assertion, which did not allow for a copy reset for one
+cycle by an upset of its reset synchronizer, and passes with that assertion
+corrected. Each test was also made to fail once with the model changed: the
+clock-alarm flag of the status messages inverted (all eight), and one rule each
+(the change rule without its wrap, D_e and D_o without their wraps, spacing 5
+taken as doubled, no hold for a release in the cycle of a finish, the window
+number restarted by an uplink core reset, 15-bit bins, and one more count in
+``SEU_CLKMON``). Seeds other than 1 were not run for them.
 
 Top-level tests of the configuration broadcast
 ----------------------------------------------
@@ -635,19 +641,19 @@ the idle time, the repeats, the refusals, a counter clear in the cycle of a
 count, a core reset in mid-bit and at the last cycle of a send, the abort, the
 predicted bunch count, a count just passed and the launch-cycle rule.
 
-The testbench holds up to eight front-end receivers (``dv/tb/tb_fe_receiver.sv``).
-Each samples one line at the rising edges of ``clk_mon_i``, moved by its own
-skew, and a change of the line from its setup time before a sample to its hold
-time after it gives a value taken from a hash of the seed, the receiver and the
-sample number, which the model computes in the same way. The receiver finds
-start bits, shifts eight bits with bit 7 first, checks the stop bit and, after
-a framing error, waits for a high sample. It writes every byte with the cycle
-of its start bit, or a framing error, and its counts of samples and of changes
-inside its window. ``fel.py bcast`` compares all of this with the model's
-prediction for the same clock and lines (``+BCAST_CHECK``). It also checks
-that every send of a completed start to the receiver's line, where the model
-predicts no change inside the window, is found with a good CRC and the bytes
-that the scenario wrote.
+The testbench holds up to eight front-end receivers
+(``dv/tb/tb_fe_receiver.sv``). Each samples one line at the rising edges of
+``clk_mon_i``, moved by its own skew, and a change of the line from its setup
+time before a sample to its hold time after it gives a value taken from a hash
+of the seed, the receiver and the sample number, which the model computes in
+the same way. The receiver finds start bits, shifts eight bits with bit 7
+first, checks the stop bit and, after a framing error, waits for a high sample.
+It writes every byte with the cycle of its start bit, or a framing error, and
+its counts of samples and of changes inside its window. ``fel.py bcast``
+compares all of this with the model's prediction for the same clock and lines
+(``+BCAST_CHECK``). It also checks that every send of a completed start to the
+receiver's line, where the model predicts no change inside the window, is found
+with a good CRC and the bytes that the scenario wrote.
 
 .. list-table::
    :header-rows: 1
@@ -676,16 +682,17 @@ that the scenario wrote.
        from them, and every other launch cycle is decoded without error (820
        frames).
    * - ``bcast_start``
-     - The reset values, 32 bytes on every line with each register that
-       refuses writes (control, bunch count, launch cycle, both mask words,
-       start and a data word) written while they go out and answered with
-       ``0x02``, ``BCAST_SENT`` and ``BCAST_REFUSED`` read and cleared, one
-       byte on one line sent four times, bunch counts of 3564 and 4095 refused
-       with ``0x03``, a start at count 900 at a launch cycle where ``bcnt_o``
-       steps to 900 between the first bit and the front end's sample of it, a
-       start whose first bit falls on the earliest cycle w + 3, a count whose cycle has just
-       passed, which waits for the next orbit while busy and waiting and
-       refuses a start, and a retried start, which sends once (4,900 frames).
+     - The reset values, 32 bytes on every line with each register that refuses
+       writes (control, bunch count, launch cycle, both mask words, start and a
+       data word) written while they go out and answered with ``0x02``,
+       ``BCAST_SENT`` and ``BCAST_REFUSED`` read and cleared, one byte on one
+       line sent four times, bunch counts of 3564 and 4095 refused with
+       ``0x03``, a start at count 900 at a launch cycle where ``bcnt_o`` steps
+       to 900 between the first bit and the front end's sample of it, a start
+       whose first bit falls on the earliest cycle w + 3, a count whose cycle
+       has just passed, which waits for the next orbit while busy and waiting
+       and refuses a start, and a retried start, which sends once (4,900
+       frames).
    * - ``bcast_start_offset``
      - ``bcast_start`` without the orbit wait at another downlink bit offset,
        so that ``bcnt_o`` steps at another cycle of the frame. The start at
@@ -700,16 +707,15 @@ that the scenario wrote.
        nothing. A written core reset in the second of three sends, with a start
        right after it that waits for ten idle frames from the cycle h at which
        the lines returned high, and is then aborted by ``BCAST_START`` bit 1 in
-       its first send. An abort with a start in one write. A start of mode 1 at a bunch count half
-       an orbit ahead, aborted ten frames later while it waits, which reads
-       ``BCAST_STATUS`` 3 before the abort and 4 after it, answers the abort
-       with ``0x00``, leaves the lines high and counts in neither counter. A
-       written core reset
-       at the frame enable in which a send ends with a repeat still to come,
-       the watchdog's core reset in mid-message with a start in cycle T + 1
-       (first bit in cycle T + 99 at L = 0), and ``rst_ni`` while every line
-       is low (``+RESET_AT``), after which the whole run is repeated from
-       reset (1,800 frames).
+       its first send. An abort with a start in one write. A start of mode 1 at
+       a bunch count half an orbit ahead, aborted ten frames later while it
+       waits, which reads ``BCAST_STATUS`` 3 before the abort and 4 after it,
+       answers the abort with ``0x00``, leaves the lines high and counts in
+       neither counter. A written core reset at the frame enable in which a
+       send ends with a repeat still to come, the watchdog's core reset in
+       mid-message with a start in cycle T + 1 (first bit in cycle T + 99 at L
+       = 0), and ``rst_ni`` while every line is low (``+RESET_AT``), after
+       which the whole run is repeated from reset (1,800 frames).
    * - ``bcast_large``
      - The 32-channel build: four bytes on all 32 lines sent twice, then one
        byte on line 31 alone, with both mask words read back (520 frames).
@@ -728,14 +734,13 @@ that the scenario wrote.
        compared with the model in every cycle and counts in the
        ``seu_changed`` figure (3,000 frames).
 
-Each test but ``seu_campaign_short`` was run at seed 1 in both simulators,
-and all pass. CI runs
-``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
-test. No design failure was found. The
-table gives the seconds of each test's own steps (model, simulation and
-checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
-the team simulator and with ``SIM=verilator`` for Verilator, on a shared
-machine.
+On release 1.5, each test but ``seu_campaign_short`` was run at seed 1 in
+both simulators, and all pass. CI runs ``seu_campaign_short`` and
+``bcast_seu`` in Verilator only, as every upset test. No design failure was
+found. The table gives the seconds of each test's own steps (model,
+simulation and checks, without the build), as ``make test TEST=name JOBS=3``
+reports them for the team simulator and with ``SIM=verilator`` for
+Verilator, on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -777,23 +782,24 @@ machine.
      - not run
      - 26
 
-Each test was also made to fail with one rule of the model changed, run in
-the team simulator unless named: the CRC initial value 0x00
-(``bcast_phases``, the lines differ from cycle 2,094), the lines launched one
-cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
-``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted for cycle s
-instead of s + 4 (``bcast_start_offset``, the lines differ from cycle 414), the lines returned high at T + 1
-instead of h (``bcast_resets``), repeats without the idle byte
+Each test was also made to fail with one rule of the model changed, run in the
+team simulator unless named: the CRC initial value 0x00 (``bcast_phases``, the
+lines differ from cycle 2,094), the lines launched one cycle late
+(``bcast_launch``), bit 16 of the mask taken from bit 1 of ``BCAST_MASK_HIGH``
+(``bcast_start``), the bunch count predicted for cycle s instead of s + 4
+(``bcast_start_offset``, the lines differ from cycle 414), the lines returned
+high at T + 1 instead of h (``bcast_resets``), repeats without the idle byte
 (``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
-Verilator). The line check fails in every one of them. For the late launch
-and the bunch count the scenario's own check of the model (the receivers'
-windows, and the first bit sampled at the count) already stops the run before
-the simulation, so each was run again with that check removed to show the line
+Verilator). The line check fails in every one of them. For the late launch and
+the bunch count the scenario's own check of the model (the receivers' windows,
+and the first bit sampled at the count) already stops the run before the
+simulation, so each was run again with that check removed to show the line
 check failing. The receiver check was made to fail on its own, with the lines
 unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
-reversed bytes in the messages that the scenario expects (``bcast_phases``).
-In Verilator every test also passes at seed 2. Other seeds, ``make coverage``, the CI run and ``seu_campaign_short`` in the team
-simulator were not run for these tests.
+reversed bytes in the messages that the scenario expects (``bcast_phases``). In
+Verilator every test also passes at seed 2. The tests run in CI (see CI time).
+Other seeds and ``seu_campaign_short`` in the team simulator were not run for
+them.
 
 Unit testbenches
 ----------------
@@ -840,14 +846,14 @@ Unit testbenches
        words: double flips in mid-packet, at a word boundary, before a commit
        and before a roll-back, and in the same cycle as a first byte, a commit,
        a roll-back and a clear, with both words of every channel compared with
-       the testbench's own poison record in every cycle; zero suppression at
+       the testbench's own poison record in every cycle, zero suppression at
        every KEEP with lengths 1 to KEEP + 2 and 255 and zero and non-zero
        bytes at every position, a length byte in the cycle after a suppressed
        packet, four suppressed packets back to back at peak input, a nearly
        full region, bad CRCs on all-zero payloads, and writes of KEEP and of
        the suppress bit at every byte position of a short packet, with an
        assertion that every change of a channel's visible commit pointer is
-       exactly L + 1 or KEEP + 1 for the packet that became visible; and the
+       exactly L + 1 or KEEP + 1 for the packet that became visible, and the
        word that holds the commit pointer, with a double-bit error in its
        bank copy, read in every cycle from t - 1 to t + 3 around the second
        CRC byte (cycle t) of a bad packet and of a packet removed or
@@ -903,15 +909,14 @@ Unit testbenches
        queue entries and a full queue, status timing, ``UP_CODE`` and
        ``UP_SWITCH`` through a change to FEC8 and back and in the cycle of an
        enable, the code flags and switch frame of status messages against a
-       stand-in code schedule, counters, bunch counter, the alarm cycle by cycle
-       and every ``SEU_*`` counter after upsets of the monitor, register file,
-       agent SEC-DED words and one reset net, the wrap of the status
+       stand-in code schedule, counters, bunch counter, the alarm cycle by
+       cycle and every ``SEU_*`` counter after upsets of the monitor, register
+       file, agent SEC-DED words and one reset net, the wrap of the status
        sequence and frame numbers, and double-bit errors in priority-queue
        entries (queued replies and status messages sent as damaged messages,
        fill bytes into a poisoned entry, a poisoned empty entry cleaned by a
-       new message, an upset in the cycle of a write) and in the stored
-       request (a retry executes when the store is lost up to its access
-       cycle)
+       new message, an upset in the cycle of a write) and in the stored request
+       (a retry executes when the store is lost up to its access cycle)
 
 The aligner, readout and encoder unit tests also run the SVA bind files of
 their formal proofs.
@@ -1075,9 +1080,9 @@ queue and ring sizes are package defines (``KK_STAGE_BURSTS`` and
 ``KK_RING_WORDS``, 8 and 64 in every shipped build), and the other sizes are
 parameters of the harness. At this size the queue limit binds before the ring
 and backlog limits, which can bind only in the ``_wide`` tasks and in the
-readout model. The ``_wide`` tasks keep three channels (two for the records), 64-byte
-regions, bursts of up to 128 bytes, eight queue entries and 64 ring words, and
-run in ``make formal-long``.
+readout model. The ``_wide`` tasks keep three channels (two for the records
+proof and its cover), 64-byte regions, bursts of up to 128 bytes, eight queue
+entries and 64 ring words, and run in ``make formal-long``.
 
 In the readout proofs the staging ring is replaced by a stand-in with the
 same ports whose outputs are free, so the solver carries none of the ring
@@ -1096,11 +1101,11 @@ value in every step. The readout proof script merges them, which leaves the
 solver a third of the state. Masking of a corrupted copy is proved on each
 voted cell. The bounded readout proofs use abc bmc3, which was about twice as
 fast as smtbmc on them, and the covers use smtbmc with yices, except
-``readout:records_cover``, which uses boolector. In ``readout:service_cover`` and
-``damage_cover`` the covers are checked only from a few steps before the first
-step at which their late cover can be reached (the skip option of the task),
-because the checks at the earlier steps took most of the time. Their other
-covers are reached there as well, and earlier in ``readout:cover``.
+``readout:records_cover``, which uses boolector. In ``readout:service_cover``
+and ``damage_cover`` the covers are checked only from a few steps before the
+first step at which their late cover can be reached (the skip option of the
+task), because the checks at the earlier steps took most of the time. Their
+other covers are reached there as well, and earlier in ``readout:cover``.
 ``readout:records_cover`` checks its covers from step 56, the first step at
 which the second record can leave. A run that checked from step 46 on reached
 the staging covers at step 46 and a marker at step 47, and the second record
@@ -1113,6 +1118,10 @@ This leaves 1163 of the 1501 flops and about half of the and nodes. bmc3 runs
 with the glucose solver (``-g``), which reached step 50 in two thirds of the
 time of its default solver without the sweep and kept pace with it after the
 sweep. The proof still takes longer than CI allows (see the known issues).
+
+The table gives the tasks of ``make formal`` with the times of a run during
+release 1.4, and those of the ``clk_mon`` tasks (release 1.4) and the
+``fe_bcast`` tasks (release 1.5) from their own runs described below.
 
 .. list-table:: CI tasks (``make formal``)
    :header-rows: 1
@@ -1322,15 +1331,17 @@ sweep. The proof still takes longer than CI allows (see the known issues).
      - 6, 29, 1
      - 5, 28, 1
 
-The times were measured with ``make formal JOBS=2`` on two cores of the shared
-machine (``taskset -c 3-4``), with little else on them. The run passed its 66
-tasks in 1239 s with 2283 s of processor time, every task within a quarter of
-its limit (``up_rs_dec:fec8_after`` at 23%). Before the engine changes below,
-the same target passed in 1998 s with 2577 s of processor time, beside ``make
-mutants JOBS=2`` and single proof tasks on the same two cores.
+The times were measured during release 1.4 with ``make formal JOBS=2`` on two
+cores of the shared machine (``taskset -c 3-4``), with little else on them. The
+run passed its 66 tasks in 1239 s with 2283 s of processor time, every task
+within a quarter of its limit (``up_rs_dec:fec8_after`` at 23%). Before the
+engine changes below, the same target passed in 1998 s with 2577 s of processor
+time, beside ``make mutants JOBS=2`` and single proof tasks on the same two
+cores.
 
-For the largest tasks the other engines that work here were tried on the same
-property, depth and skip, one task at a time on the same two loaded cores.
+For the largest tasks the other engines that work here were tried during
+release 1.4 on the same property, depth and skip, one task at a time on the
+same two loaded cores.
 Processor times are those of sby and every process it started. An engine was
 kept only where it reached the same verdict (the same covers at the same
 steps) in less processor time.
@@ -1348,7 +1359,7 @@ steps) in less processor time.
      - smtbmc bitwuzla
    * - ``dl_aligner:unlock``
      - smtbmc bitwuzla: 91
-     - smtbmc yices: 23, depth 70 passed; smtbmc boolector: no verdict after
+     - smtbmc yices: 23, depth 70 passed. smtbmc boolector: no verdict after
        120 s, stopped
      - smtbmc yices
    * - ``dl_aligner:lock_zero``
@@ -1365,24 +1376,27 @@ steps) in less processor time.
      - smtbmc yices
    * - ``up_rs_dec:fec8_after``
      - smtbmc bitwuzla: 131
-     - smtbmc yices: no verdict at the 600 s limit; smtbmc boolector: no
+     - smtbmc yices: no verdict at the 600 s limit. smtbmc boolector: no
        verdict after 121 s of solver time, stopped
      - smtbmc bitwuzla
    * - ``up_rs_enc:update_root3``
      - smtbmc bitwuzla: 73
-     - smtbmc boolector: no verdict after 102 s of solver time; abc bmc3: no
-       verdict after 66 s of solver time; smtbmc yices: no verdict after 80 s;
-       all stopped
+     - smtbmc boolector: no verdict after 102 s of solver time. abc bmc3: no
+       verdict after 66 s of solver time. smtbmc yices: no verdict after
+       80 s. All stopped
      - smtbmc bitwuzla
 
-The ``clk_mon`` tasks were measured with ``python3 formal/run.py --only
-clk_mon --jobs 2`` on three shared cores of the loaded machine. The spacing
+The ``clk_mon`` tasks were measured on release 1.4 with ``python3
+formal/run.py --only clk_mon --jobs 2`` (the same as ``make formal JOBS=2
+FORMAL_OPTIONS=--only=clk_mon``) on three shared cores of the loaded
+machine. The spacing
 proof takes the whole monitor behind its synchronizer, with frame enables as
 the frame timer gives them. The bins proof takes the histogram alone, with its
 own sample phase and settings that change only at frame boundaries, and adds
 the facts that make the bound inductive (the frame index within the window and
-one edge per bin and frame). Each was run once against a planted fault. With an edge at a spacing of 8
-counted as early, the spacing proof failed with a trace at step 22. With every
+one edge per bin and frame). Each was run once against a planted fault. With
+an edge at a spacing of 8 counted as early, the spacing proof failed with a
+trace at step 22. With every
 edge counted in every bin, the induction of the bins proof failed, so the task
 did not pass.
 
@@ -1393,10 +1407,11 @@ accesses are at least two frames apart, as slow-control requests are, so at
 most one launch write lands while a cut bit is held. The three copies of every
 voted register are merged. The send task ties the cycles of a send to the bits
 sent so far and the wait task ties a wait to the idle time, which makes both
-bounds inductive. The lines task passed in 6 s, the send task in 29 s and the
-wait task in 1 s, with ``python3 formal/run.py --only fe_bcast --jobs 1`` on
-six shared cores. The properties that the unit does not state itself (a legal
-state and the length of a held bit) are bound to it from
+bounds inductive. On release 1.5 the lines task passed in 6 s, the send task in
+29 s and the wait task in 1 s, with ``python3 formal/run.py --only fe_bcast
+--jobs 1`` (the same as ``make formal JOBS=1 FORMAL_OPTIONS=--only=fe_bcast``)
+on six shared cores. The properties that the unit does not state itself (a
+legal state and the length of a held bit) are bound to it from
 ``formal/fe_bcast/kk_fe_bcast_sva.sv`` in every top-level build of both
 simulators, but not in the netlist run.
 
@@ -1405,15 +1420,15 @@ lines set high at every cycle instead of every advance (step 126), unmasked
 lines following the message (step 91), the hold flag never set (step 93), a
 start bit of 1 (step 91), state code 3 written at a start (step 19), the sent
 pulse moved to the advance (step 361), the quiet time made 18 cycles longer
-(step 147) and the spacing of register accesses removed, with the facts that make the hold
-bound inductive dropped (step 22). The send
-task failed with a send bound one cycle short (step 360), with a repeat added
-to every start (step 361), with bit counts limited to 8 (step 194) and with
-byte indices kept below the gap (step 352). Its induction fails on states that
-cannot be reached before the base case reaches a send, so these traces were
-searched with abc pdr, or with abc bmc3 to depth 400 for a one-byte message
-without repeats, aborts or core resets. The bound on the send count was not
-broken on its own, because a trace needs a repeat and 470 steps.
+(step 147) and the spacing of register accesses removed, with the facts that
+make the hold bound inductive dropped (step 22). The send task failed with a
+send bound one cycle short (step 360), with a repeat added to every start (step
+361), with bit counts limited to 8 (step 194) and with byte indices kept below
+the gap (step 352). Its induction fails on states that cannot be reached before
+the base case reaches a send, so these traces were searched with abc pdr, or
+with abc bmc3 to depth 400 for a one-byte message without repeats, aborts or
+core resets. The bound on the send count was not broken on its own, because a
+trace needs a repeat and 470 steps.
 
 The ingest proof (``formal/ingest``) drives channel 0 of an 8-channel build
 with 512-byte regions from free bytes, free suppress pairs, free clears and
@@ -1433,8 +1448,8 @@ test are outside it. It assumes that a queued word reaches its bank before a
 fifth word is completed, the Write wait bound of the interface specification.
 The secded decoder is read through a stand-in without ``$onehot``, which the
 proof tool's front end rejects, and the proof asserts a zero syndrome on every
-word decoded, where the two agree. The three tasks took 3 s, 66 to 71 s and
-10 s on one core of the loaded machine.
+word decoded, where the two agree. On release 1.3 the three tasks took 3 s,
+66 to 71 s and 10 s on one core of the loaded machine.
 
 The whole ``make formal-long`` was run on release 1.5 with ``JOBS=4``,
 beside other simulation work on the eight-core machine. It ran 89 tasks in
@@ -1521,8 +1536,9 @@ without timing, with cell models written from the Liberty functions by
 The testbench checks that every output is known in reset, in the cycle after
 its release and in every cycle to the end of the test (``up_data_o``,
 ``up_frame_o``, ``fc_o``, ``bcnt_o``, ``dl_user_valid_o``, ``dl_locked_o``,
-``seu_alarm_o``, and ``dl_user_o`` while it is valid). ``ded_short``,
-``e2e_one_channel`` and the full ``ded`` passed on the netlist.
+``seu_alarm_o``, and ``dl_user_o`` while it is valid). ``ded_short`` passed
+on the netlist of release 1.5 in ``make pnr``, and ``e2e_one_channel`` and
+the full ``ded`` passed on the netlist of release 1.0.
 
 Coverage
 --------
@@ -1552,18 +1568,19 @@ build's top-level tests with this one test added. The figures per file and
 every uncovered line and branch are written to ``build/coverage/report.txt``.
 The target fails below 90% of the RTL's lines or branches, when the data of a
 unit or of a top-level test of the coverage run is missing or cannot be parsed,
-when an exclusion no longer matches its line, and when a cover point is not hit. Verilator places
-points on procedural code only, so continuous assignments and the conditional
-operator are not measured. Exclusions are listed with their reasons in
-``dv/coverage/exclusions.tsv`` (unreachable defaults of full case statements,
-constant functions used only for parameters, and the top's property
-declaration), and the report also gives the figures before them. Fourteen
-lines are left uncovered although the tests reach them: the branches of the
-function in ``kk_rd_head`` that decides which ring reads carry record bytes,
-those of the check unit's header-class function, and those of the agent's
-function that turns the register file's status into a reply status, which
-every reply passes through. Verilator 5.052 counts no branch whose
-body ends in a ``return``, as a 20-line module with the same function shows.
+when an exclusion no longer matches its line, and when a cover point is not
+hit. Verilator places points on procedural code only, so continuous assignments
+and the conditional operator are not measured. Exclusions are listed with their
+reasons in ``dv/coverage/exclusions.tsv`` (unreachable defaults of full case
+statements, constant functions used only for parameters, and the top's property
+declaration), and the report also gives the figures before them. In ``make
+coverage`` on release 1.5, fourteen lines are left uncovered although the tests
+reach them: the branches of the function in ``kk_rd_head`` that decides which
+ring reads carry record bytes, those of the check unit's header-class function,
+and those of the agent's function that turns the register file's status into a
+reply status, which every reply passes through. Verilator 5.052 counts no
+branch whose body ends in a ``return``, as a 20-line module with the same
+function shows.
 
 The cover points, in ``dv/coverage/cover_points.tsv``, are a packet spanning a
 frame boundary while a priority message preempts, a bad frame from a slip in
@@ -1585,14 +1602,14 @@ a launch in each start mode, a start of mode 1 waiting across the wrap of the
 bunch count, one-byte and 32-byte messages, launches at cycles 0 and 8, a
 repeat sent to its end, an abort while sending and while waiting, a core reset
 while sending and in the last cycle of a send, and writes refused with status
-``0x02`` and ``0x03``. The six broadcast tests, run at seed 1 in Verilator with
-coverage (as ``make coverage-top`` runs them, one test at a time), hit
-thirteen. ``c_bcast_abort_waiting`` is hit by ``bcast_resets`` since it aborts
-a start of mode 1 that waits for its bunch count, twice in a run at seed 1
-(once before ``rst_ni`` and once after), so all fourteen are hit. The whole
-``make coverage`` was not run again after that test was added. The first runs covered 74 of 76 lines and every branch of
-``kk_fe_bcast.sv``, and 60 of 64 lines and 9 of 10 branches of
-``kk_regfile_bcast.sv``.
+``0x02`` and ``0x03``. During release 1.5, the six broadcast tests, run at
+seed 1 in Verilator with coverage (as ``make coverage-top`` runs them, one
+test at a time), hit thirteen, and covered 74 of 76 lines and every branch of
+``kk_fe_bcast.sv`` and 60 of 64 lines and 9 of 10 branches of
+``kk_regfile_bcast.sv``. ``c_bcast_abort_waiting`` is hit by ``bcast_resets``
+since it aborts a start of mode 1 that waits for its bunch count, twice in a
+run at seed 1 (once before ``rst_ni`` and once after). The whole ``make
+coverage`` of the CI run of release 1.5 hit all 64 cover points.
 
 Planted faults
 --------------
@@ -1622,8 +1639,8 @@ cut out of both copies (their inputs are compared as miter outputs and their
 outputs are shared), from the all-zero state, which is the reset state of
 every flop, by ABC's ``lcorr``, ``dc2``, ``scorr`` and ``dprove``. Only ABC's
 status ``snl_UNSAT`` counts as a proof. An identical copy proves, m05, m10,
-m31, m38 and m40 give counterexamples, and m30 ends undecided. The proof takes
-63 to 79 s on one core.
+m31, m38 and m40 give counterexamples, and m30 ends undecided. On release 1.3
+the proof took 63 to 79 s on one core.
 
 Rows whose text only moved keep their fault and follow it to its new line.
 Six rows once left the table on removed or rewritten lines without being shown
@@ -1931,66 +1948,86 @@ Measured results
 ----------------
 
 The figures below were measured by the make targets named, at seed 1 unless
-stated. The top-level figures include the ten-cycle output latency of the fast
-commands.
+stated, on the release given. A figure of release 1.5 whose test runs in CI was
+measured by the CI run of that release. The figures of earlier releases were
+not measured again on release 1.5 (see the known issues). The top-level
+figures include the ten-cycle output latency of the fast commands.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 16 36 18 10
 
    * - Target
      - Required
      - Measured
      - Make target
+     - Release
    * - Lock from any offset
      - within 10 frames
      - 8.11 frames worst over all 72 offsets (4.11 with a lock count of 4)
      - ``make test TEST=dl_aligner``
+     - 1.0
    * - Lock at the top level
      - within 10 frames
      - 9.6 frames (5.6 on the thresholds build)
      - ``make test TEST=e2e_one_channel``
+     - 1.0
    * - Relock after a bit slip
      - within 20 frames
      - 10.22 frames worst over slips of 1 to 71 bits
      - ``make test TEST=dl_aligner``
+     - 1.0
    * - Relock at the top level
      - within 20 frames
      - 10.4 frames (``aligner_slip``), 12.2 frames (``fc_relock``)
      - ``make test TEST=aligner_slip``, ``make test TEST=fc_relock``
-   * - No unlock at a bit error rate of 1e-3
+     - 1.0
+   * - No unlock at a bit error rate of 1e-3, top level
      - 0 in 200,000 frames
      - 0 in 200,000 frames
-     - ``make test TEST=ber``, ``make test TEST=dl_aligner``
+     - ``make test TEST=ber``
+     - 1.0
+   * - No unlock at a bit error rate of 1e-3, aligner alone
+     - 0 in 200,000 frames
+     - 0 in 200,000 frames
+     - ``make test TEST=dl_aligner``
+     - 1.5
    * - Fast-command latency across relocks
      - identical across 100
      - spread 0 across 104 relocks
      - ``make test TEST=fc_relock``
+     - 1.0
    * - Channel-data share, all channels backlogged, status at its default
      - at least 97%
      - 97.58%
      - ``make test TEST=efficiency``
+     - 1.1
    * - Channel-data share at 32-byte bursts
-     - no idle fill; at least 90.43% (header bound 91.43% less one point)
+     - no idle fill, and at least 90.43% (header bound 91.43% less one point)
      - 91.11%, no idle fill (91.11% to 91.13% at seeds 2 to 4)
      - ``make test TEST=burst32``
+     - 1.0
    * - Channel-data share at 64-byte bursts
-     - no idle fill; at least 94.52% (header bound 95.52% less one point)
+     - no idle fill, and at least 94.52% (header bound 95.52% less one point)
      - 95.33%, no idle fill
      - ``make test TEST=burst64``
+     - 1.1
    * - Packets lost to a damaged staging-ring record
      - exactly the packets with a byte in the record
      - as predicted in every run at seeds 1 to 3 on the default and 8-channel
-       builds; at seed 1, 1 packet (189 B and 150 B) for each of 2 records at
+       builds. At seed 1, 1 packet (189 B and 150 B) for each of 2 records at
        128-byte bursts, where the design before the forced start flag lost 5
        packets (596 B) for the first of them, and 1.4 packets (94.4 B) on
        average and at most 2 over 5 records at 32-byte bursts
      - ``make test TEST=ded_ring``, ``make test TEST=ded_ring_burst32``
+     - 1.1
    * - Upsets without a changed frame or fast command
      - 5,000
      - 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809
        sites of release 1.2 with the check unit's voted cells, every frame,
        fast command and alarm change as predicted
      - ``make test TEST=seu_campaign UPSETS=5000``
+     - 1.2
    * - Line and branch coverage
      - 90% each
      - lines 99.4% (98.6% before exclusions, 2400 of 2433), branches 99.8%
@@ -1998,16 +2035,19 @@ commands.
        unit tests, the default build's top-level tests and
        ``clkmon_window_max``
      - ``make coverage``
+     - 1.5
    * - Check unit decoding, latency and counters
      - bounded distance in both codes, fixed latency
      - every single-symbol error, 2,000 frames a code within t and beyond,
        every counter and status field in every cycle against an independent
        reference, counts at 54 cycles after word 0, 2,699,605 checks
      - ``make test TEST=up_check``
+     - 1.2 (the count of checks), 1.5 (the pass)
    * - Check unit lock bound
      - as specified
      - locked in cycle t1 + 28 after four exact headers from t1, unbounded
      - ``make formal`` (``up_find:lock``)
+     - 1.5
    * - Planted faults
      - 30, at most two waived
      - 72 faults: 66 killed, 1 waived (``m09``), 5 proved equivalent
@@ -2015,14 +2055,18 @@ commands.
        of wall time and 748 s of processor time on one job beside the other
        CI steps on six cores
      - ``make mutants``
+     - 1.5
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +7.8 ps with an ideal clock, in the staging
-       engine, and +30 ps with the estimated clock tree and wires, in the
-       buffer manager's scrub, neither in the configuration broadcast
-       (327,917 cells); the synthesis inside ``make pnr`` gave +70.5 ps and
-       +43 ps (327,573 cells)
+     - worst setup slack +7.8 ps with an ideal clock, in the staging engine,
+       whose RTL the broadcast did not change, and +30 ps with the estimated
+       clock tree and wires, in the buffer manager's scrub (327,917 cells).
+       The synthesis inside ``make pnr`` gave +70.5 ps and +43 ps (327,573
+       cells). Earlier syntheses put the staging path at +48.8 ps and +5.8 ps
+       (versions of release 1.3 with earlier ingests), +35.7 ps (release 1.3)
+       and +49.7 ps (release 1.4)
      - ``make synth``, ``make pnr``
+     - 1.5
    * - Clock at both corners after layout, every net routed, no router
        violation, every routed netlist equal to its RTL
      - 360 MHz
@@ -2030,11 +2074,13 @@ commands.
        (``kk_buf_mgr``, slow corner), worst hold +1.8 ps (``kk_fc_timing``,
        slow corner)
      - ``make pnr``
+     - 1.5
    * - Netlist from unknown state
      - one top-level test, every control output known after reset
      - ``ded_short`` passes on the full netlist, every output known in 2,702
        of 2,702 cycles
      - ``make pnr``
+     - 1.5
 
 CI time
 -------
@@ -2048,9 +2094,9 @@ machine, and their stretches of one busy job (the model's tests, the long
 single builds) are filled by proofs and planted faults instead of leaving a
 core idle after the side steps have ended. Proofs still running when ``make
 coverage`` ends take every core from then on (``formal/run.py --later-jobs``
-with a marker file that ``.ci/run`` writes). The whole run cannot end before its
-processor time over the cores found, and this packing aims at that floor. On
-eight cores the proofs take four jobs and the planted faults two. The side
+with a marker file that ``.ci/run`` writes). The whole run cannot end before
+its processor time over the cores found, and this packing aims at that floor.
+On eight cores the proofs take four jobs and the planted faults two. The side
 steps' logs are printed at the end, and their results decide the run like any
 other step. Each step prints its time on the clock and its processor time.
 
@@ -2085,11 +2131,11 @@ one test that ``make coverage`` keeps for its cover point (see Coverage).
 
 Lint builds its five builds side by side. Verilator takes nearly all of its
 time, because its lint runs the whole conversion without writing a model. In
-``make lint`` on two shared cores the default build took 29 s of processor
-time in Verilator with its optimizations and 16 s at ``-O0``, against under
-1 s for slang and 3.5 s for the upset-site list, so lint runs Verilator at
-``-O0``. The five builds differ in their defines, so none can reuse another's
-elaboration.
+``make lint`` on two shared cores during release 1.4, the default build took 29
+s of processor time in Verilator with its optimizations and 16 s at ``-O0``,
+against under 1 s for slang and 3.5 s for the upset-site list, so lint runs
+Verilator at ``-O0``. The five builds differ in their defines, so none can
+reuse another's elaboration.
 
 The unit testbenches build and run side by
 side, each C++ compile taking its job slots from the calling make, and ``make
@@ -2101,22 +2147,23 @@ every step to n jobs.
 ``make coverage`` compiles the default build twice: once with the upset sites
 for the tests that force upsets, and once without them for the plain tests,
 which ran about twice as long on the build with the sites (``all_channels`` 71
-to 90 s against 33 to 34 s). The model's vectors are kept under a hash of the
-test's options, the model's sources and the upset plan, so ``make coverage``
-reuses those that ``make test`` wrote for the plain tests instead of running
-the model again. The upset tests' vectors are written in ``make coverage``,
-because ``make test`` no longer runs those tests. The runner prints the
-processor time of each model run, build and simulation. The
-generated C++ is compiled at ``-O1``, and the two files of the upset build
-over 4 MB, which hold the force and release cases, at ``-O0``. Verilator's
-run-time library is compiled once per ``make coverage``, with the options of
-the unit builds, into ``build/coverage/runtime``, and every coverage build
-links those objects instead of compiling the library again. Each simulator
-run in ``make test`` and ``make mutants`` is held to one thread, because the
-runs already go side by side, one to a job slot.
+to 90 s against 33 to 34 s on release 1.3). The model's vectors are kept under
+a hash of the test's options, the model's sources and the upset plan, so ``make
+coverage`` reuses those that ``make test`` wrote for the plain tests instead of
+running the model again. The upset tests' vectors are written in ``make
+coverage``, because ``make test`` no longer runs those tests. The runner prints
+the processor time of each model run, build and simulation. The generated C++
+is compiled at ``-O1``, and the two files of the upset build over 4 MB, which
+hold the force and release cases, at ``-O0``. Verilator's run-time library is
+compiled once per ``make coverage``, with the options of the unit builds, into
+``build/coverage/runtime``, and every coverage build links those objects
+instead of compiling the library again. Each simulator run in ``make test`` and
+``make mutants`` is held to one thread, because the runs already go side by
+side, one to a job slot.
 
-The compile options were chosen from the processor time (user and system) of
-the coverage build of the default configuration with upset sites, its C++
+The compile options were chosen during release 1.1 from the processor time
+(user and system) of the coverage build of the default configuration with
+upset sites, its C++
 compiled on one or two cores of the shared machine, and from the run time of
 the top-level tests on the resulting simulator:
 
@@ -2148,26 +2195,26 @@ the top-level tests on the resulting simulator:
      - 52.5 s
      - not run to the end
 
-Verilator itself took 36 s. At ``-O0`` the simulation takes four to five
-times as long, so only the force files, which run once per upset, are compiled
-so. The build as chosen then takes about 400 s of processor time (the ``-O1``
-times with the two force files at ``-O0``), against about 850 s with the force
-files alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run of
-release 1.1 it took about 445 s. The unit testbenches are compiled at ``-O1`` as well,
-except the generated files over 4 MB of the readout unit. One of them (14 MB)
-holds the testbench's initial process as a single function, which took 243 s
-of processor time at ``-O1`` and 27 s at ``-O0``. With that file at ``-O0`` the
-unit's compile fell from 282 s to 82 s, its run took 22.0 s against 21.6 s, and
-its coverage data were the same byte for byte (measured as the tables below).
-The ingest and buffer unit also had two such files (8 and 10 MB), but
-compiling them at ``-O0`` saved nothing (617 s against 618 s for the unit).
-They held the unrolled channel loops of its testbench and are no longer
+Verilator itself took 36 s. At ``-O0`` the simulation takes four to five times
+as long, so only the force files, which run once per upset, are compiled so.
+The build as chosen then takes about 400 s of processor time (the ``-O1`` times
+with the two force files at ``-O0``), against about 850 s with the force files
+alone at ``-O0`` and the rest at ``-Os``. In the clean-clone run of release 1.1
+it took about 445 s. The unit testbenches are compiled at ``-O1`` as well,
+except the generated files over 4 MB of the readout unit. On release 1.4, one
+of them (14 MB) held the testbench's initial process as a single function,
+which took 243 s of processor time at ``-O1`` and 27 s at ``-O0``. With that
+file at ``-O0`` the unit's compile fell from 282 s to 82 s, its run took 22.0 s
+against 21.6 s, and its coverage data were the same byte for byte (measured as
+the tables below). The ingest and buffer unit also had two such files (8 and 10
+MB), but compiling them at ``-O0`` saved nothing (617 s against 618 s for the
+unit). They held the unrolled channel loops of its testbench and are no longer
 generated (see below).
 
-In the team simulator every test compiles the design of its build again,
-about 2.3 s of processor time for the default build against 8 to 50 s for the
-test. The simulator can keep a compiled design for later runs, but not under
-the random start state that every test uses, so the compile is not shared
+In the team simulator every test compiles the design of its build again, about
+2.3 s of processor time for the default build against 8 to 50 s for the test on
+release 1.4. The simulator can keep a compiled design for later runs, but not
+under the random start state that every test uses, so the compile is not shared
 (the team tools' notes give the details).
 
 The figures below are the processor time (user and system) of each part of
@@ -2310,8 +2357,9 @@ while ``-O0`` takes less than half the compile time and four to five times the
 run time (see the table above). With the library shared, ``make coverage``
 reported lines 99.5%, branches 99.7% and 32 of 32 cover points, as before.
 
-The unit testbenches in ``make coverage``, with the run-time library shared
-(the readout unit built and run alone, with its large files at ``-O0``):
+The unit testbenches in ``make coverage`` on release 1.4, with the run-time
+library shared (the readout unit built and run alone, with its large files at
+``-O0``):
 
 .. list-table::
    :header-rows: 1
@@ -2361,22 +2409,23 @@ The unit testbenches in ``make coverage``, with the run-time library shared
      - 3 s
      - 0.0 s
 
-The ingest and buffer unit and the control unit are verilated with
-``--unroll-stmts 64`` (``UNIT_VERILATOR_<unit>`` in the Makefile), so that
-loops with larger bodies stay loops. The ingest testbench runs three plans, one
-harness instance each with 24, 32 and 8 channels, and its per-cycle functions
-and scenario tasks loop over every channel. Verilator unrolled these loops
-wherever the functions were inlined, so the initial processes of the three
-plans became functions of 42,000, 98,000 and 125,000 lines, and the unit's
-generated C++ came to 142 MB. Most of what is left is the design itself (64
-channel ingests and three buffer managers, each with its coverage points). The
-inlining itself stays, because Verilator refuses ``no_inline`` for tasks. With
-the option the control testbench, which runs its reference model in every
-cycle, also simulated in half the time (145 s against 75 s for the same cycles
-in the coverage build). The coverage of the RTL reached by both units was the
-same line for line before and after, compared with ``verilator_coverage``. The
-only new points are four of the SEC-DED package's check function, now a loop at
-run time rather than folded away, and all four are reached.
+Since release 1.5, the ingest and buffer unit and the control unit are
+verilated with ``--unroll-stmts 64`` (``UNIT_VERILATOR_<unit>`` in the
+Makefile), so that loops with larger bodies stay loops. The ingest testbench
+runs three plans, one harness instance each with 24, 32 and 8 channels, and its
+per-cycle functions and scenario tasks loop over every channel. Verilator
+unrolled these loops wherever the functions were inlined, so the initial
+processes of the three plans became functions of 42,000, 98,000 and 125,000
+lines, and the unit's generated C++ came to 142 MB. Most of what is left is the
+design itself (64 channel ingests and three buffer managers, each with its
+coverage points). The inlining itself stays, because Verilator refuses
+``no_inline`` for tasks. With the option the control testbench, which runs its
+reference model in every cycle, also simulated in half the time (145 s against
+75 s for the same cycles in the coverage build). The coverage of the RTL
+reached by both units was the same line for line before and after, compared
+with ``verilator_coverage``. The only new points are four of the SEC-DED
+package's check function, now a loop at run time rather than folded away, and
+all four are reached.
 
 The control testbench spent 594,000 of its 834,000 cycles in
 ``status_number_wrap``, which waited 66,000 frames at the 64-frame status
@@ -2485,18 +2534,18 @@ test takes 65,600 cycles to step a counter to 0xFFFF, and the bunch counter
 test waits a full orbit of 3,564 frames, because the orbit length is a build
 parameter.
 
-Clang 19 (Debian's ``clang-19``) was tried in place of g++ 12 at the same
-``-O1`` and left out. It reads Verilator's coroutines only in C++20
-(``CFG_CXXFLAGS_STD=-std=gnu++20`` with ``CFG_CXXFLAGS_COROUTINES`` empty) and
-its precompiled header only through ``-include-pch``. The two compilers were
-compared on three cores of the shared machine (``taskset -c 2-4``,
-``JOBS=3``), each with its own run-time library from ``make
+During release 1.4, Clang 19 (Debian's ``clang-19``) was tried in place of g++
+12 at the same ``-O1`` and left out. It reads Verilator's coroutines only in
+C++20 (``CFG_CXXFLAGS_STD=-std=gnu++20`` with ``CFG_CXXFLAGS_COROUTINES``
+empty) and its precompiled header only through ``-include-pch``. The two
+compilers were compared on three cores of the shared machine (``taskset -c
+2-4``, ``JOBS=3``), each with its own run-time library from ``make
 coverage-runtime``. The top-level builds were made by ``dv/tests/run.py`` with
 the options of ``make coverage-top``, one test at a time, and the units by the
-``unit-%`` rule with the options of ``make coverage-units``. The g++ runs up
-to the compile of the control unit came first and alone. The other runs
-overlapped each other, up to nine processes on the three cores, so their
-processor times are somewhat high. Processor time is user and system:
+``unit-%`` rule with the options of ``make coverage-units``. The g++ runs up to
+the compile of the control unit came first and alone. The other runs overlapped
+each other, up to nine processes on the three cores, so their processor times
+are somewhat high. Processor time is user and system:
 
 .. list-table::
    :header-rows: 1
@@ -2539,12 +2588,13 @@ Clang compiled the default build 11% faster and ran its tests about a fifth
 faster, but it took nine times as long as g++ over each of the two force files
 of the upset build at ``-O0``, so that build cost about 600 s more. The
 units compiled no faster, and of their runs only the control unit's was
-faster. Over what CI builds and runs clang would
-save nothing, so g++ stays. The coverage data of every test and unit above,
+faster. Over what CI builds and runs clang would save nothing, so g++
+stays. The coverage data of every test and unit above,
 merged by ``verilator_coverage``, were the same byte for byte from both
 compilers.
 
-Two Verilator options were tried on the small build and left out. With
+During release 1.4, two Verilator options were tried on the small build and
+left out. With
 ``--inline-mult 1`` Verilator wrote the same code as by default, a design
 flattened into one class. With ``-fno-inline`` the modules kept classes of
 their own, and the generated C++ fell from 36.1 to 28.4 MB, but in 779 files
@@ -2556,19 +2606,20 @@ time on one core in the team simulator, most of it in the six faults of the
 ingest and buffer unit, whose testbench reports every failing cycle. Each
 fault's run now ends at its first error.
 
-In the team simulator a fault's time is nearly all simulation: a unit
-testbench compiles in under a second, and a second run of an unchanged design
-from the simulator's cache saved nothing (``tb_up_framer``, 5.7 s and 8.3 s
-of processor time on two loaded cores). The faults of the control unit take
-the longest, as its test alone runs for about 30 s of processor time. The model step of the encoder and check-unit
-tests (``rs_ref.py`` and ``check_ref.py``, about 15 s and 13 s of processor
-time) depends on the model and the seed alone, so ``make mutants`` runs it
-once per unit test in the unfaulted tree, and every faulted copy runs its whole
-test on those files instead of writing them again. ``make mutants JOBS=2`` on
-two cores of the shared machine (``taskset -c 3-4``) took 1,044 s of processor
-time before this change, beside ``make formal JOBS=2`` and single proof tasks
-on the same cores, and 874 s after it, beside lint and single proof tasks. Both
-runs killed 52 of the 58 faults, with two waived and four proved equivalent.
+In the team simulator a fault's time is nearly all simulation: a unit testbench
+compiles in under a second, and a second run of an unchanged design from the
+simulator's cache saved nothing (``tb_up_framer``, 5.7 s and 8.3 s of processor
+time on two loaded cores). The faults of the control unit take the longest, as
+its test alone runs for about 30 s of processor time. The model step of the
+encoder and check-unit tests (``rs_ref.py`` and ``check_ref.py``, about 15 s
+and 13 s of processor time) depends on the model and the seed alone, so ``make
+mutants`` runs it once per unit test in the unfaulted tree, and every faulted
+copy runs its whole test on those files instead of writing them again. During
+release 1.4, ``make mutants JOBS=2`` on two cores of the shared machine
+(``taskset -c 3-4``) took 1,044 s of processor time before this change, beside
+``make formal JOBS=2`` and single proof tasks on the same cores, and 874 s
+after it, beside lint and single proof tasks. Both runs killed 52 of the 58
+faults, with two waived and four proved equivalent.
 
 ``make lint`` took 133 s of processor time on the same two cores before
 Verilator's optimizations were turned off for lint, and 77 s after, with every
@@ -2576,15 +2627,15 @@ build clean in both. A combinational loop planted on an unused net was
 reported with ``-O0`` and not without it, because the optimizations remove the
 net before the loop check.
 
-The runs below were made on clean clones with an empty home folder, two at a
-time on the shared eight-core machine: one restricted to cores 0 and 1 with
-``taskset -c 0,1`` and one to cores 2 to 7, while layouts and simulations of
-this release ran on cores 2 to 7 as well. The clock times are therefore
-longer than on a quiet machine, and the processor times somewhat longer too.
-Both runs are of the design before its last two changes, which replaced a
-delay range in one check-unit assertion by a history and the check unit's
-one-bit descrambler and PRBS blocks by whole vectors, without changing its
-logic. In the team simulator those changes took a top-level test of 10,800
+The runs of release 1.2 below were made on clean clones with an empty home
+folder, two at a time on the shared eight-core machine. One was restricted to
+cores 0 and 1 with ``taskset -c 0,1`` and one to cores 2 to 7, while layouts
+and simulations of that release ran on cores 2 to 7 as well. The clock times
+are therefore longer than on a quiet machine, and the processor times somewhat
+longer too. Both runs are of the design before its last two changes, which
+replaced a delay range in one check-unit assertion by a history and the check
+unit's one-bit descrambler and PRBS blocks by whole vectors, without changing
+its logic. In the team simulator those changes took a top-level test of 10,800
 cycles (``all_channels``) from about 12 s to about 8 s on a quiet machine,
 against about 6 s without the check unit.
 
@@ -2630,32 +2681,32 @@ against about 6 s without the check unit.
      - 6405 s (107 minutes)
 
 Both runs passed, the two-core one inside the two-hour limit of CI. On two
-cores the proofs took most of both cores for
-the first 23 minutes, which is why lint and the model tests took far longer
-than their processor time. The check unit raised the processor time of the run
-from 8007 s to about 11,400 s: the proofs by about 700 s, the planted faults by
-about 380 s, and ``make test`` and ``make coverage`` by about 2,200 s, most of
-it because every top-level test simulates the unit even while it is idle. The
-two-core time misses the aim of 75 minutes, which the known issues list.
+cores the proofs took most of both cores for the first 23 minutes, which is why
+lint and the model tests took far longer than their processor time. The check
+unit raised the processor time of the run from 8007 s to about 11,400 s: the
+proofs by about 700 s, the planted faults by about 380 s, and ``make test`` and
+``make coverage`` by about 2,200 s, most of it because every top-level test
+simulates the unit even while it is idle. The two-core time misses the aim of
+75 minutes, which the known issues list.
 
-The final design was run once more on six cores (``taskset -c 2-7``), beside
-a ``make pnr`` on the same cores, and passed in 2991 s: lint 58 s, the model
-tests 57 s, ``make test`` 756 s, ``make elab`` 5 s, ``make coverage`` 1825 s
-(lines 99.5%, branches 99.7%, 32 of 32 cover points) and ``make mutants``
-287 s, with ``make formal`` (992 s) beside them. Its processor times (13,147 s
-in all) were inflated by the layouts on the same cores and are not compared
-with the run above. No run of the final design was made on two cores or on
-eight.
+The final design of release 1.2 was run once more on six cores (``taskset -c
+2-7``), beside a ``make pnr`` on the same cores, and passed in 2991 s: lint 58
+s, the model tests 57 s, ``make test`` 756 s, ``make elab`` 5 s, ``make
+coverage`` 1825 s (lines 99.5%, branches 99.7%, 32 of 32 cover points) and
+``make mutants`` 287 s, with ``make formal`` (992 s) beside them. Its processor
+times (13,147 s in all) were inflated by the layouts on the same cores and are
+not compared with the run above. No run of the final design of release 1.2 was
+made on two cores or on eight.
 
 Release 1.3 was run once on a clean clone with an empty home folder, on five
 cores of the shared machine (``taskset -c 0-4``), beside a ``make pnr`` on the
 other three, one commit before its last (which only adds the check on waived
-rows to ``make mutants``). It passed in 2603 s with 12,028 s of processor
-time: lint 165 s, the model's tests 101 s, ``make test`` 1042 s (1,831 s of
-processor time), ``make elab`` 2 s, ``make coverage`` 1290 s (5,508 s; lines
-99.5%, branches 99.7%, 32 of 32 cover points), with ``make formal`` (1138 s,
-3,160 s, 66 tasks) and ``make mutants`` (1063 s, 1,269 s, 58 faults on one
-job) beside them. A later run of release 1.3 on two cores (``taskset -c 0,1``),
+rows to ``make mutants``). It passed in 2603 s with 12,028 s of processor time:
+lint 165 s, the model's tests 101 s, ``make test`` 1042 s (1,831 s of processor
+time), ``make elab`` 2 s, ``make coverage`` 1290 s (5,508 s, with lines 99.5%,
+branches 99.7% and 32 of 32 cover points), with ``make formal`` (1138 s, 3,160
+s, 66 tasks) and ``make mutants`` (1063 s, 1,269 s, 58 faults on one job)
+beside them. A later run of release 1.3 on two cores (``taskset -c 0,1``),
 beside a run on the other six, passed in 70 min 9 s: lint 953 s, the model's
 tests 407 s, ``make test`` 1,049 s and ``make coverage`` 1,788 s, with ``make
 formal`` (1,971 s) and ``make mutants`` (1,292 s) beside them. The six-core run
@@ -2724,17 +2775,17 @@ On two cores the sequential steps share the machine with the proofs and the
 planted faults from the start, so lint and the model's tests take far longer
 than their processor time, and the run cannot end before its processor time
 over two. The two-core run used 11,770 s of processor time (``make coverage``
-6,380 s, ``make formal`` 2,295 s, ``make test`` 1,745 s, ``make mutants``
-1,193 s, lint and the model's tests 155 s) and ended 24 s after that floor, so
-the packing leaves no core idle and only less processor time can shorten it.
-The six-core run overlapped its first 31 minutes. The saving of the changes above (about 300 s in the proofs, 170 s in
-the planted faults, 56 s in lint and 500 to 650 s in the coverage builds) is
-smaller than what the release added. The clock-phase monitor alone grew the
-generated C++ of the default coverage build from 64 MB to 81 MB, and its C++
-compile took 492 s of processor time in the six-core run against 280 to 320 s
-before (measured on loaded cores in both cases). The two-core time therefore
-misses the aim of 75 minutes, which the known issues list with these figures.
-No run was made on eight cores.
+6,380 s, ``make formal`` 2,295 s, ``make test`` 1,745 s, ``make mutants`` 1,193
+s, lint and the model's tests 155 s) and ended 24 s after that floor, so the
+packing leaves no core idle and only less processor time can shorten it. The
+six-core run overlapped its first 31 minutes. The saving of the changes above
+(about 300 s in the proofs, 170 s in the planted faults, 56 s in lint and 500
+to 650 s in the coverage builds) is smaller than what the release added. The
+clock-phase monitor alone grew the generated C++ of the default coverage build
+from 64 MB to 81 MB, and its C++ compile took 492 s of processor time in the
+six-core run against 280 to 320 s before (measured on loaded cores in both
+cases). The two-core time therefore misses the aim of 75 minutes, which the
+known issues list with these figures. No run was made on eight cores.
 
 Release 1.5 split the top-level tests between the simulators as in the table
 at the top of this section, kept the loops of the ingest and control unit
@@ -2807,16 +2858,17 @@ every test. Between the two-core runs before and after the broadcast the
 processor time grew by 675 s. No run was made on eight cores.
 
 The split of the top-level tests between the simulators (see the table at the
-top of this section) was measured by ``make coverage`` and ``make test`` on six
-cores of the shared machine (``taskset -c 2-7``, ``JOBS=3`` each). The two ran
-at the same time, beside other work that held the machine's load at 8 to 11,
-so their clock times are long, and the model's vectors of each test were
-written by whichever run reached it first. ``make coverage`` passed in 2,191 s
-with 3,802 s of processor time: lines 99.6% (2246 of 2256), branches 99.7%
-(788 of 790) and 50 of 50 cover points, leaving uncovered only the ten lines
-of the two functions named under Coverage. ``c_clkmon_window_max`` was hit by
-``clkmon_window_max`` alone, and every other cover point by a unit test or a
-test of the default build. Processor time of its parts:
+top of this section) was measured during release 1.5, before the broadcast, by
+``make coverage`` and ``make test`` on six cores of the shared machine
+(``taskset -c 2-7``, ``JOBS=3`` each). The two ran at the same time, beside
+other work that held the machine's load at 8 to 11, so their clock times are
+long, and the model's vectors of each test were written by whichever run
+reached it first. ``make coverage`` passed in 2,191 s with 3,802 s of processor
+time: lines 99.6% (2246 of 2256), branches 99.7% (788 of 790) and 50 of 50
+cover points, leaving uncovered only the ten lines of the two functions named
+under Coverage. ``c_clkmon_window_max`` was hit by ``clkmon_window_max`` alone,
+and every other cover point by a unit test or a test of the default build.
+Processor time of its parts:
 
 .. list-table::
    :header-rows: 1
@@ -2887,7 +2939,8 @@ testbenches' simulations took 74 s. The top-level simulations took:
 Run alone by name, ``make test TEST=seu_counters JOBS=3`` chose Verilator,
 built the default build with the upset sites (without coverage) in 583 s of
 clock time with 73 s of processor time in Verilator and 408 s in C++, and
-passed with 14 s of simulation. ``.ci/run`` was not run with this split.
+passed with 14 s of simulation. The clean-clone runs of ``.ci/run`` on
+release 1.5 described above were made with this split.
 
 What was run
 ------------
@@ -2896,54 +2949,53 @@ On the final design of release 1.5, with the configuration broadcast:
 
 * ``.ci/run`` on clean clones with an empty home folder, on six cores and on
   two cores of the machine at the same time, and on two cores before the
-  broadcast (see CI time);
-* the whole ``make pnr``: the full-size synthesis with its voted-group check
+  broadcast (see CI time).
+* The whole ``make pnr``: the full-size synthesis with its voted-group check
   and equivalence proof, every unit laid out alone, each routed netlist proved
   equal to its RTL, and ``ded_short`` on the netlist, every output known in
-  2,702 of 2,702 cycles, in 913 s on six shared cores; and ``make synth`` at
-  full size (see Measured results);
-* the six broadcast tests in both simulators, ``bcast_seu`` and
+  2,702 of 2,702 cycles, in 913 s on six shared cores, and ``make synth`` at
+  full size (see Measured results).
+* The six broadcast tests in both simulators, ``bcast_seu`` and
   ``seu_campaign_short`` in Verilator, ``bcast_seu`` also in the team
   simulator, each broadcast test once against a model with one rule changed,
-  which failed (see Top-level tests of the configuration broadcast);
+  which failed (see Top-level tests of the configuration broadcast).
 * ``watchdog_boundary`` in both simulators, which failed on the frame builder
   that reported boundaries in its build cycles and passes since it reports
-  them at the next enable;
+  them at the next enable.
 * ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
   simulators before and after their builds and runs were made cheaper, with
-  the same checks;
-* the planted faults m67 to m72 in the team simulator, and m69 in Verilator.
+  the same checks.
+* The planted faults m67 to m72 in the team simulator, and m69 in Verilator.
 
 On release 1.5 after those, ``make formal-long`` (83 of 89 tasks passed, six
 without a verdict, see Formal proofs) and ``make model`` (every model and
 every planted protocol fault as expected, see Protocol models).
 
-Not run on release 1.5: the full ``ber``
-and ``seu_campaign`` tests, the top-level tests at seeds other than 1 (the
-broadcast tests also ran at seed 2 in Verilator), and ``.ci/run`` on eight
-cores.
+Not run on release 1.5: the full ``ber`` and ``seu_campaign`` tests, the
+top-level tests at seeds other than 1 (the broadcast tests also ran at seed 2
+in Verilator), and ``.ci/run`` on eight cores.
 
 On the final design of release 1.4, with the clock-phase monitor:
 
 * ``.ci/run`` on clean clones with an empty home folder, on six cores and on
-  two cores of the machine at the same time (see CI time);
+  two cores of the machine at the same time (see CI time).
 * ``make synth`` at full size (322,939 cells, 62,771 registers, 675 voted
   cells with every copy kept, +49.7 ps worst setup slack with an ideal clock
   and +55 ps estimated), and ``make pnr-unit`` of ``kk_clk_mon``,
   ``kk_regfile`` and ``kk_sc_agent``, each routed netlist proved equal to its
-  RTL;
-* the eight top-level tests of the clock-phase monitor in both simulators,
-  each once against a model with one rule changed, which failed;
+  RTL.
+* The eight top-level tests of the clock-phase monitor in both simulators,
+  each once against a model with one rule changed, which failed.
 * ``suppress_core_window`` in both simulators, and once with the model's core
-  reset moved one cycle later, which failed;
+  reset moved one cycle later, which failed.
 * ``suppress_watchdog_window`` in both simulators, and once with the model's
-  watchdog event moved one enable earlier, which failed;
-* the four tests of back-to-back core resets in both simulators, and once each
+  watchdog event moved one enable earlier, which failed.
+* The four tests of back-to-back core resets in both simulators, and once each
   with a model that lost one message fewer or kept the pending markers, which
-  failed;
+  failed.
 * ``make test TEST=ingest_buf`` in both simulators with the commit-word case,
-  and once each with its expectation moved by a cycle, which failed;
-* the eight planted faults m59 to m66 in the team simulator, m61 before and
+  and once each with its expectation moved by a cycle, which failed.
+* The eight planted faults m59 to m66 in the team simulator, m61 before and
   after ``clkmon_offset`` was given the wrap case.
 
 Not run on release 1.4: the whole ``make pnr`` (its full-size equivalence
@@ -2955,15 +3007,15 @@ and ``.ci/run`` on eight cores.
 On the final design of release 1.3, with zero suppression:
 
 * ``.ci/run`` on a clean clone with an empty home folder, on five cores of the
-  shared machine, one commit before the last (see CI time);
+  shared machine, one commit before the last (see CI time).
 * ``make pnr``: the full-size synthesis with its voted-group check and
   equivalence proof, every unit laid out alone, each routed netlist proved
   equal to its RTL, and ``ded_short`` on the netlist, every output known in
-  2,702 of 2,702 cycles;
+  2,702 of 2,702 cycles.
 * ``make test TEST=ingest_buf`` and ``make test TEST=control`` in both
   simulators, and the six top-level tests of zero suppression in both
-  simulators;
-* the six new planted faults m53 to m58 in the team simulator, and the
+  simulators.
+* The six new planted faults m53 to m58 in the team simulator, and the
   restored rows m05, m10, m11, m17, m19 and m30 and m39's proof in both
   simulators.
 
@@ -2973,11 +3025,11 @@ and ``seu_campaign`` tests, and the top-level tests at seeds other than 1.
 On the final design of release 1.2, with the uplink check unit:
 
 * ``.ci/run`` on a clean clone with an empty home folder, on six cores of the
-  shared machine (see CI time);
+  shared machine (see CI time).
 * ``make pnr``: the full-size synthesis with its voted-group check and
   equivalence proof, every unit laid out alone (the check unit among them),
   each routed netlist proved equal to its RTL, and ``ded_short`` on the
-  netlist. Its full-size synthesis is the one that ``make synth`` runs;
+  netlist. Its full-size synthesis is the one that ``make synth`` runs.
 * ``make test TEST=up_check`` in both simulators, and the five top-level
   check tests in both simulators.
 
