@@ -2439,12 +2439,12 @@ every check before and after (Verilator, seed 1). The ingest testbench ran
 12,922,807 checks each time, and the control testbench passed 37 of 37 tests,
 its per-cycle checks falling from 40,940,347 to 19,721,996 with its cycles.
 
-The figures below are processor time (user and system). The coverage builds
-were made by ``make -j 3 unit-<unit>`` with the options of ``make
-coverage-units`` except the shared run-time library, the plain builds by ``make
--j 3 test TEST=<unit> SIM=verilator`` and the team simulator's runs by ``make
-test TEST=<unit>``, all on six cores (``taskset -c 2-7``, ``JOBS=3``). Most
-builds ran two at a time, while other CI work used the same cores, so the
+The figures below, of release 1.5, are processor time (user and system). The
+coverage builds were made by ``make -j 3 unit-<unit>`` with the options of
+``make coverage-units`` except the shared run-time library, the plain builds by
+``make -j 3 test TEST=<unit> SIM=verilator`` and the team simulator's runs by
+``make test TEST=<unit>``, all on six cores (``taskset -c 2-7``, ``JOBS=3``).
+Most builds ran two at a time, while other CI work used the same cores, so the
 figures vary by about 20%. The plain ingest build simulated more slowly with
 its loops rolled, 68 s against 89 s when the two simulators were run side by
 side, which its compile repays several times over.
@@ -2621,7 +2621,8 @@ release 1.4, ``make mutants JOBS=2`` on two cores of the shared machine
 after it, beside lint and single proof tasks. Both runs killed 52 of the 58
 faults, with two waived and four proved equivalent.
 
-``make lint`` took 133 s of processor time on the same two cores before
+During release 1.4, ``make lint`` took 133 s of processor time on the same
+two cores before
 Verilator's optimizations were turned off for lint, and 77 s after, with every
 build clean in both. A combinational loop planted on an unused net was
 reported with ``-O0`` and not without it, because the optimizations remove the
