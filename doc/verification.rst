@@ -1098,18 +1098,18 @@ a ``0x04`` marker after a record damaged by a double-bit ring word by
 The three copies of every voted register in the readout share their input,
 clock and reset, and the harness resets them in step 0, so they hold the same
 value in every step. The readout proof script merges them, which leaves the
-solver a third of the state. Masking of a corrupted copy is proved on each
-voted cell. The bounded readout proofs use abc bmc3, which was about twice as
-fast as smtbmc on them, and the covers use smtbmc with yices, except
-``readout:records_cover``, which uses boolector. In ``readout:service_cover``
-and ``damage_cover`` the covers are checked only from a few steps before the
-first step at which their late cover can be reached (the skip option of the
-task), because the checks at the earlier steps took most of the time. Their
-other covers are reached there as well, and earlier in ``readout:cover``.
-``readout:records_cover`` checks its covers from step 56, the first step at
-which the second record can leave. A run that checked from step 46 on reached
-the staging covers at step 46 and a marker at step 47, and the second record
-first at step 56.
+solver a third of the state. Masking of a corrupted copy is proved on each kind
+of voted cell (``kk_tmr_reg``, ``kk_tmr_counter``, ``kk_tmr_fsm``). The bounded
+readout proofs use abc bmc3, which was about twice as fast as smtbmc on them,
+and the covers use smtbmc with yices, except ``readout:records_cover``, which
+uses boolector. In ``readout:service_cover`` and ``damage_cover`` the covers
+are checked only from a few steps before the first step at which their late
+cover can be reached (the skip option of the task), because the checks at the
+earlier steps took most of the time. Their other covers are reached there as
+well, and earlier in ``readout:cover``. ``readout:records_cover`` checks its
+covers from step 56, the first step at which the second record can leave. A run
+that checked from step 46 on reached the staging covers at step 46 and a marker
+at step 47, and the second record first at step 56.
 
 ``readout:records`` gives abc its assumptions back as separate outputs
 (``unfold -s``) before the sequential sweep, so that ``scorr -c`` can merge
