@@ -25,12 +25,8 @@ module kk_regfile
 
   localparam int unsigned Channels = CFG.channels;
   localparam int unsigned DataWidth = KK_REG_DATA_W;
-  localparam int unsigned ChannelIndexWidth = KK_REG_ADDR_W - 4;
-  localparam int unsigned ChannelCounters = 4;
-  localparam int unsigned CellsGlobal = 9;
-  localparam int unsigned CellsPerChannel = 2 + ChannelCounters;
-  localparam int unsigned NumCells =
-      CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS + Channels * CellsPerChannel;
+  localparam int unsigned CellsGlobal = 10;
+  localparam int unsigned NumCells = CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS;
   localparam logic [3:0] RegionLog2 = 4'(unsigned'($clog2(CFG.region_bytes)));
   localparam logic [DataWidth-1:0] BuildValue = {4'h0, RegionLog2, 2'b00, 6'(Channels)};
 
@@ -71,18 +67,6 @@ module kk_regfile
     logic [5:0]                 offset_limit;
   } clkmon_config_t;
 
-  typedef struct packed {
-    logic       enable;
-    logic       suppress;
-    logic [7:0] burst;
-    logic [7:0] count;
-  } ch_config_t;
-
-  typedef struct packed {
-    logic reset;
-    logic overflow_clear;
-  } ch_pulse_t;
-
   localparam config_t ConfigReset = '{
       up_mode: 2'(KK_MODE_RECORDS),
       status_interval: KK_STATUS_INTERVAL_RESET,
@@ -103,61 +87,47 @@ module kk_regfile
       offset_limit: 6'(KK_CLKMON_OFFSET_LIMIT_RESET)
   };
 
-  localparam ch_config_t ChConfigReset = '{
-      enable: 1'b1,
-      suppress: 1'b0,
-      burst: KK_BURST_RESET,
-      count: KK_COUNT_RESET
-  };
+  logic           [       NumCells-1:0]                cell_mismatch;
 
-  logic           [         NumCells-1:0]                      cell_mismatch;
+  logic                                                write;
+  logic           [  KK_REG_ADDR_W-1:0]                addr;
+  data_t                                               wdata;
+  logic                                                global_page;
+  logic           [                7:0]                global_offset;
 
-  logic                                                        write;
-  logic           [    KK_REG_ADDR_W-1:0]                      addr;
-  data_t                                                       wdata;
-  logic                                                        global_page;
-  logic           [                  7:0]                      global_offset;
-  logic           [ChannelIndexWidth-1:0]                      channel_index;
-  logic                                                        channel_page;
-  logic           [                  3:0]                      register_offset;
+  config_t                                             config_d;
+  config_t                                             config_q;
+  active_t                                             active_d;
+  active_t                                             active_q;
+  pulse_t                                              pulse_d;
+  pulse_t                                              pulse_q;
+  check_config_t                                       check_shadow_d;
+  check_config_t                                       check_shadow_q;
+  check_config_t                                       check_active_d;
+  check_config_t                                       check_active_q;
+  clkmon_config_t                                      clkmon_shadow_d;
+  clkmon_config_t                                      clkmon_shadow_q;
+  clkmon_config_t                                      clkmon_active_d;
+  clkmon_config_t                                      clkmon_active_q;
+  RSP_T                                                rsp_d;
 
-  config_t                                                     config_d;
-  config_t                                                     config_q;
-  active_t                                                     active_d;
-  active_t                                                     active_q;
-  pulse_t                                                      pulse_d;
-  pulse_t                                                      pulse_q;
-  check_config_t                                               check_shadow_d;
-  check_config_t                                               check_shadow_q;
-  check_config_t                                               check_active_d;
-  check_config_t                                               check_active_q;
-  clkmon_config_t                                              clkmon_shadow_d;
-  clkmon_config_t                                              clkmon_shadow_q;
-  clkmon_config_t                                              clkmon_active_d;
-  clkmon_config_t                                              clkmon_active_q;
-  RSP_T                                                        rsp_d;
+  logic           [KK_NUM_COUNTERS-1:0][DataWidth-1:0] counter_value;
+  logic           [   KK_NUM_UNITS-1:0][DataWidth-1:0] seu_value;
 
-  logic           [  KK_NUM_COUNTERS-1:0][      DataWidth-1:0] counter_value;
-  logic           [     KK_NUM_UNITS-1:0][      DataWidth-1:0] seu_value;
-  ch_config_t     [         Channels-1:0]                      ch_config_q;
-  ch_pulse_t      [         Channels-1:0]                      ch_pulse_q;
-  data_t          [         Channels-1:0][ChannelCounters-1:0] ch_counter_value;
-  logic           [         Channels-1:0]                      channel_write;
-  data_t          [         Channels-1:0]                      channel_read;
-
-  logic                                                        hit;
-  data_t          [                 15:0]                      counter_table;
-  data_t          [                 15:0]                      seu_table;
-  data_t          [  KK_MAX_CHANNELS-1:0]                      channel_table;
-  data_t          [                 15:0]                      bin_table;
-  data_t          [                  7:0]                      clkmon_counter_table;
-  data_t                                                       read_value;
-  kk_code_state_t                                              code_state;
-  logic                                                        pending_fec8;
-  kk_frame_num_t                                               switch_frame;
-  logic                                                        bcast_hit;
-  data_t                                                       bcast_read;
-  kk_reg_status_e                                              bcast_status;
+  logic                                                hit;
+  data_t          [               15:0]                counter_table;
+  data_t          [               15:0]                seu_table;
+  data_t          [               15:0]                bin_table;
+  data_t          [                7:0]                clkmon_counter_table;
+  data_t                                               read_value;
+  kk_code_state_t                                      code_state;
+  logic                                                pending_fec8;
+  kk_frame_num_t                                       switch_frame;
+  logic                                                bcast_hit;
+  data_t                                               bcast_read;
+  kk_reg_status_e                                      bcast_status;
+  logic                                                channel_hit;
+  data_t                                               channel_read;
 
   // request decode
   assign write = reg_req_i.valid && reg_req_i.write;
@@ -165,10 +135,6 @@ module kk_regfile
   assign wdata = reg_req_i.wdata;
   assign global_page = addr[KK_REG_ADDR_W-1:8] == '0;
   assign global_offset = addr[7:0];
-  assign channel_index = ChannelIndexWidth'((addr - KK_ADDR_CHANNEL_BASE) >> 4);
-  assign channel_page = addr >= KK_ADDR_CHANNEL_BASE &&
-      channel_index < ChannelIndexWidth'(Channels);
-  assign register_offset = addr[3:0];
 
   function automatic logic write_to(logic write_en, logic [KK_REG_ADDR_W-1:0] address,
                                     logic [KK_REG_ADDR_W-1:0] target);
@@ -441,135 +407,28 @@ module kk_regfile
   end
 
   // channel registers
-  for (genvar c = 0; c < Channels; c++) begin : g_channel
-    localparam int unsigned CellBase = CellsGlobal + KK_NUM_COUNTERS + KK_NUM_UNITS +
-        c * CellsPerChannel;
-
-    ch_config_t                            ch_config_d;
-    ch_pulse_t                             ch_pulse_d;
-    logic       [ChannelCounters-1:0]      counter_event;
-    logic       [ChannelCounters-1:0][3:0] counter_offset;
-
-    assign channel_write[c] = write && channel_page && channel_index == ChannelIndexWidth'(c);
-
-    always_comb begin
-      ch_config_d = ch_config_q[c];
-      ch_pulse_d  = '0;
-      if (channel_write[c]) begin
-        case (register_offset)
-          KK_CH_CONTROL: begin
-            ch_config_d.enable   = wdata[0];
-            ch_pulse_d.reset     = wdata[1];
-            ch_config_d.suppress = wdata[2];
-          end
-          KK_CH_STATUS: ch_pulse_d.overflow_clear = wdata[1];
-          KK_CH_COUNT_SHADOW: ch_config_d.count = wdata[7:0] == '0 ? 8'd1 : wdata[7:0];
-          KK_CH_BURST_SHADOW: begin
-            if (wdata[7:0] == '0) begin
-              ch_config_d.burst = 8'd1;
-            end else if (wdata[7:0] > KK_BURST_RESET) begin
-              ch_config_d.burst = KK_BURST_RESET;
-            end else begin
-              ch_config_d.burst = wdata[7:0];
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-
-    kk_tmr_reg #(
-        .T          (ch_config_t),
-        .RESET_VALUE(ChConfigReset)
-    ) u_ch_config (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (ch_config_d),
-        .q_o       (ch_config_q[c]),
-        .mismatch_o(cell_mismatch[CellBase])
-    );
-
-    kk_tmr_reg #(
-        .T(ch_pulse_t)
-    ) u_ch_pulse (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .d_i       (ch_pulse_d),
-        .q_o       (ch_pulse_q[c]),
-        .mismatch_o(cell_mismatch[CellBase+1])
-    );
-
-    assign counter_event = {
-      ch_hw2reg_i[c].suppress_event,
-      ch_hw2reg_i[c].drop_event,
-      ch_hw2reg_i[c].bad_packet_event,
-      ch_hw2reg_i[c].overflow_event
-    };
-    assign counter_offset = {KK_CH_SUPPRESSED, KK_CH_DROPPED, KK_CH_BAD_PACKETS, KK_CH_OVERFLOWS};
-
-    for (genvar k = 0; k < ChannelCounters; k++) begin : g_ch_counter
-      kk_tmr_counter #(
-          .WIDTH    (DataWidth),
-          .MAX_VALUE('1),
-          .SATURATE (1'b1)
-      ) u_counter (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .clr_i       (channel_write[c] && register_offset == counter_offset[k]),
-          .load_i      (1'b0),
-          .load_value_i('0),
-          .inc_i       (counter_event[k]),
-          .q_o         (ch_counter_value[c][k]),
-          .mismatch_o  (cell_mismatch[CellBase+2+k])
-      );
-    end
-
-    always_comb begin
-      ch_reg2hw_o[c] = '0;
-      ch_reg2hw_o[c].enable = ch_config_q[c].enable;
-      ch_reg2hw_o[c].reset = ch_pulse_q[c].reset;
-      ch_reg2hw_o[c].overflow_clear = ch_pulse_q[c].overflow_clear;
-      ch_reg2hw_o[c].suppress = ch_config_q[c].suppress;
-      ch_reg2hw_o[c].burst_shadow = ch_config_q[c].burst;
-      ch_reg2hw_o[c].count_shadow = ch_config_q[c].count;
-    end
-
-    // channel read view
-    always_comb begin
-      case (register_offset)
-        KK_CH_CONTROL:
-        channel_read[c] = data_t'({ch_config_q[c].suppress, 1'b0, ch_config_q[c].enable});
-        KK_CH_STATUS:
-        channel_read[c] = data_t'({
-          ch_hw2reg_i[c].reset_pending,
-          ch_hw2reg_i[c].in_transfer,
-          ch_hw2reg_i[c].overflow,
-          ch_hw2reg_i[c].pending
-        });
-        KK_CH_BURST_ACTIVE: channel_read[c] = data_t'(ch_hw2reg_i[c].burst_active);
-        KK_CH_COUNT_ACTIVE: channel_read[c] = data_t'(ch_hw2reg_i[c].count_active);
-        KK_CH_COUNT_SHADOW: channel_read[c] = data_t'(ch_config_q[c].count);
-        KK_CH_BURST_SHADOW: channel_read[c] = data_t'(ch_config_q[c].burst);
-        KK_CH_OVERFLOWS: channel_read[c] = ch_counter_value[c][0];
-        KK_CH_BAD_PACKETS: channel_read[c] = ch_counter_value[c][1];
-        KK_CH_DROPPED: channel_read[c] = ch_counter_value[c][2];
-        KK_CH_READ_POINTER: channel_read[c] = ch_hw2reg_i[c].read_ptr;
-        KK_CH_COMMIT_POINTER: channel_read[c] = ch_hw2reg_i[c].commit_ptr;
-        KK_CH_SUPPRESSED: channel_read[c] = ch_counter_value[c][3];
-        default: channel_read[c] = '0;
-      endcase
-    end
-  end
+  kk_regfile_channels #(
+      .CFG(CFG)
+  ) u_channels (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .write_i   (write),
+      .addr_i    (addr),
+      .wdata_i   (wdata),
+      .hw2reg_i  (ch_hw2reg_i),
+      .reg2hw_o  (ch_reg2hw_o),
+      .hit_o     (channel_hit),
+      .read_o    (channel_read),
+      .mismatch_o(cell_mismatch[9])
+  );
 
   // read data
   // the views are padded to a power of two so that no index runs past an array
   always_comb begin
     counter_table = '0;
     seu_table = '0;
-    channel_table = '0;
     counter_table[KK_NUM_COUNTERS-1:0] = counter_value;
     seu_table[KK_NUM_UNITS-1:0] = seu_value;
-    channel_table[Channels-1:0] = channel_read;
   end
 
   always_comb begin
@@ -710,9 +569,9 @@ module kk_regfile
           end
         end
       endcase
-    end else if (channel_page && register_offset <= KK_CH_SUPPRESSED) begin
+    end else if (channel_hit) begin
       hit = 1'b1;
-      read_value = channel_table[channel_index[KK_CH_W-1:0]];
+      read_value = channel_read;
     end
   end
 
@@ -777,15 +636,6 @@ module kk_regfile
   a_interval_floor :
   assert property (@(posedge clk_i) disable iff (!rst_vote_n)
       config_q.status_interval >= KK_STATUS_INTERVAL_MIN);
-
-  for (genvar c = 0; c < Channels; c++) begin : g_check_channel
-    a_burst_range :
-    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-        ch_config_q[c].burst >= 8'd1 && ch_config_q[c].burst <= KK_BURST_RESET);
-
-    a_count_range :
-    assert property (@(posedge clk_i) disable iff (!rst_vote_n) ch_config_q[c].count != '0);
-  end
 `endif
 
 endmodule
