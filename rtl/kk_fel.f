@@ -34,6 +34,7 @@ rtl/kk_fc_timing.sv
 rtl/kk_prio_queue.sv
 rtl/kk_sc_agent.sv
 rtl/kk_regfile_bcast.sv
+rtl/kk_regfile_channels.sv
 rtl/kk_regfile.sv
 rtl/kk_seu_monitor.sv
 rtl/kk_up_rs_syndrome.sv

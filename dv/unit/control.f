@@ -11,6 +11,7 @@ rtl/kk_fc_timing.sv
 rtl/kk_prio_queue.sv
 rtl/kk_sc_agent.sv
 rtl/kk_regfile_bcast.sv
+rtl/kk_regfile_channels.sv
 rtl/kk_regfile.sv
 rtl/kk_seu_monitor.sv
 dv/unit/tb_control.sv
