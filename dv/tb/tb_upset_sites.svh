@@ -2294,438 +2294,438 @@ task automatic upset_force(input int slot, input int site, input logic [UpsetWid
     1620: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy0.q, 15, )
     1621: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy1.q, 15, )
     1622: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy2.q, 15, )
-    1623: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy0.q, 17, )
-    1624: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy1.q, 17, )
-    1625: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy2.q, 17, )
-    1626: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy0.q, 1, )
-    1627: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy1.q, 1, )
-    1628: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy2.q, 1, )
-    1629: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1630: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1631: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1632: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1633: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1634: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1635: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1636: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1637: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1638: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1639: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1640: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1641: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy0.q, 17, )
-    1642: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy1.q, 17, )
-    1643: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy2.q, 17, )
-    1644: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy0.q, 1, )
-    1645: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy1.q, 1, )
-    1646: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy2.q, 1, )
-    1647: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1648: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1649: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1650: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1651: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1652: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1653: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1654: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1655: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1656: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1657: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1658: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1659: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy0.q, 17, )
-    1660: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy1.q, 17, )
-    1661: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy2.q, 17, )
-    1662: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy0.q, 1, )
-    1663: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy1.q, 1, )
-    1664: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy2.q, 1, )
-    1665: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1666: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1667: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1668: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1669: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1670: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1671: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1672: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1673: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1674: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1675: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1676: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1677: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy0.q, 17, )
-    1678: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy1.q, 17, )
-    1679: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy2.q, 17, )
-    1680: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy0.q, 1, )
-    1681: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy1.q, 1, )
-    1682: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy2.q, 1, )
-    1683: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1684: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1685: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1686: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1687: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1688: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1689: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1690: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1691: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1692: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1693: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1694: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1695: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy0.q, 17, )
-    1696: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy1.q, 17, )
-    1697: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy2.q, 17, )
-    1698: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy0.q, 1, )
-    1699: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy1.q, 1, )
-    1700: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy2.q, 1, )
-    1701: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1702: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1703: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1704: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1705: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1706: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1707: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1708: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1709: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1710: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1711: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1712: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1713: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy0.q, 17, )
-    1714: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy1.q, 17, )
-    1715: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy2.q, 17, )
-    1716: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy0.q, 1, )
-    1717: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy1.q, 1, )
-    1718: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy2.q, 1, )
-    1719: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1720: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1721: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1722: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1723: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1724: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1725: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1726: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1727: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1728: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1729: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1730: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1731: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy0.q, 17, )
-    1732: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy1.q, 17, )
-    1733: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy2.q, 17, )
-    1734: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy0.q, 1, )
-    1735: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy1.q, 1, )
-    1736: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy2.q, 1, )
-    1737: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1738: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1739: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1740: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1741: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1742: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1743: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1744: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1745: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1746: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1747: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1748: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1749: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy0.q, 17, )
-    1750: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy1.q, 17, )
-    1751: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy2.q, 17, )
-    1752: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy0.q, 1, )
-    1753: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy1.q, 1, )
-    1754: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy2.q, 1, )
-    1755: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1756: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1757: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1758: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1759: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1760: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1761: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1762: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1763: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1764: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1765: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1766: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1767: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy0.q, 17, )
-    1768: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy1.q, 17, )
-    1769: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy2.q, 17, )
-    1770: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy0.q, 1, )
-    1771: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy1.q, 1, )
-    1772: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy2.q, 1, )
-    1773: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1774: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1775: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1776: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1777: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1778: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1779: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1780: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1781: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1782: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1783: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1784: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1785: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy0.q, 17, )
-    1786: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy1.q, 17, )
-    1787: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy2.q, 17, )
-    1788: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy0.q, 1, )
-    1789: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy1.q, 1, )
-    1790: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy2.q, 1, )
-    1791: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1792: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1793: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1794: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1795: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1796: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1797: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1798: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1799: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1800: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1801: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1802: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1803: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy0.q, 17, )
-    1804: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy1.q, 17, )
-    1805: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy2.q, 17, )
-    1806: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy0.q, 1, )
-    1807: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy1.q, 1, )
-    1808: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy2.q, 1, )
-    1809: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1810: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1811: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1812: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1813: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1814: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1815: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1816: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1817: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1818: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1819: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1820: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1821: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy0.q, 17, )
-    1822: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy1.q, 17, )
-    1823: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy2.q, 17, )
-    1824: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy0.q, 1, )
-    1825: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy1.q, 1, )
-    1826: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy2.q, 1, )
-    1827: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1828: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1829: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1830: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1831: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1832: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1833: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1834: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1835: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1836: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1837: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1838: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1839: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy0.q, 17, )
-    1840: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy1.q, 17, )
-    1841: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy2.q, 17, )
-    1842: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy0.q, 1, )
-    1843: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy1.q, 1, )
-    1844: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy2.q, 1, )
-    1845: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1846: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1847: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1848: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1849: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1850: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1851: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1852: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1853: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1854: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1855: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1856: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1857: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy0.q, 17, )
-    1858: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy1.q, 17, )
-    1859: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy2.q, 17, )
-    1860: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy0.q, 1, )
-    1861: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy1.q, 1, )
-    1862: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy2.q, 1, )
-    1863: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1864: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1865: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1866: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1867: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1868: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1869: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1870: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1871: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1872: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1873: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1874: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1875: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy0.q, 17, )
-    1876: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy1.q, 17, )
-    1877: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy2.q, 17, )
-    1878: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy0.q, 1, )
-    1879: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy1.q, 1, )
-    1880: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy2.q, 1, )
-    1881: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1882: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1883: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1884: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1885: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1886: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1887: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1888: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1889: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1890: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1891: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1892: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1893: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy0.q, 17, )
-    1894: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy1.q, 17, )
-    1895: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy2.q, 17, )
-    1896: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy0.q, 1, )
-    1897: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy1.q, 1, )
-    1898: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy2.q, 1, )
-    1899: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1900: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1901: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1902: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1903: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1904: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1905: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1906: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1907: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1908: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1909: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1910: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1911: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy0.q, 17, )
-    1912: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy1.q, 17, )
-    1913: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy2.q, 17, )
-    1914: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy0.q, 1, )
-    1915: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy1.q, 1, )
-    1916: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy2.q, 1, )
-    1917: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1918: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1919: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1920: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1921: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1922: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1923: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1924: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1925: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1926: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1927: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1928: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1929: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy0.q, 17, )
-    1930: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy1.q, 17, )
-    1931: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy2.q, 17, )
-    1932: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy0.q, 1, )
-    1933: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy1.q, 1, )
-    1934: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy2.q, 1, )
-    1935: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1936: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1937: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1938: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1939: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1940: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1941: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1942: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1943: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1944: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1945: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1946: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1947: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy0.q, 17, )
-    1948: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy1.q, 17, )
-    1949: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy2.q, 17, )
-    1950: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy0.q, 1, )
-    1951: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy1.q, 1, )
-    1952: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy2.q, 1, )
-    1953: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1954: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1955: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1956: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1957: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1958: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1959: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1960: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1961: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1962: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1963: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1964: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1965: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy0.q, 17, )
-    1966: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy1.q, 17, )
-    1967: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy2.q, 17, )
-    1968: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy0.q, 1, )
-    1969: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy1.q, 1, )
-    1970: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy2.q, 1, )
-    1971: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1972: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1973: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1974: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1975: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1976: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1977: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1978: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1979: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1980: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1981: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    1982: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    1983: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy0.q, 17, )
-    1984: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy1.q, 17, )
-    1985: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy2.q, 17, )
-    1986: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy0.q, 1, )
-    1987: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy1.q, 1, )
-    1988: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy2.q, 1, )
-    1989: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    1990: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    1991: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    1992: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    1993: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    1994: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    1995: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    1996: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    1997: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    1998: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    1999: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    2000: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    2001: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy0.q, 17, )
-    2002: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy1.q, 17, )
-    2003: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy2.q, 17, )
-    2004: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy0.q, 1, )
-    2005: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy1.q, 1, )
-    2006: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy2.q, 1, )
-    2007: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    2008: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    2009: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    2010: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    2011: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    2012: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    2013: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    2014: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    2015: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    2016: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    2017: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    2018: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    2019: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy0.q, 17, )
-    2020: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy1.q, 17, )
-    2021: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy2.q, 17, )
-    2022: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy0.q, 1, )
-    2023: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy1.q, 1, )
-    2024: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy2.q, 1, )
-    2025: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    2026: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    2027: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    2028: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    2029: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    2030: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    2031: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    2032: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    2033: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    2034: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    2035: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    2036: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
-    2037: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy0.q, 17, )
-    2038: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy1.q, 17, )
-    2039: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy2.q, 17, )
-    2040: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy0.q, 1, )
-    2041: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy1.q, 1, )
-    2042: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy2.q, 1, )
-    2043: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy0.q, 15, )
-    2044: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy1.q, 15, )
-    2045: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy2.q, 15, )
-    2046: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy0.q, 15, )
-    2047: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy1.q, 15, )
-    2048: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy2.q, 15, )
-    2049: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy0.q, 15, )
-    2050: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy1.q, 15, )
-    2051: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy2.q, 15, )
-    2052: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy0.q, 15, )
-    2053: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy1.q, 15, )
-    2054: `KK_UPSET_FORCE(tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1623: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy0.q, 17, )
+    1624: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy1.q, 17, )
+    1625: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy2.q, 17, )
+    1626: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy0.q, 1, )
+    1627: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy1.q, 1, )
+    1628: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy2.q, 1, )
+    1629: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1630: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1631: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1632: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1633: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1634: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1635: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1636: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1637: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1638: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1639: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1640: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1641: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy0.q, 17, )
+    1642: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy1.q, 17, )
+    1643: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy2.q, 17, )
+    1644: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy0.q, 1, )
+    1645: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy1.q, 1, )
+    1646: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy2.q, 1, )
+    1647: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1648: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1649: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1650: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1651: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1652: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1653: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1654: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1655: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1656: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1657: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1658: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1659: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy0.q, 17, )
+    1660: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy1.q, 17, )
+    1661: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy2.q, 17, )
+    1662: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy0.q, 1, )
+    1663: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy1.q, 1, )
+    1664: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy2.q, 1, )
+    1665: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1666: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1667: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1668: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1669: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1670: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1671: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1672: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1673: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1674: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1675: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1676: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1677: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy0.q, 17, )
+    1678: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy1.q, 17, )
+    1679: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy2.q, 17, )
+    1680: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy0.q, 1, )
+    1681: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy1.q, 1, )
+    1682: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy2.q, 1, )
+    1683: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1684: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1685: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1686: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1687: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1688: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1689: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1690: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1691: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1692: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1693: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1694: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1695: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy0.q, 17, )
+    1696: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy1.q, 17, )
+    1697: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy2.q, 17, )
+    1698: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy0.q, 1, )
+    1699: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy1.q, 1, )
+    1700: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy2.q, 1, )
+    1701: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1702: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1703: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1704: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1705: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1706: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1707: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1708: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1709: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1710: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1711: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1712: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1713: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy0.q, 17, )
+    1714: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy1.q, 17, )
+    1715: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy2.q, 17, )
+    1716: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy0.q, 1, )
+    1717: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy1.q, 1, )
+    1718: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy2.q, 1, )
+    1719: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1720: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1721: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1722: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1723: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1724: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1725: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1726: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1727: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1728: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1729: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1730: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1731: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy0.q, 17, )
+    1732: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy1.q, 17, )
+    1733: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy2.q, 17, )
+    1734: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy0.q, 1, )
+    1735: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy1.q, 1, )
+    1736: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy2.q, 1, )
+    1737: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1738: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1739: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1740: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1741: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1742: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1743: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1744: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1745: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1746: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1747: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1748: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1749: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy0.q, 17, )
+    1750: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy1.q, 17, )
+    1751: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy2.q, 17, )
+    1752: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy0.q, 1, )
+    1753: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy1.q, 1, )
+    1754: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy2.q, 1, )
+    1755: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1756: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1757: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1758: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1759: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1760: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1761: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1762: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1763: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1764: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1765: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1766: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1767: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy0.q, 17, )
+    1768: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy1.q, 17, )
+    1769: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy2.q, 17, )
+    1770: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy0.q, 1, )
+    1771: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy1.q, 1, )
+    1772: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy2.q, 1, )
+    1773: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1774: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1775: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1776: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1777: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1778: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1779: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1780: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1781: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1782: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1783: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1784: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1785: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy0.q, 17, )
+    1786: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy1.q, 17, )
+    1787: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy2.q, 17, )
+    1788: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy0.q, 1, )
+    1789: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy1.q, 1, )
+    1790: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy2.q, 1, )
+    1791: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1792: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1793: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1794: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1795: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1796: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1797: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1798: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1799: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1800: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1801: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1802: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1803: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy0.q, 17, )
+    1804: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy1.q, 17, )
+    1805: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy2.q, 17, )
+    1806: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy0.q, 1, )
+    1807: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy1.q, 1, )
+    1808: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy2.q, 1, )
+    1809: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1810: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1811: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1812: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1813: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1814: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1815: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1816: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1817: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1818: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1819: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1820: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1821: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy0.q, 17, )
+    1822: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy1.q, 17, )
+    1823: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy2.q, 17, )
+    1824: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy0.q, 1, )
+    1825: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy1.q, 1, )
+    1826: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy2.q, 1, )
+    1827: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1828: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1829: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1830: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1831: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1832: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1833: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1834: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1835: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1836: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1837: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1838: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1839: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy0.q, 17, )
+    1840: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy1.q, 17, )
+    1841: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy2.q, 17, )
+    1842: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy0.q, 1, )
+    1843: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy1.q, 1, )
+    1844: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy2.q, 1, )
+    1845: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1846: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1847: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1848: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1849: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1850: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1851: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1852: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1853: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1854: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1855: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1856: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1857: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy0.q, 17, )
+    1858: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy1.q, 17, )
+    1859: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy2.q, 17, )
+    1860: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy0.q, 1, )
+    1861: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy1.q, 1, )
+    1862: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy2.q, 1, )
+    1863: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1864: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1865: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1866: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1867: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1868: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1869: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1870: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1871: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1872: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1873: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1874: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1875: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy0.q, 17, )
+    1876: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy1.q, 17, )
+    1877: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy2.q, 17, )
+    1878: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy0.q, 1, )
+    1879: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy1.q, 1, )
+    1880: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy2.q, 1, )
+    1881: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1882: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1883: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1884: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1885: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1886: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1887: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1888: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1889: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1890: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1891: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1892: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1893: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy0.q, 17, )
+    1894: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy1.q, 17, )
+    1895: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy2.q, 17, )
+    1896: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy0.q, 1, )
+    1897: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy1.q, 1, )
+    1898: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy2.q, 1, )
+    1899: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1900: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1901: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1902: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1903: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1904: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1905: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1906: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1907: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1908: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1909: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1910: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1911: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy0.q, 17, )
+    1912: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy1.q, 17, )
+    1913: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy2.q, 17, )
+    1914: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy0.q, 1, )
+    1915: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy1.q, 1, )
+    1916: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy2.q, 1, )
+    1917: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1918: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1919: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1920: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1921: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1922: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1923: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1924: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1925: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1926: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1927: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1928: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1929: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy0.q, 17, )
+    1930: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy1.q, 17, )
+    1931: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy2.q, 17, )
+    1932: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy0.q, 1, )
+    1933: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy1.q, 1, )
+    1934: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy2.q, 1, )
+    1935: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1936: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1937: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1938: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1939: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1940: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1941: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1942: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1943: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1944: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1945: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1946: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1947: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy0.q, 17, )
+    1948: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy1.q, 17, )
+    1949: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy2.q, 17, )
+    1950: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy0.q, 1, )
+    1951: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy1.q, 1, )
+    1952: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy2.q, 1, )
+    1953: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1954: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1955: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1956: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1957: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1958: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1959: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1960: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1961: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1962: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1963: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1964: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1965: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy0.q, 17, )
+    1966: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy1.q, 17, )
+    1967: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy2.q, 17, )
+    1968: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy0.q, 1, )
+    1969: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy1.q, 1, )
+    1970: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy2.q, 1, )
+    1971: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1972: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1973: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1974: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1975: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1976: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1977: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1978: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1979: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1980: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1981: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    1982: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    1983: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy0.q, 17, )
+    1984: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy1.q, 17, )
+    1985: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy2.q, 17, )
+    1986: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy0.q, 1, )
+    1987: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy1.q, 1, )
+    1988: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy2.q, 1, )
+    1989: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    1990: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    1991: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    1992: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    1993: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    1994: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    1995: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    1996: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    1997: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    1998: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    1999: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    2000: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    2001: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy0.q, 17, )
+    2002: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy1.q, 17, )
+    2003: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy2.q, 17, )
+    2004: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy0.q, 1, )
+    2005: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy1.q, 1, )
+    2006: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy2.q, 1, )
+    2007: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    2008: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    2009: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    2010: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    2011: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    2012: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    2013: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    2014: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    2015: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    2016: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    2017: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    2018: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    2019: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy0.q, 17, )
+    2020: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy1.q, 17, )
+    2021: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy2.q, 17, )
+    2022: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy0.q, 1, )
+    2023: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy1.q, 1, )
+    2024: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy2.q, 1, )
+    2025: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    2026: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    2027: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    2028: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    2029: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    2030: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    2031: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    2032: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    2033: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    2034: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    2035: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    2036: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
+    2037: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy0.q, 17, )
+    2038: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy1.q, 17, )
+    2039: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy2.q, 17, )
+    2040: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy0.q, 1, )
+    2041: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy1.q, 1, )
+    2042: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy2.q, 1, )
+    2043: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy0.q, 15, )
+    2044: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy1.q, 15, )
+    2045: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy2.q, 15, )
+    2046: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy0.q, 15, )
+    2047: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy1.q, 15, )
+    2048: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy2.q, 15, )
+    2049: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy0.q, 15, )
+    2050: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy1.q, 15, )
+    2051: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy2.q, 15, )
+    2052: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy0.q, 15, )
+    2053: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy1.q, 15, )
+    2054: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy2.q, 15, )
     2055: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_response.u_copy0.q, 18, )
     2056: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_response.u_copy1.q, 18, )
     2057: `KK_UPSET_FORCE(tb_top.dut.u_regs.u_response.u_copy2.q, 18, )
@@ -4367,438 +4367,438 @@ task automatic upset_release(input int site);
     1620: release tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy0.q;
     1621: release tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy1.q;
     1622: release tb_top.dut.u_regs.g_seu[14].u_counter.u_reg.u_copy2.q;
-    1623: release tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy0.q;
-    1624: release tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy1.q;
-    1625: release tb_top.dut.u_regs.g_channel[0].u_ch_config.u_copy2.q;
-    1626: release tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy0.q;
-    1627: release tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy1.q;
-    1628: release tb_top.dut.u_regs.g_channel[0].u_ch_pulse.u_copy2.q;
-    1629: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1630: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1631: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1632: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1633: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1634: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1635: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1636: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1637: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1638: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1639: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1640: release tb_top.dut.u_regs.g_channel[0].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1641: release tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy0.q;
-    1642: release tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy1.q;
-    1643: release tb_top.dut.u_regs.g_channel[1].u_ch_config.u_copy2.q;
-    1644: release tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy0.q;
-    1645: release tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy1.q;
-    1646: release tb_top.dut.u_regs.g_channel[1].u_ch_pulse.u_copy2.q;
-    1647: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1648: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1649: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1650: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1651: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1652: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1653: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1654: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1655: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1656: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1657: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1658: release tb_top.dut.u_regs.g_channel[1].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1659: release tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy0.q;
-    1660: release tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy1.q;
-    1661: release tb_top.dut.u_regs.g_channel[2].u_ch_config.u_copy2.q;
-    1662: release tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy0.q;
-    1663: release tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy1.q;
-    1664: release tb_top.dut.u_regs.g_channel[2].u_ch_pulse.u_copy2.q;
-    1665: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1666: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1667: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1668: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1669: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1670: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1671: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1672: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1673: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1674: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1675: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1676: release tb_top.dut.u_regs.g_channel[2].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1677: release tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy0.q;
-    1678: release tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy1.q;
-    1679: release tb_top.dut.u_regs.g_channel[3].u_ch_config.u_copy2.q;
-    1680: release tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy0.q;
-    1681: release tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy1.q;
-    1682: release tb_top.dut.u_regs.g_channel[3].u_ch_pulse.u_copy2.q;
-    1683: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1684: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1685: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1686: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1687: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1688: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1689: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1690: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1691: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1692: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1693: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1694: release tb_top.dut.u_regs.g_channel[3].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1695: release tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy0.q;
-    1696: release tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy1.q;
-    1697: release tb_top.dut.u_regs.g_channel[4].u_ch_config.u_copy2.q;
-    1698: release tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy0.q;
-    1699: release tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy1.q;
-    1700: release tb_top.dut.u_regs.g_channel[4].u_ch_pulse.u_copy2.q;
-    1701: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1702: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1703: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1704: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1705: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1706: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1707: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1708: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1709: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1710: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1711: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1712: release tb_top.dut.u_regs.g_channel[4].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1713: release tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy0.q;
-    1714: release tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy1.q;
-    1715: release tb_top.dut.u_regs.g_channel[5].u_ch_config.u_copy2.q;
-    1716: release tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy0.q;
-    1717: release tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy1.q;
-    1718: release tb_top.dut.u_regs.g_channel[5].u_ch_pulse.u_copy2.q;
-    1719: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1720: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1721: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1722: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1723: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1724: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1725: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1726: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1727: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1728: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1729: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1730: release tb_top.dut.u_regs.g_channel[5].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1731: release tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy0.q;
-    1732: release tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy1.q;
-    1733: release tb_top.dut.u_regs.g_channel[6].u_ch_config.u_copy2.q;
-    1734: release tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy0.q;
-    1735: release tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy1.q;
-    1736: release tb_top.dut.u_regs.g_channel[6].u_ch_pulse.u_copy2.q;
-    1737: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1738: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1739: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1740: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1741: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1742: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1743: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1744: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1745: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1746: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1747: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1748: release tb_top.dut.u_regs.g_channel[6].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1749: release tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy0.q;
-    1750: release tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy1.q;
-    1751: release tb_top.dut.u_regs.g_channel[7].u_ch_config.u_copy2.q;
-    1752: release tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy0.q;
-    1753: release tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy1.q;
-    1754: release tb_top.dut.u_regs.g_channel[7].u_ch_pulse.u_copy2.q;
-    1755: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1756: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1757: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1758: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1759: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1760: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1761: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1762: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1763: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1764: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1765: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1766: release tb_top.dut.u_regs.g_channel[7].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1767: release tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy0.q;
-    1768: release tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy1.q;
-    1769: release tb_top.dut.u_regs.g_channel[8].u_ch_config.u_copy2.q;
-    1770: release tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy0.q;
-    1771: release tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy1.q;
-    1772: release tb_top.dut.u_regs.g_channel[8].u_ch_pulse.u_copy2.q;
-    1773: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1774: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1775: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1776: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1777: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1778: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1779: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1780: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1781: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1782: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1783: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1784: release tb_top.dut.u_regs.g_channel[8].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1785: release tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy0.q;
-    1786: release tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy1.q;
-    1787: release tb_top.dut.u_regs.g_channel[9].u_ch_config.u_copy2.q;
-    1788: release tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy0.q;
-    1789: release tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy1.q;
-    1790: release tb_top.dut.u_regs.g_channel[9].u_ch_pulse.u_copy2.q;
-    1791: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1792: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1793: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1794: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1795: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1796: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1797: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1798: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1799: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1800: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1801: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1802: release tb_top.dut.u_regs.g_channel[9].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1803: release tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy0.q;
-    1804: release tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy1.q;
-    1805: release tb_top.dut.u_regs.g_channel[10].u_ch_config.u_copy2.q;
-    1806: release tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy0.q;
-    1807: release tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy1.q;
-    1808: release tb_top.dut.u_regs.g_channel[10].u_ch_pulse.u_copy2.q;
-    1809: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1810: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1811: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1812: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1813: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1814: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1815: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1816: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1817: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1818: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1819: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1820: release tb_top.dut.u_regs.g_channel[10].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1821: release tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy0.q;
-    1822: release tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy1.q;
-    1823: release tb_top.dut.u_regs.g_channel[11].u_ch_config.u_copy2.q;
-    1824: release tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy0.q;
-    1825: release tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy1.q;
-    1826: release tb_top.dut.u_regs.g_channel[11].u_ch_pulse.u_copy2.q;
-    1827: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1828: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1829: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1830: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1831: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1832: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1833: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1834: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1835: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1836: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1837: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1838: release tb_top.dut.u_regs.g_channel[11].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1839: release tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy0.q;
-    1840: release tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy1.q;
-    1841: release tb_top.dut.u_regs.g_channel[12].u_ch_config.u_copy2.q;
-    1842: release tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy0.q;
-    1843: release tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy1.q;
-    1844: release tb_top.dut.u_regs.g_channel[12].u_ch_pulse.u_copy2.q;
-    1845: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1846: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1847: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1848: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1849: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1850: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1851: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1852: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1853: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1854: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1855: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1856: release tb_top.dut.u_regs.g_channel[12].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1857: release tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy0.q;
-    1858: release tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy1.q;
-    1859: release tb_top.dut.u_regs.g_channel[13].u_ch_config.u_copy2.q;
-    1860: release tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy0.q;
-    1861: release tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy1.q;
-    1862: release tb_top.dut.u_regs.g_channel[13].u_ch_pulse.u_copy2.q;
-    1863: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1864: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1865: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1866: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1867: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1868: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1869: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1870: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1871: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1872: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1873: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1874: release tb_top.dut.u_regs.g_channel[13].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1875: release tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy0.q;
-    1876: release tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy1.q;
-    1877: release tb_top.dut.u_regs.g_channel[14].u_ch_config.u_copy2.q;
-    1878: release tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy0.q;
-    1879: release tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy1.q;
-    1880: release tb_top.dut.u_regs.g_channel[14].u_ch_pulse.u_copy2.q;
-    1881: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1882: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1883: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1884: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1885: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1886: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1887: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1888: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1889: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1890: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1891: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1892: release tb_top.dut.u_regs.g_channel[14].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1893: release tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy0.q;
-    1894: release tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy1.q;
-    1895: release tb_top.dut.u_regs.g_channel[15].u_ch_config.u_copy2.q;
-    1896: release tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy0.q;
-    1897: release tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy1.q;
-    1898: release tb_top.dut.u_regs.g_channel[15].u_ch_pulse.u_copy2.q;
-    1899: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1900: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1901: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1902: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1903: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1904: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1905: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1906: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1907: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1908: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1909: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1910: release tb_top.dut.u_regs.g_channel[15].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1911: release tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy0.q;
-    1912: release tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy1.q;
-    1913: release tb_top.dut.u_regs.g_channel[16].u_ch_config.u_copy2.q;
-    1914: release tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy0.q;
-    1915: release tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy1.q;
-    1916: release tb_top.dut.u_regs.g_channel[16].u_ch_pulse.u_copy2.q;
-    1917: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1918: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1919: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1920: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1921: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1922: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1923: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1924: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1925: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1926: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1927: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1928: release tb_top.dut.u_regs.g_channel[16].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1929: release tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy0.q;
-    1930: release tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy1.q;
-    1931: release tb_top.dut.u_regs.g_channel[17].u_ch_config.u_copy2.q;
-    1932: release tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy0.q;
-    1933: release tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy1.q;
-    1934: release tb_top.dut.u_regs.g_channel[17].u_ch_pulse.u_copy2.q;
-    1935: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1936: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1937: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1938: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1939: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1940: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1941: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1942: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1943: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1944: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1945: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1946: release tb_top.dut.u_regs.g_channel[17].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1947: release tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy0.q;
-    1948: release tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy1.q;
-    1949: release tb_top.dut.u_regs.g_channel[18].u_ch_config.u_copy2.q;
-    1950: release tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy0.q;
-    1951: release tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy1.q;
-    1952: release tb_top.dut.u_regs.g_channel[18].u_ch_pulse.u_copy2.q;
-    1953: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1954: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1955: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1956: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1957: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1958: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1959: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1960: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1961: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1962: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1963: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1964: release tb_top.dut.u_regs.g_channel[18].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1965: release tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy0.q;
-    1966: release tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy1.q;
-    1967: release tb_top.dut.u_regs.g_channel[19].u_ch_config.u_copy2.q;
-    1968: release tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy0.q;
-    1969: release tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy1.q;
-    1970: release tb_top.dut.u_regs.g_channel[19].u_ch_pulse.u_copy2.q;
-    1971: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1972: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1973: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1974: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1975: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1976: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1977: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1978: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1979: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1980: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1981: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    1982: release tb_top.dut.u_regs.g_channel[19].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    1983: release tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy0.q;
-    1984: release tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy1.q;
-    1985: release tb_top.dut.u_regs.g_channel[20].u_ch_config.u_copy2.q;
-    1986: release tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy0.q;
-    1987: release tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy1.q;
-    1988: release tb_top.dut.u_regs.g_channel[20].u_ch_pulse.u_copy2.q;
-    1989: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    1990: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    1991: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    1992: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    1993: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    1994: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    1995: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    1996: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    1997: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    1998: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    1999: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    2000: release tb_top.dut.u_regs.g_channel[20].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    2001: release tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy0.q;
-    2002: release tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy1.q;
-    2003: release tb_top.dut.u_regs.g_channel[21].u_ch_config.u_copy2.q;
-    2004: release tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy0.q;
-    2005: release tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy1.q;
-    2006: release tb_top.dut.u_regs.g_channel[21].u_ch_pulse.u_copy2.q;
-    2007: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    2008: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    2009: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    2010: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    2011: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    2012: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    2013: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    2014: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    2015: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    2016: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    2017: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    2018: release tb_top.dut.u_regs.g_channel[21].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    2019: release tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy0.q;
-    2020: release tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy1.q;
-    2021: release tb_top.dut.u_regs.g_channel[22].u_ch_config.u_copy2.q;
-    2022: release tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy0.q;
-    2023: release tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy1.q;
-    2024: release tb_top.dut.u_regs.g_channel[22].u_ch_pulse.u_copy2.q;
-    2025: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    2026: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    2027: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    2028: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    2029: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    2030: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    2031: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    2032: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    2033: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    2034: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    2035: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    2036: release tb_top.dut.u_regs.g_channel[22].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
-    2037: release tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy0.q;
-    2038: release tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy1.q;
-    2039: release tb_top.dut.u_regs.g_channel[23].u_ch_config.u_copy2.q;
-    2040: release tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy0.q;
-    2041: release tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy1.q;
-    2042: release tb_top.dut.u_regs.g_channel[23].u_ch_pulse.u_copy2.q;
-    2043: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy0.q;
-    2044: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy1.q;
-    2045: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[0].u_counter.u_reg.u_copy2.q;
-    2046: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy0.q;
-    2047: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy1.q;
-    2048: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[1].u_counter.u_reg.u_copy2.q;
-    2049: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy0.q;
-    2050: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy1.q;
-    2051: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[2].u_counter.u_reg.u_copy2.q;
-    2052: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy0.q;
-    2053: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy1.q;
-    2054: release tb_top.dut.u_regs.g_channel[23].g_ch_counter[3].u_counter.u_reg.u_copy2.q;
+    1623: release tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy0.q;
+    1624: release tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy1.q;
+    1625: release tb_top.dut.u_regs.u_channels.g_channel[0].u_config.u_copy2.q;
+    1626: release tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy0.q;
+    1627: release tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy1.q;
+    1628: release tb_top.dut.u_regs.u_channels.g_channel[0].u_pulse.u_copy2.q;
+    1629: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1630: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1631: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1632: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1633: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1634: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1635: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1636: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1637: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1638: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1639: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1640: release tb_top.dut.u_regs.u_channels.g_channel[0].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1641: release tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy0.q;
+    1642: release tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy1.q;
+    1643: release tb_top.dut.u_regs.u_channels.g_channel[1].u_config.u_copy2.q;
+    1644: release tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy0.q;
+    1645: release tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy1.q;
+    1646: release tb_top.dut.u_regs.u_channels.g_channel[1].u_pulse.u_copy2.q;
+    1647: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1648: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1649: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1650: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1651: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1652: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1653: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1654: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1655: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1656: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1657: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1658: release tb_top.dut.u_regs.u_channels.g_channel[1].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1659: release tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy0.q;
+    1660: release tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy1.q;
+    1661: release tb_top.dut.u_regs.u_channels.g_channel[2].u_config.u_copy2.q;
+    1662: release tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy0.q;
+    1663: release tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy1.q;
+    1664: release tb_top.dut.u_regs.u_channels.g_channel[2].u_pulse.u_copy2.q;
+    1665: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1666: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1667: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1668: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1669: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1670: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1671: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1672: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1673: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1674: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1675: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1676: release tb_top.dut.u_regs.u_channels.g_channel[2].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1677: release tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy0.q;
+    1678: release tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy1.q;
+    1679: release tb_top.dut.u_regs.u_channels.g_channel[3].u_config.u_copy2.q;
+    1680: release tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy0.q;
+    1681: release tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy1.q;
+    1682: release tb_top.dut.u_regs.u_channels.g_channel[3].u_pulse.u_copy2.q;
+    1683: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1684: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1685: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1686: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1687: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1688: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1689: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1690: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1691: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1692: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1693: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1694: release tb_top.dut.u_regs.u_channels.g_channel[3].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1695: release tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy0.q;
+    1696: release tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy1.q;
+    1697: release tb_top.dut.u_regs.u_channels.g_channel[4].u_config.u_copy2.q;
+    1698: release tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy0.q;
+    1699: release tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy1.q;
+    1700: release tb_top.dut.u_regs.u_channels.g_channel[4].u_pulse.u_copy2.q;
+    1701: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1702: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1703: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1704: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1705: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1706: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1707: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1708: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1709: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1710: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1711: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1712: release tb_top.dut.u_regs.u_channels.g_channel[4].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1713: release tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy0.q;
+    1714: release tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy1.q;
+    1715: release tb_top.dut.u_regs.u_channels.g_channel[5].u_config.u_copy2.q;
+    1716: release tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy0.q;
+    1717: release tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy1.q;
+    1718: release tb_top.dut.u_regs.u_channels.g_channel[5].u_pulse.u_copy2.q;
+    1719: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1720: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1721: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1722: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1723: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1724: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1725: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1726: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1727: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1728: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1729: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1730: release tb_top.dut.u_regs.u_channels.g_channel[5].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1731: release tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy0.q;
+    1732: release tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy1.q;
+    1733: release tb_top.dut.u_regs.u_channels.g_channel[6].u_config.u_copy2.q;
+    1734: release tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy0.q;
+    1735: release tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy1.q;
+    1736: release tb_top.dut.u_regs.u_channels.g_channel[6].u_pulse.u_copy2.q;
+    1737: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1738: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1739: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1740: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1741: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1742: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1743: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1744: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1745: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1746: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1747: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1748: release tb_top.dut.u_regs.u_channels.g_channel[6].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1749: release tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy0.q;
+    1750: release tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy1.q;
+    1751: release tb_top.dut.u_regs.u_channels.g_channel[7].u_config.u_copy2.q;
+    1752: release tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy0.q;
+    1753: release tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy1.q;
+    1754: release tb_top.dut.u_regs.u_channels.g_channel[7].u_pulse.u_copy2.q;
+    1755: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1756: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1757: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1758: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1759: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1760: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1761: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1762: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1763: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1764: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1765: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1766: release tb_top.dut.u_regs.u_channels.g_channel[7].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1767: release tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy0.q;
+    1768: release tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy1.q;
+    1769: release tb_top.dut.u_regs.u_channels.g_channel[8].u_config.u_copy2.q;
+    1770: release tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy0.q;
+    1771: release tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy1.q;
+    1772: release tb_top.dut.u_regs.u_channels.g_channel[8].u_pulse.u_copy2.q;
+    1773: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1774: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1775: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1776: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1777: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1778: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1779: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1780: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1781: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1782: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1783: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1784: release tb_top.dut.u_regs.u_channels.g_channel[8].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1785: release tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy0.q;
+    1786: release tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy1.q;
+    1787: release tb_top.dut.u_regs.u_channels.g_channel[9].u_config.u_copy2.q;
+    1788: release tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy0.q;
+    1789: release tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy1.q;
+    1790: release tb_top.dut.u_regs.u_channels.g_channel[9].u_pulse.u_copy2.q;
+    1791: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1792: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1793: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1794: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1795: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1796: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1797: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1798: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1799: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1800: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1801: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1802: release tb_top.dut.u_regs.u_channels.g_channel[9].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1803: release tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy0.q;
+    1804: release tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy1.q;
+    1805: release tb_top.dut.u_regs.u_channels.g_channel[10].u_config.u_copy2.q;
+    1806: release tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy0.q;
+    1807: release tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy1.q;
+    1808: release tb_top.dut.u_regs.u_channels.g_channel[10].u_pulse.u_copy2.q;
+    1809: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1810: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1811: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1812: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1813: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1814: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1815: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1816: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1817: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1818: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1819: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1820: release tb_top.dut.u_regs.u_channels.g_channel[10].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1821: release tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy0.q;
+    1822: release tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy1.q;
+    1823: release tb_top.dut.u_regs.u_channels.g_channel[11].u_config.u_copy2.q;
+    1824: release tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy0.q;
+    1825: release tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy1.q;
+    1826: release tb_top.dut.u_regs.u_channels.g_channel[11].u_pulse.u_copy2.q;
+    1827: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1828: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1829: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1830: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1831: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1832: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1833: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1834: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1835: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1836: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1837: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1838: release tb_top.dut.u_regs.u_channels.g_channel[11].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1839: release tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy0.q;
+    1840: release tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy1.q;
+    1841: release tb_top.dut.u_regs.u_channels.g_channel[12].u_config.u_copy2.q;
+    1842: release tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy0.q;
+    1843: release tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy1.q;
+    1844: release tb_top.dut.u_regs.u_channels.g_channel[12].u_pulse.u_copy2.q;
+    1845: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1846: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1847: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1848: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1849: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1850: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1851: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1852: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1853: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1854: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1855: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1856: release tb_top.dut.u_regs.u_channels.g_channel[12].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1857: release tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy0.q;
+    1858: release tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy1.q;
+    1859: release tb_top.dut.u_regs.u_channels.g_channel[13].u_config.u_copy2.q;
+    1860: release tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy0.q;
+    1861: release tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy1.q;
+    1862: release tb_top.dut.u_regs.u_channels.g_channel[13].u_pulse.u_copy2.q;
+    1863: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1864: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1865: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1866: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1867: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1868: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1869: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1870: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1871: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1872: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1873: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1874: release tb_top.dut.u_regs.u_channels.g_channel[13].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1875: release tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy0.q;
+    1876: release tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy1.q;
+    1877: release tb_top.dut.u_regs.u_channels.g_channel[14].u_config.u_copy2.q;
+    1878: release tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy0.q;
+    1879: release tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy1.q;
+    1880: release tb_top.dut.u_regs.u_channels.g_channel[14].u_pulse.u_copy2.q;
+    1881: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1882: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1883: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1884: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1885: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1886: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1887: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1888: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1889: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1890: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1891: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1892: release tb_top.dut.u_regs.u_channels.g_channel[14].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1893: release tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy0.q;
+    1894: release tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy1.q;
+    1895: release tb_top.dut.u_regs.u_channels.g_channel[15].u_config.u_copy2.q;
+    1896: release tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy0.q;
+    1897: release tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy1.q;
+    1898: release tb_top.dut.u_regs.u_channels.g_channel[15].u_pulse.u_copy2.q;
+    1899: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1900: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1901: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1902: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1903: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1904: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1905: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1906: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1907: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1908: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1909: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1910: release tb_top.dut.u_regs.u_channels.g_channel[15].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1911: release tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy0.q;
+    1912: release tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy1.q;
+    1913: release tb_top.dut.u_regs.u_channels.g_channel[16].u_config.u_copy2.q;
+    1914: release tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy0.q;
+    1915: release tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy1.q;
+    1916: release tb_top.dut.u_regs.u_channels.g_channel[16].u_pulse.u_copy2.q;
+    1917: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1918: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1919: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1920: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1921: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1922: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1923: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1924: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1925: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1926: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1927: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1928: release tb_top.dut.u_regs.u_channels.g_channel[16].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1929: release tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy0.q;
+    1930: release tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy1.q;
+    1931: release tb_top.dut.u_regs.u_channels.g_channel[17].u_config.u_copy2.q;
+    1932: release tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy0.q;
+    1933: release tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy1.q;
+    1934: release tb_top.dut.u_regs.u_channels.g_channel[17].u_pulse.u_copy2.q;
+    1935: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1936: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1937: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1938: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1939: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1940: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1941: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1942: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1943: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1944: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1945: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1946: release tb_top.dut.u_regs.u_channels.g_channel[17].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1947: release tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy0.q;
+    1948: release tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy1.q;
+    1949: release tb_top.dut.u_regs.u_channels.g_channel[18].u_config.u_copy2.q;
+    1950: release tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy0.q;
+    1951: release tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy1.q;
+    1952: release tb_top.dut.u_regs.u_channels.g_channel[18].u_pulse.u_copy2.q;
+    1953: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1954: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1955: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1956: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1957: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1958: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1959: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1960: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1961: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1962: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1963: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1964: release tb_top.dut.u_regs.u_channels.g_channel[18].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1965: release tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy0.q;
+    1966: release tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy1.q;
+    1967: release tb_top.dut.u_regs.u_channels.g_channel[19].u_config.u_copy2.q;
+    1968: release tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy0.q;
+    1969: release tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy1.q;
+    1970: release tb_top.dut.u_regs.u_channels.g_channel[19].u_pulse.u_copy2.q;
+    1971: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1972: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1973: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1974: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1975: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1976: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1977: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1978: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1979: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1980: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1981: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy1.q;
+    1982: release tb_top.dut.u_regs.u_channels.g_channel[19].g_counter[3].u_counter.u_reg.u_copy2.q;
+    1983: release tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy0.q;
+    1984: release tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy1.q;
+    1985: release tb_top.dut.u_regs.u_channels.g_channel[20].u_config.u_copy2.q;
+    1986: release tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy0.q;
+    1987: release tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy1.q;
+    1988: release tb_top.dut.u_regs.u_channels.g_channel[20].u_pulse.u_copy2.q;
+    1989: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy0.q;
+    1990: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy1.q;
+    1991: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[0].u_counter.u_reg.u_copy2.q;
+    1992: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy0.q;
+    1993: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy1.q;
+    1994: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[1].u_counter.u_reg.u_copy2.q;
+    1995: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy0.q;
+    1996: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy1.q;
+    1997: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[2].u_counter.u_reg.u_copy2.q;
+    1998: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy0.q;
+    1999: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy1.q;
+    2000: release tb_top.dut.u_regs.u_channels.g_channel[20].g_counter[3].u_counter.u_reg.u_copy2.q;
+    2001: release tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy0.q;
+    2002: release tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy1.q;
+    2003: release tb_top.dut.u_regs.u_channels.g_channel[21].u_config.u_copy2.q;
+    2004: release tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy0.q;
+    2005: release tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy1.q;
+    2006: release tb_top.dut.u_regs.u_channels.g_channel[21].u_pulse.u_copy2.q;
+    2007: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy0.q;
+    2008: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy1.q;
+    2009: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[0].u_counter.u_reg.u_copy2.q;
+    2010: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy0.q;
+    2011: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy1.q;
+    2012: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[1].u_counter.u_reg.u_copy2.q;
+    2013: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy0.q;
+    2014: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy1.q;
+    2015: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[2].u_counter.u_reg.u_copy2.q;
+    2016: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy0.q;
+    2017: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy1.q;
+    2018: release tb_top.dut.u_regs.u_channels.g_channel[21].g_counter[3].u_counter.u_reg.u_copy2.q;
+    2019: release tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy0.q;
+    2020: release tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy1.q;
+    2021: release tb_top.dut.u_regs.u_channels.g_channel[22].u_config.u_copy2.q;
+    2022: release tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy0.q;
+    2023: release tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy1.q;
+    2024: release tb_top.dut.u_regs.u_channels.g_channel[22].u_pulse.u_copy2.q;
+    2025: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy0.q;
+    2026: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy1.q;
+    2027: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[0].u_counter.u_reg.u_copy2.q;
+    2028: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy0.q;
+    2029: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy1.q;
+    2030: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[1].u_counter.u_reg.u_copy2.q;
+    2031: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy0.q;
+    2032: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy1.q;
+    2033: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[2].u_counter.u_reg.u_copy2.q;
+    2034: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy0.q;
+    2035: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy1.q;
+    2036: release tb_top.dut.u_regs.u_channels.g_channel[22].g_counter[3].u_counter.u_reg.u_copy2.q;
+    2037: release tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy0.q;
+    2038: release tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy1.q;
+    2039: release tb_top.dut.u_regs.u_channels.g_channel[23].u_config.u_copy2.q;
+    2040: release tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy0.q;
+    2041: release tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy1.q;
+    2042: release tb_top.dut.u_regs.u_channels.g_channel[23].u_pulse.u_copy2.q;
+    2043: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy0.q;
+    2044: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy1.q;
+    2045: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[0].u_counter.u_reg.u_copy2.q;
+    2046: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy0.q;
+    2047: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy1.q;
+    2048: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[1].u_counter.u_reg.u_copy2.q;
+    2049: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy0.q;
+    2050: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy1.q;
+    2051: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[2].u_counter.u_reg.u_copy2.q;
+    2052: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy0.q;
+    2053: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy1.q;
+    2054: release tb_top.dut.u_regs.u_channels.g_channel[23].g_counter[3].u_counter.u_reg.u_copy2.q;
     2055: release tb_top.dut.u_regs.u_response.u_copy0.q;
     2056: release tb_top.dut.u_regs.u_response.u_copy1.q;
     2057: release tb_top.dut.u_regs.u_response.u_copy2.q;
