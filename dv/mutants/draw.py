@@ -27,7 +27,7 @@ UNITS = {
     "dl_aligner": ["kk_dl_align_core.sv", "kk_dl_aligner.sv"],
     "dl_decoder": ["kk_dl_decoder.sv"],
     "control": ["kk_fc_timing.sv", "kk_sc_agent.sv", "kk_prio_queue.sv", "kk_regfile.sv",
-                "kk_regfile_bcast.sv", "kk_seu_monitor.sv"],
+                "kk_regfile_bcast.sv", "kk_regfile_channels.sv", "kk_seu_monitor.sv"],
     "up_check": ["kk_up_check.sv", "kk_up_find.sv", "kk_up_pcheck.sv", "kk_up_chk_counters.sv",
                  "kk_up_rs_dec.sv", "kk_up_rs_syndrome.sv", "kk_up_ribm.sv", "kk_up_chien.sv"],
     "clk_mon": ["kk_clk_mon.sv", "kk_clk_mon_hist.sv", "kk_sync_tmr.sv"],
