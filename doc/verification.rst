@@ -1638,6 +1638,13 @@ replay (m19) and the saturation of the status sequence counter (m17). Every
 one is killed by the existing tests. The rows drawn in their place earlier
 (m31 to m35) stay.
 
+When the per-channel registers were moved out of ``kk_regfile.sv`` into
+``kk_regfile_channels.sv``, m08 followed the reset value of the channel enable
+into the new file, and m06, m13, m26 and m36 followed their text to its new
+lines in ``kk_regfile.sv``. The new file joined the control unit's pool in
+``draw.py``. All five rows were run again in the team simulator
+(``run_mutants.py --id``) and the control unit test killed each of them.
+
 Rows m36 to m44 cover the run-time FEC8 code. ``draw.py --changed-since
 3412c23`` limits the pool to lines added or changed since that revision, and
 ``--units`` to the named units. Five rows were drawn from the encoder, control
@@ -1653,7 +1660,7 @@ their final version was merged. One of the nine replaces m17.
      - Test
      - Result
    * - m36
-     - ``kk_regfile.sv`` 399
+     - ``kk_regfile.sv`` 475
      - ``==`` to ``!=`` on the current code read from UP_CODE
      - control
      - killed
@@ -2917,6 +2924,27 @@ On the final design of release 1.5, with the configuration broadcast:
 On release 1.5 after those, ``make formal-long`` (83 of 89 tasks passed, six
 without a verdict, see Formal proofs) and ``make model`` (every model and
 every planted protocol fault as expected, see Protocol models).
+
+On release 1.5 after the per-channel registers were moved into
+``kk_regfile_channels``:
+
+* ``make lint`` and ``make elab``. The upset-site check found the same 2,067
+  sites as before (2,061 voted copies and six synchronizer flops, 42,105
+  bits), with the 432 sites of the channel registers under their new names;
+* ``make test TEST=control`` in both simulators, 38 of 38 passed in each;
+* ``make test SEED=1 JOBS=3`` in the team simulator, every unit test and 92 of
+  92 top-level tests passed, in 429 s;
+* ``seu_campaign_short``, ``seu_counters`` and ``bcast_seu`` in Verilator,
+  each with no changed frame;
+* the planted faults m06, m08, m13, m26 and m36 in the team simulator, each
+  killed by the control unit test;
+* ``make pnr-unit UNIT=kk_regfile``, whose figures are in the layout table
+  of the README (Measured results). Its routed netlist was proved equal to
+  the new RTL and also to the register file's RTL from before the move.
+
+``make formal`` was not run after the move, because no proof task reads the
+register file. The whole ``make pnr``, ``make coverage`` and ``make mutants``
+were not run after it either.
 
 Not run on release 1.5: the full ``ber``
 and ``seu_campaign`` tests, the top-level tests at seeds other than 1 (the

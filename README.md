@@ -241,8 +241,8 @@ past 40,000 cells, so each unit is laid out alone from one flow configuration
 at the default size: the frame timer, one channel ingest, the buffer manager
 with its eight bank macros, the readout, the code schedule, the frame builder,
 the encoder, the check unit, the aligner, the decoder, the fast-command unit, the slow-control
-agent, the register file, the upset monitor, the clock-phase monitor and the
-configuration broadcast. Each routed netlist is proved equal to its RTL,
+agent, the register file (with its broadcast and channel register blocks), the
+upset monitor, the clock-phase monitor and the configuration broadcast. Each routed netlist is proved equal to its RTL,
 and `syn/check_reports.py` fails the run on a missing report or section,
 negative slack, a port without both delays, an unrouted net, a router
 violation or a failed gate-level run. The top level's own logic is checked in
@@ -266,12 +266,13 @@ Every unit has every net routed and no router violation.
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1247 | 187 | 1204.0 | 1571.0 | 1.8 | 11.7 |
 | kk_sc_agent | 6697 | 1013 | 142.6 | 609.5 | 12.7 | 13.3 |
-| kk_regfile | 49351 | 7254 | 464.0 | 769.9 | 54.6 | 26.8 |
+| kk_regfile | 49262 | 7243 | 505.6 | 790.4 | 59.9 | 25.3 |
 | kk_seu_monitor | 327 | 48 | 894.7 | 981.5 | 6.2 | 7.1 |
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 | kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
-Every row comes from one run of the whole `make pnr` on release 1.5, which
+Every row but that of `kk_regfile` comes from one run of the whole `make pnr`
+on release 1.5, which
 passed in 913 s with two layouts of two threads at a time on six shared cores
 (`taskset -c 2-7`, `CORES=4`), beside other simulation work. Its full-size
 synthesis gave 327,573 cells, 64,118 registers and 687 voted cells with every
@@ -280,6 +281,12 @@ estimated, and its netlist was proved equal to the RTL. Every unit's routed
 netlist was proved equal to its RTL, and `ded_short` passed on the netlist
 from unknown register values with every output known in 2,702 of 2,702
 cycles and 8,694 checks passed.
+
+The `kk_regfile` row comes from `make pnr-unit UNIT=kk_regfile` on release
+1.5 after the per-channel registers were moved into `kk_regfile_channels`,
+which passed in 100 s with three threads. Its synthesis gave 42,356 cells,
+9,042 registers and 185 voted cells with every copy kept, and its routed
+netlist was proved equal to the RTL.
 
 See [doc/verification.rst](doc/verification.rst) for how each figure was
 measured and [doc/known_issues.rst](doc/known_issues.rst) for what is missing.
