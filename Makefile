@@ -46,7 +46,7 @@ UNIT_PRE_up_check    := $(PYTHON) dv/unit/check_ref.py --out $(BUILD_DIR)/unit/u
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab model formal mutants synth pnr coverage upset-sites clean"
+	@echo "targets: lint test elab model formal formal-long mutants synth pnr pnr-unit coverage upset-sites clean"
 	@echo "make test TEST=name SEED=n [SIM=verilator|team] [UPSETS=n]"
 
 # lint: Verilator -Wall and slang on every shipped build, and the upset site list

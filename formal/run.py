@@ -36,8 +36,8 @@ FRAME_CYCLES = 9
 
 # tasks left out of the default run, each with its reason; --long runs them too
 LONG = {
-    "readout:records": "passed at the small size in 1141 s with 725 s of processor time on two "
-                       "loaded cores, above a quarter of its 3600 s limit",
+    "readout:records": "passed at the small size in 447 s in the long run of release 1.5, left "
+                       "out to keep two-core CI inside its time",
     "readout:safety_wide": "3 channels and 64-byte regions, 468 s on a loaded eight-core machine "
                            "before the voted copies were merged",
     "readout:service_wide": "3 channels and 64-byte regions, 346 s on a loaded eight-core machine "
@@ -46,7 +46,8 @@ LONG = {
                               "machine before the voted copies were merged",
     "readout:service_3_wide": "3 channels and 64-byte regions, 2035 s on eight cores beside "
                               "coverage",
-    "readout:records_wide": "2 channels and 64-byte regions, 3325 s on a loaded machine",
+    "readout:records_wide": "2 channels and 64-byte regions, 1410 s in the long run of release "
+                            "1.5",
     "readout:cover_wide": "3 channels and 64-byte regions, kept with the other wide tasks",
     "readout:service_cover_wide": "3 channels and 64-byte regions, timed out at its 1800 s limit "
                                   "on eight cores beside coverage",
@@ -58,12 +59,12 @@ LONG = {
                           "save CI time, 87 s on a loaded eight-core machine",
     "up_rs_dec:fec8": "the frame of fec8_after checked from reset instead, left out to save CI "
                       "time, 176 s on a loaded eight-core machine",
-    "up_rs_dec:standard_two": "t errors in one codeword, no verdict after 30 minutes on a loaded "
-                              "eight-core machine",
-    "up_rs_dec:fec8_four": "t errors in one codeword, no verdict after 30 minutes on a loaded "
-                           "eight-core machine",
-    **{f"up_rs_dec:free_root{j}": "free received bytes, no verdict for alpha^0 after 26 minutes "
-                                  "on a loaded eight-core machine" for j in range(4)},
+    "up_rs_dec:standard_two": "t errors in one codeword, no verdict within its 3600 s limit in "
+                              "the long run of release 1.5",
+    "up_rs_dec:fec8_four": "t errors in one codeword, no verdict within its 3600 s limit in the "
+                           "long run of release 1.5",
+    **{f"up_rs_dec:free_root{j}": "free received bytes, no verdict within its 3600 s limit in the "
+                                  "long run of release 1.5" for j in range(4)},
 }
 
 # sby stops a task at its own time-out; the runner kills it this much later if it hangs there
