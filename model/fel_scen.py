@@ -974,8 +974,8 @@ class FalseResync(Scenario):
                              "bad_packets_after": len(bad)}}
 
 
-class SeuCampaign(AllChannels):
-    name = "seu_campaign"
+class SeuReads(AllChannels):
+    """Backlogged channels, fast commands and a register read every 150 frames."""
     frames = 9000
     fc_rate = 0.1
 
@@ -1005,6 +1005,9 @@ class SeuAlarm(AllChannels):
         self.first_free = self.interval_frame + 8
         if self.broadcast:
             self.first_free = self._broadcast(run, self.interval_frame + 5)
+        self.alarm_clears(run)
+
+    def alarm_clears(self, run):
         if self.clean_clear is None:
             return
         run.write(self.clean_clear[0], ADDR_CONTROL, 0x0004, "alarm clear after the last upset")
@@ -1056,6 +1059,15 @@ class SeuAlarm(AllChannels):
                     self.coincident_clear = (frame, n)
             if self.clean_clear and self.coincident_clear:
                 return
+        if self.clean_clear is not None:
+            # In a short run no status enable may have its last disagreement in a cycle that a request
+            # reaches. The second clear then meets another disagreement, and only the comparison of
+            # seu_alarm_o in every cycle shows that the alarm stays set.
+            for cycle in events:
+                frame = self._frame_at(run, cycle)
+                if frame is not None and run.access_cycle(frame) == cycle and frame > self.clean_clear[0] + 16:
+                    self.coincident_clear = (frame, None)
+                    return
         raise RuntimeError("no status enables leave room for both alarm clears")
 
     def retry(self, run):
@@ -1070,7 +1082,8 @@ class SeuAlarm(AllChannels):
         raised = sum(1 for value in flags.values() if value & 2)
         clears = sorted(access.cycle for access in run.accesses if access.address == ADDR_CONTROL)
         if (raised < self.status_at_least or flags[self.clean_clear[1]] & 2
-                or not flags[self.coincident_clear[1]] & 2 or len(clears) != 2):
+                or (self.coincident_clear[1] is not None and not flags[self.coincident_clear[1]] & 2)
+                or len(clears) != 2):
             raise RuntimeError("the alarm clears did not land as placed")
         return None
 
@@ -1132,8 +1145,8 @@ class SeuCounters(AllChannels):
 SCENARIOS = {scenario.name: scenario for scenario in (
     RandomMix, EndToEndOneChannel, AllChannels, ScRoundtrip, PreemptSpan, ShadowWrite, SlipInSc,
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
-    Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuCampaign,
-    SeuAlarm, SeuCounters)}
+    Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuAlarm,
+    SeuCounters)}
 
 
 # staging ring words
@@ -2164,7 +2177,7 @@ class CoreResetRun(CoreReset):
                             for n, pending, _, queued in run.uplink.core_reset_found]}}
 
 
-class Fec8Seu(SeuCampaign):
+class Fec8Seu(SeuReads):
     name = "fec8_seu"
     frames = 3000
 
@@ -2551,28 +2564,37 @@ class CheckSeu(RequestGap, SeuAlarm):
     name = "check_seu"
     broadcast = False
 
+    quiet = ("CHECK_HEADER", "CHECK_CORRECTED", "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS",
+             "CHECK_LOCK_LOSS")
+
     def setup(self, run):
         run.write(30, ADDR_CHECK_CONTROL, CHECK_ENABLE, "check on the internal source")
         super().setup(run)
         frame = run.frames - 120
-        for address, label in [(ADDR_CHECK_STATUS, "CHECK_STATUS end")] + [
-                (check_counter(name), f"{name} end") for name in CHECK_COUNTERS] + [
-                (ADDR_SEU_BASE + CHECK_UNIT, "SEU_CHECK")]:
+        for address, label in self.check_reads():
             frame = self.free_frame(run, frame)
             run.read(frame, address, label)
             frame += REQUEST_FRAMES
+
+    def check_reads(self):
+        return [(ADDR_CHECK_STATUS, "CHECK_STATUS end")] + [
+            (check_counter(name), f"{name} end") for name in CHECK_COUNTERS] + [
+            (ADDR_SEU_BASE + CHECK_UNIT, "SEU_CHECK")]
+
+    def check_results(self, run, frames_at_least):
+        values = read_values(run)
+        for name in self.quiet:
+            if values[f"{name} end"] != 0:
+                raise RuntimeError(f"{name} is {values[name + ' end']} on a clean uplink")
+        if values["CHECK_FRAMES end"] < frames_at_least:
+            raise RuntimeError(f"CHECK_FRAMES is {values['CHECK_FRAMES end']}")
+        return values
 
     def retry(self, run):
         late = super().retry(run)
         if late is not None:
             return late
-        values = read_values(run)
-        for name in ("CHECK_HEADER", "CHECK_CORRECTED", "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS",
-                     "CHECK_LOCK_LOSS"):
-            if values[f"{name} end"] != 0:
-                raise RuntimeError(f"{name} is {values[name + ' end']} on a clean uplink")
-        if values["CHECK_FRAMES end"] < run.frames - 200:
-            raise RuntimeError(f"CHECK_FRAMES is {values['CHECK_FRAMES end']}")
+        self.check_results(run, run.frames - 200)
         return None
 
 
@@ -3359,6 +3381,14 @@ class EfficiencySuppress(Efficiency):
         return None
 
 
+def event_stream(run, channel, phase):
+    """Empty events among the packets of a front end, sent through the whole run."""
+    builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 41]))
+    builder.idle(1)
+    builder.fill(run.cycles, 1.0, event_draw(0.5))
+    return builder.arrays()
+
+
 class SeuSuppress(SeuAlarm):
     name = "seu_suppress"
     broadcast = False
@@ -3367,25 +3397,31 @@ class SeuSuppress(SeuAlarm):
     def setup(self, run):
         if run.upsets:
             frame = 30
-            for channel in range(run.build.channels):
-                run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+            for address, value, label in self.suppression_settings(range(run.build.channels)):
+                run.write(frame, address, value, label)
                 frame += 6
-            run.write(frame, ADDR_SUPPRESS_KEEP, 1, "KEEP 1")
         super().setup(run)
 
+    def suppression_settings(self, channels):
+        return [(channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+                for channel in channels] + [(ADDR_SUPPRESS_KEEP, 1, "KEEP 1")]
+
+    def sends_events(self, run, channel):
+        return channel % 2 == 0
+
     def channel_stream(self, run, channel, phase, segments):
-        # every other channel sends empty events among its packets
-        if channel % 2:
+        if not self.sends_events(run, channel):
             return super().channel_stream(run, channel, phase, segments)
-        builder = StreamBuilder(channel, phase, run.cycles, np.random.default_rng([run.seed, channel, 41]))
-        builder.idle(1)
-        builder.fill(run.cycles, 1.0, event_draw(0.5))
-        return builder.arrays()
+        return event_stream(run, channel, phase)
+
+    def suppressed_enough(self, run, least=100):
+        if sum(len(channel.suppress_events) for channel in run.uplink.channel_states) < least:
+            raise RuntimeError("too few packets suppressed under upsets")
 
     def retry(self, run):
         late = super().retry(run)
-        if late is None and sum(len(channel.suppress_events) for channel in run.uplink.channel_states) < 100:
-            raise RuntimeError("too few packets suppressed under upsets")
+        if late is None:
+            self.suppressed_enough(run)
         return late
 
 
@@ -3925,24 +3961,33 @@ class ClkmonSeu(RequestGap, SeuAlarm):
     broadcast = False
 
     def setup(self, run):
+        self.steady_clock(run)
+        for frame, (address, value, label) in zip((25, 31), self.monitor_settings()):
+            run.write(frame, address, value, label)
+        super().setup(run)
+        frame = run.frames - 150
+        for address, label in self.monitor_reads():
+            frame = self.free_frame(run, frame)
+            run.read(frame, address, label)
+            frame += REQUEST_FRAMES
+
+    def steady_clock(self, run):
+        # an edge dithering from cycle 8 to cycle 0 of the next frame, read with edge reference 8
         self.flag_rule = "clear"
         self.phase_reads = []
         run.clock = ClockWave(run.seed)
         run.clock.run(0, run.frames + 2, 8.95, DITHER_JITTER)
-        run.write(25, CLKMON_ADDR_CONTROL, CLKMON_EDGE | CLKMON_OFFSET | 4 << 4, "monitor on")
-        run.write(31, CLKMON_ADDR_EDGE_REF, 8, "edge reference 8")
-        super().setup(run)
-        frame = run.frames - 150
-        addresses = sorted(address for address in CLKMON_ADDRESSES if address != CLKMON_ADDR_COMMAND)
-        for address in addresses + [ADDR_SEU_BASE + CLKMON_UNIT]:
-            frame = self.free_frame(run, frame)
-            run.read(frame, address, f"{CLKMON_NAMES.get(address, 'SEU_CLKMON')} end")
-            frame += REQUEST_FRAMES
 
-    def retry(self, run):
-        late = super().retry(run)
-        if late is not None:
-            return late
+    def monitor_settings(self):
+        return [(CLKMON_ADDR_CONTROL, CLKMON_EDGE | CLKMON_OFFSET | 4 << 4, "monitor on"),
+                (CLKMON_ADDR_EDGE_REF, 8, "edge reference 8")]
+
+    def monitor_reads(self):
+        addresses = sorted(address for address in CLKMON_ADDRESSES if address != CLKMON_ADDR_COMMAND)
+        return [(address, f"{CLKMON_NAMES.get(address, 'SEU_CLKMON')} end")
+                for address in addresses + [ADDR_SEU_BASE + CLKMON_UNIT]]
+
+    def steady_results(self, run):
         values = read_values(run)
         for name in ("CLKMON_MISSING", "CLKMON_DOUBLED", "CLKMON_EARLY", "CLKMON_EDGE_CHANGES",
                      "CLKMON_OFFSET_CHANGES"):
@@ -3950,6 +3995,12 @@ class ClkmonSeu(RequestGap, SeuAlarm):
                 raise RuntimeError(f"{name} is {values[name + ' end']} with a steady clock")
         if values["CLKMON_STATUS end"] & 0x7:
             raise RuntimeError("a clock-phase alarm with a steady clock")
+
+    def retry(self, run):
+        late = super().retry(run)
+        if late is not None:
+            return late
+        self.steady_results(run)
         return None
 
     def clock_check(self, run):
@@ -4648,3 +4699,231 @@ class BcastSeu(BcastScenario):
 
 
 SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge, BcastSeu)})
+
+
+# the upset campaign under every feature's traffic
+
+SEU_BCAST_UNIT = 14
+
+
+class SeuCampaign(RequestGap, SeuAlarm, BcastScenario):
+    """Upsets under backlogged channels, fast commands, register reads and writes, status messages,
+    a broadcast on every line started at once and at a bunch count in turn, the clock-phase
+    monitor, the check unit on the loopback source, suppression on every third channel and code
+    switches to FEC8 and back."""
+    name = "seu_campaign"
+    frames = 9000
+    broadcast = False
+    first_frame = 25
+    receivers = ((0, 0), (3, 300), (7, 600), (10, 150), (13, 900), (17, 450), (20, 750), (23, 200))
+    message = [(0x35 * k + 0x0B) & 0xFF for k in range(16)]
+    repeats = 1
+    launch = 4
+    # a start at a bunch count asks for the count of the cycle this many frames after its access
+    bunch_lead = 15
+    loop_latency = 7
+    loop_error_every = 100
+    switch_every = 1000
+    traffic_every = 40
+    quiet = ("CHECK_HEADER", "CHECK_UNCORRECTABLE", "CHECK_COMPARE", "CHECK_PRBS", "CHECK_LOCK_LOSS")
+
+    def __init__(self):
+        super().__init__()
+        self.bunches = {}
+
+    def sends_events(self, run, channel):
+        return channel % 3 == 0
+
+    def channel_stream(self, run, channel, phase, segments):
+        if self.sends_events(run, channel):
+            return event_stream(run, channel, phase)
+        return super().channel_stream(run, channel, phase, segments)
+
+    def setup(self, run):
+        if not run.upsets:
+            raise ValueError("the seu_campaign scenario needs an upset plan")
+        self.cursor = self.first_frame
+        self.starts = []
+        self.modes = []
+        self.busy_writes = []
+        full = (1 << run.build.channels) - 1
+        ClkmonSeu.steady_clock(self, run)
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers if line < run.build.channels]
+        suppressed = [channel for channel in range(run.build.channels) if self.sends_events(run, channel)]
+
+        # settings
+        settings = ClkmonSeu.monitor_settings(self) + [
+            (ADDR_CHECK_CONTROL, CHECK_ENABLE | CHECK_LOOPBACK, "check on the loopback source"),
+            (ADDR_STATUS_INTERVAL, 64, "status interval at its minimum")]
+        settings += SeuSuppress.suppression_settings(self, suppressed)
+        for address, value, label in settings:
+            request = self.write(run, address, value, label)
+            if address == ADDR_CHECK_CONTROL:
+                self.check_enable = request
+        self.loopback(run)
+        self.load(run, "the campaign", self.message, full, repeats=self.repeats, launch=self.launch)
+        self.first_free = self.cursor
+
+        # broadcasts, code switches and other requests until the closing reads
+        closing = (CheckSeu.check_reads(self) + ClkmonSeu.monitor_reads(self)
+                   + [(BCAST_ADDR_SENT, "BCAST_SENT end"), (BCAST_ADDR_REFUSED, "BCAST_REFUSED end"),
+                      (ADDR_SEU_BASE + SEU_BCAST_UNIT, "SEU_BCAST end")])
+        closing_from = run.frames - 20 - self.traffic_every - REQUEST_FRAMES * len(closing)
+        spacing = min(self.switch_every, (closing_from - self.cursor) // 3)
+        switches = [(frame, (FEC8, STANDARD)[index % 2]) for index, frame in enumerate(
+            range(self.cursor + spacing, closing_from - 50, spacing))]
+        switches = switches[:len(switches) // 2 * 2]
+        if not switches:
+            raise ValueError(f"{self.name} needs room for a switch to FEC8 and back in {run.frames} frames")
+        job_end = self.cursor
+        busy_at = None
+        more_jobs = True
+        count = 0
+        while True:
+            if self.cursor >= closing_from and closing:
+                address, label = closing.pop(0)
+                self.read(run, address, label)
+            elif more_jobs and self.cursor >= job_end:
+                job_end, more_jobs = self.broadcast_job(run, full)
+                busy_at = self.cursor + 2 * REQUEST_FRAMES if more_jobs else None
+            elif busy_at is not None and self.cursor >= busy_at:
+                # a write while the unit is busy is refused and leaves the message as started
+                label = f"busy launch {len(self.starts)}"
+                self.busy_writes.append(self.write(run, BCAST_ADDR_LAUNCH, 2, label))
+                busy_at = None
+            elif switches and self.cursor >= switches[0][0]:
+                _, code = switches.pop(0)
+                self.write(run, ADDR_UP_CODE, code, f"code {CODE_NAMES[code]} at {self.cursor}")
+            elif closing:
+                self.traffic(run, count, self.cursor + self.traffic_every - REQUEST_FRAMES)
+                count += 1
+            else:
+                break
+        if switches or self.cursor > run.frames - 20:
+            raise ValueError(f"{self.name}: the requests do not fit in {run.frames} frames")
+        self.alarm_clears(run)
+
+    def loopback(self, run):
+        # up_loop_i follows up_data_o, with one corrected symbol of codeword A every so many frames
+        run.loop_events.append((0, LOOP_ON, self.loop_latency))
+        first = self.check_enable.frame + 2 * self.loop_error_every
+        for frame in range(first, run.frames - 10, self.loop_error_every):
+            header = CheckLoop._header(self, run, frame, self.loop_latency)
+            run.loop_events.append((header + 2, LOOP_ERROR, 0x00000100))
+        self.loop_errors = len(run.loop_events) - 1
+
+    def broadcast_job(self, run, full):
+        """Control, bunch and start of the next message, or nothing when it would not end in time.
+        Returns the frame from which the unit is surely idle again and whether more fit."""
+        number = len(self.starts)
+        mode = number % 2
+        writes = (number > 0) + mode
+        begin = self.cursor + REQUEST_FRAMES * writes
+        wait = self.bunch_lead + 10 if mode else 0
+        end = self.message_end(begin, len(self.message), self.repeats, wait)
+        if end > run.frames - 20:
+            return self.cursor, False
+        if number:
+            self.write(run, BCAST_ADDR_CONTROL, control_value(len(self.message), self.repeats, mode),
+                       f"control of start {number}")
+        if mode:
+            self.write(run, BCAST_ADDR_BUNCH, self.bunches.get(number, 0), f"bunch of start {number}")
+        self.start(run, f"{number}", self.message, full, self.repeats)
+        self.modes.append(mode)
+        return end, True
+
+    def traffic(self, run, count, frame):
+        # no counter of a channel is read, because a read near one of its events is ambiguous in the model
+        kind = count % 6
+        step = count // 6
+        channel = (5 * step) % run.build.channels
+        if kind == 0:
+            address = (ADDR_ID, ADDR_VERSION, ADDR_BUILD)[step % 3]
+            self.read(run, address, f"read {address:#06x} at {frame}", frame)
+        elif kind == 1:
+            size = (32, 64, 96, 128)[step % 4]
+            self.write(run, channel_address(channel, CH_BURST_SHADOW), size, f"burst {size} on {channel}", frame)
+        elif kind == 2:
+            self.read(run, check_counter("CHECK_CORRECTED"), f"CHECK_CORRECTED {step}", frame)
+        elif kind == 3:
+            self.read(run, channel_address(channel, CH_BURST_SHADOW), f"BURST_SHADOW {channel} at {frame}", frame)
+        elif kind == 4:
+            self.read(run, CLKMON_ADDR_EDGE_PHASE, f"CLKMON_EDGE_PHASE {step}", frame)
+        else:
+            self.read(run, BCAST_ADDR_STATUS, f"BCAST_STATUS {step}", frame)
+
+    def _frame_at(self, run, cycle):
+        # the clears and the SEU_STATUS read eight frames after the first keep clear of other requests
+        frame = super()._frame_at(run, cycle)
+        if frame is None or self.free_frame(run, frame) != frame or self.free_frame(run, frame + 8) != frame + 8:
+            return None
+        return frame
+
+    def _bunch_counts(self, run):
+        counts = {}
+        for number, (start, mode) in enumerate(zip(self.starts, self.modes)):
+            if mode:
+                access = self.access_of(run, start["request"])
+                counts[number] = run.bcast.predicted(access + FRAME_CYCLES * self.bunch_lead)
+        return counts
+
+    def retry(self, run):
+        counts = self._bunch_counts(run)
+        moved = counts != self.bunches
+        self.bunches = counts
+        if moved and self.clean_clear is not None:
+            return REPLAN
+        late = super().retry(run)
+        if late is not None:
+            return late
+        self.broadcast_results(run)
+        switched = [code for _, code in run.uplink.codes.switches]
+        if len(switched) < 2 or switched != [(FEC8, STANDARD)[index % 2] for index in range(len(switched))]:
+            raise RuntimeError(f"code switches {run.uplink.codes.switches}, not to FEC8 and back")
+        enable = self.access_of(run, self.check_enable) // FRAME_CYCLES
+        read = self.access_of(run, next(request for request in run.requests if request.label == "CHECK_FRAMES end"))
+        values = CheckSeu.check_results(self, run, read // FRAME_CYCLES - enable - 20)
+        corrected, symbols = values["CHECK_CORRECTED end"], values["CHECK_SYMBOLS end"]
+        if not 0 < corrected == symbols <= self.loop_errors:
+            raise RuntimeError(f"the check unit corrected {corrected} codewords and {symbols} symbols "
+                               f"for {self.loop_errors} symbol errors")
+        ClkmonSeu.steady_results(self, run)
+        SeuSuppress.suppressed_enough(self, run)
+        return None
+
+    def broadcast_results(self, run):
+        timeline = run.timeline
+        for number, (start, mode) in enumerate(zip(self.starts, self.modes)):
+            job = self.job_of(run, start)
+            if job is None or job.first is None or job.cut is not None or job.end >= run.cycles - 5 * FRAME_CYCLES:
+                raise RuntimeError(f"broadcast {number} did not go out whole")
+            if mode and (timeline.bcnt(job.first + 4) != self.bunches[number]
+                         or job.first - job.earliest < 5 * FRAME_CYCLES):
+                raise RuntimeError(f"broadcast {number} did not wait for bunch count {self.bunches[number]}")
+            if not mode and job.first - job.earliest >= FRAME_CYCLES:
+                raise RuntimeError(f"broadcast {number} waited after its start")
+        if sorted(set(self.modes)) != [0, 1]:
+            raise RuntimeError("the broadcasts do not start both at once and at a bunch count")
+        read = self.access_of(run, next(request for request in run.requests if request.label == "BCAST_SENT end"))
+        sent = sum(1 for job in run.bcast.jobs for end in job.counted() if end < read)
+        self.expect_statuses(run, [(request.label, REPLY_BUSY) for request in self.busy_writes])
+        self.expect(run, [("BCAST_SENT end", sent), ("BCAST_REFUSED end", len(self.busy_writes))])
+
+    def clock_check(self, run):
+        return ClkmonScenario.clock_check(self, run)
+
+    def summary(self, run):
+        measured = {}
+        for part in (SeuAlarm, BcastScenario, ClkmonScenario):
+            measured.update(part.summary(self, run)["measured"])
+        measured.update({"bcast_starts": len(self.starts), "bcast_modes": self.modes,
+                         "code_switches": [[n, CODE_NAMES[code]] for n, code in run.uplink.codes.switches],
+                         "loop_errors": self.loop_errors,
+                         "suppressed_packets": sum(len(channel.suppress_events)
+                                                   for channel in run.uplink.channel_states),
+                         "check_reads": {label: value for label, value in read_values(run).items()
+                                         if label and label.startswith("CHECK")}})
+        return {"measured": measured}
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (SeuCampaign,)})
