@@ -264,11 +264,21 @@ class Run:
     def _delay(self, cycle):
         for access in self.accesses:
             if access.cycle == cycle:
-                for index, request in enumerate(self.requests):
-                    if request.sequence == access.sequence:
-                        self._delay_request(index)
-                        return
+                found = [index for index, request in enumerate(self.requests)
+                         if request.sequence == access.sequence and request.words[1] == access.address]
+                if found:
+                    index = min(found, key=lambda index: abs(self.access_cycle(self.requests[index].frame) - cycle))
+                    self._delay_request(index)
+                    return
         raise RuntimeError(f"ambiguous read in cycle {cycle} matches no request")
+
+    def access_of(self, request, duplicate=True):
+        """The access of a request, or None. Sequence numbers wrap after 256 requests, so it is the
+        access with the request's number and address nearest to the cycle its frame gives."""
+        cycle = self.access_cycle(request.frame)
+        found = [access for access in self.accesses if access.sequence == request.sequence
+                 and access.address == request.words[1] and (duplicate or not access.duplicate)]
+        return min(found, key=lambda access: abs(access.cycle - cycle), default=None)
 
     def _delay_request(self, index):
         self.delays[index] = self.delays.get(index, 0) + 1
@@ -2209,9 +2219,13 @@ def check_counter(name):
 
 def read_values(run):
     """Values of the reads, by label, as the model predicts them."""
-    replies = {reply[1]: (reply[5] << 8) | reply[6] for _, reply in run.uplink.replies if reply[2] == CMD_READ}
-    return {request.label: replies.get(request.sequence) for request in run.requests
-            if request.words[0] >> 8 & 0xF == CMD_READ}
+    replies = {cycle: (reply[5] << 8) | reply[6] for cycle, reply in run.uplink.replies if reply[2] == CMD_READ}
+    values = {}
+    for request in run.requests:
+        if request.words[0] >> 8 & 0xF == CMD_READ:
+            access = run.access_of(request) if request.sequence is not None else None
+            values[request.label] = replies.get(access.cycle) if access is not None else None
+    return values
 
 
 class CheckScenario(Scenario):
@@ -4087,16 +4101,17 @@ class BcastScenario(ClkmonScenario):
     # model results
 
     def access_of(self, run, request):
-        for access in run.accesses:
-            if access.sequence == request.sequence and access.address == request.words[1] and not access.duplicate:
-                return access.cycle
-        raise RuntimeError(f"{self.name}: '{request.label}' has no access")
+        access = run.access_of(request, duplicate=False)
+        if access is None:
+            raise RuntimeError(f"{self.name}: '{request.label}' has no access")
+        return access.cycle
 
     def status_of(self, run, request):
-        for _, reply in run.uplink.replies:
-            if reply[1] == request.sequence and (reply[3] << 8 | reply[4]) == request.words[1]:
-                return reply[7]
-        raise RuntimeError(f"{self.name}: '{request.label}' has no reply")
+        replies = dict(run.uplink.replies)
+        access = run.access_of(request)
+        if access is None or access.cycle not in replies:
+            raise RuntimeError(f"{self.name}: '{request.label}' has no reply")
+        return replies[access.cycle][7]
 
     def job_of(self, run, start):
         cycle = self.access_of(run, start["request"])
