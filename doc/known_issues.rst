@@ -133,6 +133,16 @@ Weaknesses
        ``make test TEST=ded_ring`` and ``make test TEST=ded_ring_burst32``
        measured 1.0 to 3.0 packets per damaged record (at most 253 bytes) at
        seeds 1 to 3 (``SEED=1`` to ``3``).
+   * - Traffic of the upset campaign
+     - ``seu_campaign`` runs every feature at once (see the verification
+       document, Upset campaign), but the broadcast unit is busy in 84% of its
+       cycles, because each start waits for the bound of the one before. The
+       channels' counters are not read during the campaign, because the model
+       cannot tell the value of a read within a few cycles of a counter
+       event, so suppression under upsets is checked through the frames alone. Eight receivers decode the lines, while every
+       line is compared in every cycle. The campaign holds no soft reset, bit
+       slip, bit error or payload mode other than records, so upsets meet
+       these only in the single-feature tests that have them, or in none.
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for

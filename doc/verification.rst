@@ -117,9 +117,8 @@ build). Besides the directed cases of the requirements it holds ``burst32``,
 ``up_mode`` (records, PRBS and loopback switched by slow control in mid-traffic,
 every frame compared), ``dl_prbs`` and ``dl_prbs_gap`` (``DL_PRBS`` read back
 exactly, with gaps in the checked stream), ``sched_status``, ``sbe``,
-``status_wrap`` (263 status messages), ``seu_campaign_short`` (600 upsets,
-status messages with the alarm set, two alarm clears by slow control and a
-configuration broadcast on every line) and
+``status_wrap`` (263 status messages), ``seu_campaign_short`` (the upset
+campaign in 1,600 frames, see Upset campaign) and
 ``seu_counters`` (``SEU_*`` counters read after upsets).
 
 The double-bit tests cover every kind of SEC-DED word. ``ded`` and its variants
@@ -148,6 +147,203 @@ copied by a bad packet, and single flips read back in ``SEU_INGEST``.
 replies and a status message wait in a PRBS pause, so that all three are sent
 as damaged messages, and single flips are read back in ``SEU_SC`` with
 ``SC_LOST`` unchanged.
+
+Upset campaign
+--------------
+
+The upset campaign forces its upsets while every feature of the block carries
+traffic, so that an upset in any unit's cells meets the unit at work. Its
+scenario, ``seu_campaign``, is built from the single-feature upset scenarios
+(``seu_alarm``, ``bcast_seu``, ``clkmon_seu``, ``seu_suppress``, ``fec8_seu``
+and ``check_seu``) and keeps their checks. The traffic runs from the end of
+the settings, about frame 150, to the end of the run:
+
+* every channel backlogged, every third channel (0, 3, 6 and so on) sending
+  empty events among its packets with zero suppression on at KEEP 1;
+* fast commands, an L1A in one downlink frame in ten and BC0 once an orbit;
+* a status message every 64 frames and two alarm clears, one with its access
+  in the cycle of a disagreement;
+* a request every 40 frames, each answered on the priority channel: reads of
+  ``ID``, ``VERSION`` and ``BUILD``, writes of a channel's ``BURST_SHADOW``
+  and their read-back, and reads of ``CHECK_CORRECTED``, ``CLKMON_EDGE_PHASE``
+  and ``BCAST_STATUS``;
+* a 16-byte message on every configuration line, sent twice by each start,
+  with starts at once and at a bunch count in turn, each followed by a write
+  of ``BCAST_LAUNCH`` that is refused while the unit is busy;
+* the clock-phase monitor measuring the edge and the downlink offset at W = 4,
+  with ``clk_mon_i`` dithering from cycle 8 to cycle 0 of the next frame;
+* the check unit decoding the loopback source at a latency of seven words,
+  with one symbol error every 100 frames for it to correct and count;
+* code switches to FEC8 and back to the standard code, every 1,000 frames.
+
+The broadcast unit is busy in 84% of the cycles of ``seu_campaign``, from
+frame 155 to frame 8,755, and the short run's three starts cover 70% of its
+cycles. At the end the
+check unit's status and counters, every register of the clock-phase monitor,
+``BCAST_SENT``, ``BCAST_REFUSED``, ``SEU_CHECK``, ``SEU_CLKMON`` and
+``SEU_BCAST`` are read. One event in ten is still a pair in two voter groups.
+
+Every uplink frame, fast command, bunch count, lock change, configuration line
+and change of ``seu_alarm_o`` is compared with the model. The run also
+decodes the captured frames (``+DECODE_CHECK=clean``), compares every
+clock-phase read and clock-alarm flag (``+CLKMON_CHECK=1``) and the bytes
+that eight front-end receivers, with skews of 0 to 900 ps, find on their
+lines (``+BCAST_CHECK=1``). Before it writes the vectors the scenario stops
+unless every start sent whole, a start at a bunch count having its first bit
+sampled while ``bcnt_o`` shows that count, every refused write was answered
+``0x02``, the code switched to FEC8 and back, the check unit counted nothing
+but the corrected symbols, the monitor counted no fault and raised no alarm,
+at least 100 packets were suppressed and both alarm clears landed as placed.
+In a short run no status message may follow a disagreement that a request can
+meet exactly. The second clear then meets another disagreement, and only the
+comparison of ``seu_alarm_o`` shows that the alarm stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames
+     - Upset events
+     - Starts, switches
+     - In CI
+   * - ``seu_campaign``
+     - 9,000
+     - 5,000 with ``UPSETS=5000``
+     - 20, 8
+     - no
+   * - ``seu_campaign_short``
+     - 1,600
+     - 600
+     - 3, 2
+     - yes
+
+Release 1.5 gave these results with ``make test TEST=seu_campaign
+UPSETS=5000`` in Verilator. Each seed hit all 2,067 sites of the upset list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Events
+     - Upsets
+     - Pairs
+     - Synchronizer upsets
+     - Frames
+     - Checks passed
+     - Result
+   * - 1
+     - 5,000
+     - 5,500
+     - 500
+     - 6
+     - 8,999
+     - 260,996
+     - pass
+   * - 2
+     - 5,000
+     - 5,500
+     - 500
+     - 6
+     - 8,999
+     - 260,996
+     - pass
+   * - 3
+     - 5,000
+     - 5,500
+     - 500
+     - 6
+     - 8,999
+     - 260,996
+     - pass
+
+The upsets of each seed fell on the units as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - 0 ingest
+     - 1,813
+     - 1,863
+     - 1,803
+   * - 1 buffer
+     - 196
+     - 216
+     - 210
+   * - 2 scheduler
+     - 715
+     - 688
+     - 709
+   * - 3 staging
+     - 407
+     - 427
+     - 403
+   * - 4 frame builder
+     - 166
+     - 147
+     - 151
+   * - 5 encoder
+     - 162
+     - 166
+     - 182
+   * - 6 aligner
+     - 112
+     - 111
+     - 129
+   * - 7 decoder
+     - 56
+     - 47
+     - 54
+   * - 8 fast command
+     - 30
+     - 34
+     - 38
+   * - 9 slow control
+     - 45
+     - 43
+     - 54
+   * - 10 register file
+     - 1,330
+     - 1,317
+     - 1,318
+   * - 11 monitor and reset tree
+     - 22
+     - 22
+     - 26
+   * - 12 check unit
+     - 184
+     - 197
+     - 181
+   * - 13 clock-phase monitor
+     - 216
+     - 181
+     - 200
+   * - 14 configuration broadcast
+     - 46
+     - 41
+     - 42
+
+``seu_campaign_short`` took the traffic of ``seu_alarm`` in 3,000 frames
+before. The full traffic costs more simulation per frame, so the short run was
+cut to 1,600 frames with the same 600 upsets. The table gives the processor
+time of the test's own steps at seed 1 with ``JOBS=2``, the model's vectors
+shared between the two simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``seu_campaign_short``
+     - Team simulator (s)
+     - Verilator (s)
+   * - before, 3,000 frames
+     - 27 (draw 2, simulation 25)
+     - 22 (model 2, simulation 20)
+   * - now, 1,600 frames
+     - 31 (draw 2, simulation 26, checks 3)
+     - 22 (model 3, simulation 16, checks 3)
 
 Run-time code in the model
 --------------------------
@@ -316,7 +512,8 @@ restricts the channel-data share to the FEC8 frames from ``SHARE_FROM`` on.
        ``0x00`` on the channel of each such marker and no other. ``SC_LOST``,
        ``SC_DUPLICATE`` and ``ID`` are read after the run. Clean decode.
    * - ``fec8_seu``
-     - 600 upsets over 3,000 frames of ``seu_campaign`` traffic in FEC8 from
+     - 600 upsets over 3,000 frames of backlogged traffic and a register read
+       every 150 frames, in FEC8 from
        reset, with five more switches, every frame unchanged. Clean decode.
 
 A write back to the old code cannot be acted on fewer than five frames after
@@ -469,7 +666,7 @@ its event count for KEEP of 1 to 3.
        empty packets, with the channel-data share measured over frames 500 to
        3,000 against the 97% target.
    * - ``seu_suppress``
-     - The upset campaign's CI variant (600 upsets in 3,000 frames) with
+     - ``seu_alarm`` (600 upsets in 3,000 frames) with
        suppression on and empty packets mixed in, every frame as predicted.
 
 In record mode every payload of a working link passes a record boundary, so
@@ -722,14 +919,14 @@ that the scenario wrote.
        stops unless every site of the unit takes a single upset between the
        clear and the read (900 frames).
    * - ``seu_campaign_short``
-     - ``seu_alarm`` now also sends a 16-byte message 14 times on every line
-       from frame 111 to frame 2,760, while the 600 upsets, which include the
-       broadcast's own voted cells (unit 14), are injected. Every line is
-       compared with the model in every cycle and counts in the
-       ``seu_changed`` figure (3,000 frames).
+     - The upset campaign (see Upset campaign): three starts of a 16-byte
+       message, each sent twice on every line, at once, at a bunch count and
+       at once again, while 600 upsets, which include the broadcast's own
+       voted cells (unit 14), are injected. Every line is compared with the
+       model in every cycle, and eight receivers decode the lines (1,600
+       frames).
 
-Each test but ``seu_campaign_short`` was run at seed 1 in both simulators,
-and all pass. CI runs
+Each test was run at seed 1 in both simulators, and all pass. CI runs
 ``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
 test. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
@@ -773,9 +970,9 @@ machine.
      - not run
      - 9
    * - ``seu_campaign_short``
-     - 3,000
-     - not run
-     - 26
+     - 1,600
+     - 16
+     - 19
 
 Each test was also made to fail with one rule of the model changed, run in
 the team simulator unless named: the CRC initial value 0x00
@@ -784,16 +981,16 @@ cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
 ``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted for cycle s
 instead of s + 4 (``bcast_start_offset``, the lines differ from cycle 414), the lines returned high at T + 1
 instead of h (``bcast_resets``), repeats without the idle byte
-(``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
-Verilator). The line check fails in every one of them. For the late launch
+(``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short`` in
+Verilator, the lines differ from cycle 1,444). The line check fails in every one of them. For the late launch
 and the bunch count the scenario's own check of the model (the receivers'
 windows, and the first bit sampled at the count) already stops the run before
 the simulation, so each was run again with that check removed to show the line
 check failing. The receiver check was made to fail on its own, with the lines
 unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
 reversed bytes in the messages that the scenario expects (``bcast_phases``).
-In Verilator every test also passes at seed 2. Other seeds, ``make coverage``, the CI run and ``seu_campaign_short`` in the team
-simulator were not run for these tests.
+In Verilator every test also passes at seed 2. Other seeds, ``make coverage``
+and the CI run were not run for these tests.
 
 Unit testbenches
 ----------------
@@ -1987,9 +2184,10 @@ commands.
      - ``make test TEST=ded_ring``, ``make test TEST=ded_ring_burst32``
    * - Upsets without a changed frame or fast command
      - 5,000
-     - 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809
-       sites of release 1.2 with the check unit's voted cells, every frame,
-       fast command and alarm change as predicted
+     - 5,500 upsets in 5,000 events at seeds 1 to 3 on release 1.5, over all
+       2,067 sites, under every feature's traffic (see Upset campaign), every
+       frame, fast command, alarm change, configuration line, receiver byte
+       and monitor read as predicted
      - ``make test TEST=seu_campaign UPSETS=5000``
    * - Line and branch coverage
      - 90% each
@@ -2981,13 +3179,18 @@ On the final design of release 1.2, with the uplink check unit:
 * ``make test TEST=up_check`` in both simulators, and the five top-level
   check tests in both simulators.
 
+With the campaign's traffic extended to every feature: ``make test
+TEST=seu_campaign UPSETS=5000`` at seeds 1 to 3 and ``seu_campaign_short`` in
+both simulators, all passing (see Upset campaign), the other upset tests
+(``bcast_seu``, ``clkmon_seu``, ``seu_suppress``, ``fec8_seu``,
+``check_seu`` and ``seu_counters``) in Verilator, the model's tests and
+``make lint``. ``.ci/run`` and ``make coverage`` were not run again with the
+shorter ``seu_campaign_short``, so the CI time figures were measured with the
+earlier one.
+
 On the design one step earlier, before the two changes that made the unit
 cheaper to simulate and left its logic as it was: ``.ci/run`` on clean clones
-on six cores and on two (see CI time). On the design before the ``VERSION``
-value, the unit's later assertions and those two changes, none of which
-touches a voted cell: ``make test TEST=seu_campaign UPSETS=5000`` at seeds 1
-to 3 (5,500 upsets in 5,000 events each), every frame, fast command and alarm
-change as predicted.
+on six cores and on two (see CI time).
 
 Not run on the final design: ``make formal-long`` (its check-unit tasks are
 described under Formal proofs and in the known issues), ``make model`` (the

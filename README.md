@@ -202,7 +202,7 @@ gives each step.
 | Code changes | exactly at the announced frame | 13 switches announced and taken at their frames, writes back 5 to 16 frames after a change, core and priority resets while pending, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` |
 | Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, in both codes at 24 and 32 channels: queue at six entries, 4 replies and 1 status message lost and `SC_LOST` read as 5, the rest sent in order, the last core reset's lost reply recovered by a retry | `make test TEST=core_reset_run_sc`, `core_reset_run_sc_large`, `fec8_core_reset_run_sc`, `fec8_core_reset_run_sc_large` |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3, drawn over the 1,809 sites of release 1.2 with the check unit's voted cells, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3 on release 1.5, over all 2,067 sites, under every feature's traffic (broadcasts at once and at a bunch count, the clock-phase monitor, the check unit on loopback, suppression, switches to FEC8 and back), every frame, fast command, alarm change, line and monitor read as predicted | `make test TEST=seu_campaign UPSETS=5000` |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record at bursts of 32 and 128 bytes, seeds 1 to 3 | `make test TEST=ded_ring`, `ded_ring_small`, `ded_ring_burst32`, `ded_ring_burst32_small` |
 | Check unit decoding | bounded distance, t = 2 or 4, one frame every 9 cycles | every single-symbol error in both codewords and both codes, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` |
@@ -221,7 +221,7 @@ gives each step.
 | Broadcast launch cycles | each of 0 to 8 against a receiver at a fixed phase | errors only at the launch cycles whose line changes fall inside a receiver's window, as the model predicts, every other launch cycle decoded | `make test TEST=bcast_launch` |
 | Broadcast start at a bunch count | first bit in the same bunch crossing at any downlink offset | sampled while `bcnt_o` shows the count at two downlink offsets (launch cycles 0 and 5), a count just passed waiting one orbit, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` |
 | Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test: masks of one, some and all of 24 and 32 lines, 1- and 32-byte messages, repeats, refused writes answered `0x02`, each reset alone in mid-message, the abort | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` |
-| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames with a 16-byte message sent 14 times on every line, every line and frame as predicted | `make test TEST=seu_campaign_short` |
+| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 1,600 frames of the campaign's traffic, three starts of a 16-byte message on every line, every line, receiver byte and frame as predicted | `make test TEST=seu_campaign_short` |
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent (m33, m39, m43, m44, m68), no survivor | `make mutants` |
 | CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, side by side (56.5 minutes on two cores before the broadcast); not run on eight | `.ci/run` on a clean clone |
