@@ -96,14 +96,12 @@ Missing features and unfinished checks
        the copies, which the specification bounds, is not simulated.
    * - Long tests outside CI
      - ``ber`` (200,000 frames at a bit error rate of 1e-3) and
-       ``seu_campaign`` (5,000 upsets) are left out of CI, which runs their
-       shorter forms ``ber_short`` and ``seu_campaign_short`` instead.
-       Neither was run on release 1.5. The top-level ``ber`` test was last
-       run during release 1.0, and the ``dl_aligner`` unit test, which runs
-       the same 200,000 frames on the aligner alone, passes in CI. The full
-       campaign was last run on release 1.2, over its 1,809 sites, so the
-       voted cells of the clock-phase monitor and the configuration broadcast
-       have been upset only in the 600-upset tests of CI.
+       ``seu_campaign`` (5,000 upset events) are left out of CI, which runs
+       their shorter forms ``ber_short`` and ``seu_campaign_short`` instead.
+       The full campaign was run on release 1.5 at seeds 1 to 3 (see
+       Verification, Upset campaign). The top-level ``ber`` test was last run
+       during release 1.0, and the ``dl_aligner`` unit test, which runs the
+       same 200,000 frames on the aligner alone, passes in CI.
    * - Figures of earlier releases
      - Several measured results in the README and in Verification were taken
        on an earlier release and not measured again on release 1.5: the lock
@@ -163,6 +161,16 @@ Weaknesses
        release 1.1, ``make test TEST=ded_ring`` and ``make test
        TEST=ded_ring_burst32`` measured 1.0 to 3.0 packets per damaged record
        (at most 253 bytes) at seeds 1 to 3 (``SEED=1`` to ``3``).
+   * - Traffic of the upset campaign
+     - ``seu_campaign`` runs every feature at once (see Verification, Upset
+       campaign), but the broadcast unit is busy in 84% of its cycles, because
+       each start waits for the bound of the one before. The channels'
+       counters are not read during the campaign, because the model cannot
+       tell the value of a read within a few cycles of a counter event, so
+       suppression under upsets is checked through the frames alone. The
+       campaign holds no soft reset, bit slip, bit error or payload mode other
+       than records, so upsets meet these only in the single-feature tests
+       that have them, or in none.
    * - Three flipped bits in one SEC-DED word
      - Like any (72,64) SEC-DED code, the block corrects one flipped bit and
        detects two. A third upset in a word, poisoned or not, can be taken for

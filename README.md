@@ -212,7 +212,7 @@ measured again on release 1.5 (see Known issues).
 | Code changes | exactly at the announced frame | 13 switches taken at their announced frames, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` | 1.1 |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` | 1.1 |
 | Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, 4 replies and 1 status message lost and counted, the rest sent in order | `make test TEST=core_reset_run_sc` and its three variants | 1.3 |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at seeds 1 to 3 over 1,809 sites, every frame, fast command and alarm change as predicted | `make test TEST=seu_campaign UPSETS=5000` | 1.2 |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at each of seeds 1 to 3 over all 2,067 sites, under every feature's traffic at once, every frame, fast command, alarm change, configuration line, receiver byte and monitor read as predicted | `make test TEST=seu_campaign UPSETS=5000 SEED=1` to `3` | 1.5 |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` | 1.5 |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record, seeds 1 to 3 | `make test TEST=ded_ring` and its three variants | 1.1 |
 | Check unit decoding | bounded distance, t = 2 or 4 | every single-symbol error, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` | 1.5 |
@@ -231,7 +231,7 @@ measured again on release 1.5 (see Known issues).
 | Broadcast launch cycles | each of 0 to 8 | errors only where the model predicts line changes inside a receiver's window | `make test TEST=bcast_launch` | 1.5 |
 | Broadcast start at a bunch count | first bit in that bunch crossing | sampled while `bcnt_o` shows the count at two downlink offsets, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` | 1.5 |
 | Broadcast lines | as the specification's rules give | every line compared with the model in every cycle of every top-level test | `make test TEST=bcast_start`, `bcast_resets`, `bcast_large` | 1.5 |
-| Upsets with a broadcast running | every line and frame unchanged | 600 upsets in 3,000 frames, every line and frame as predicted | `make test TEST=seu_campaign_short` | 1.5 |
+| Upsets under every feature's traffic, in CI | every line and frame unchanged | 600 upsets in 1,600 frames of the campaign's traffic, every line, receiver byte and frame as predicted | `make test TEST=seu_campaign_short` | 1.5 |
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
 | CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, not run on eight | `.ci/run` on a clean clone | 1.5 |
