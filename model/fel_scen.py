@@ -3974,7 +3974,7 @@ from fel_bcast import ADDR_SENT as BCAST_ADDR_SENT
 from fel_bcast import ADDR_START as BCAST_ADDR_START
 from fel_bcast import ADDR_STATUS as BCAST_ADDR_STATUS
 from fel_bcast import NAMES as BCAST_NAMES
-from fel_bcast import (BYTE_BITS, REPLY_BUSY, REPLY_RANGE, FrontEnd, control_value, data_words, launch_cycle,
+from fel_bcast import (BYTE_BITS, REPLY_BUSY, REPLY_OK, REPLY_RANGE, FrontEnd, control_value, data_words, launch_cycle,
                        receiver_samples)
 from fel_bcast import CYCLE_PS as BCAST_CYCLE_PS
 
@@ -4647,4 +4647,147 @@ class BcastSeu(BcastScenario):
         return None
 
 
-SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge, BcastSeu)})
+class BcastLengthenedCount(BcastScenario):
+    name = "bcast_lengthened_count"
+    frames = 3660
+    # fast commands in cycle 9k + 7, so a BC0 just after the counter wraps keeps count 0 for 16 cycles
+    drop = 20
+    bc0_delay = 7
+    # edge cycle 5, so launch cycle 1
+    phase = 5.5
+    launch = 1
+    bunch = 0
+    receivers = ((0, 0), (4, 600), (17, 1100))
+    mask = 0x020011
+
+    def bc0_cycle(self, run):
+        return FRAME_CYCLES * run.build.orbit + self.bc0_delay
+
+    def fast_commands(self, run, rng, count):
+        # the only BC0 of the run, in the downlink frame whose command lands just after the wrap
+        fc = super().fast_commands(run, rng, count)
+        fc &= ~FC_BC0
+        issue = (FRAME_BITS - 1 - run.drop) // 8 + FC_LATENCY
+        frame, rest = divmod(self.bc0_cycle(run) - issue, FRAME_CYCLES)
+        if rest or not 0 <= frame < count:
+            raise ValueError(f"{self.name}: no downlink frame gives a BC0 in cycle {self.bc0_cycle(run)}")
+        fc[frame] |= FC_BC0
+        return fc
+
+    def broadcasts(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        data = [0x5C, 0xA3]
+        self.load(run, "at the lengthened count", data, self.mask, mode=1, launch=self.launch, bunch=self.bunch)
+        begin = run.build.orbit - 30
+        self.start(run, "at the lengthened count", data, self.mask, frame=begin)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "while waiting")
+        self.cursor = max(self.cursor, self.message_end(begin, len(data), wait=32))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "end")
+
+    def retry(self, run):
+        timeline = run.timeline
+        bc0 = self.bc0_cycle(run)
+        if timeline.bc0_cycles != [bc0]:
+            raise RuntimeError(f"BC0 in cycles {timeline.bc0_cycles}, not only in cycle {bc0}")
+
+        # the BC0 comes off the counter's step phase while it shows 0, so 0 is shown for more than a frame
+        wrap = FRAME_CYCLES * run.build.orbit
+        shown = [cycle for cycle in range(wrap - FRAME_CYCLES, wrap + 3 * FRAME_CYCLES)
+                 if timeline.bcnt(cycle) == self.bunch]
+        if timeline.bcnt(bc0 - 1) != self.bunch or shown != list(range(wrap, bc0 + FRAME_CYCLES)):
+            raise RuntimeError(f"count {self.bunch} is shown in cycles {shown[:1]} to {shown[-1:]}, not lengthened "
+                               f"by the BC0 in cycle {bc0}")
+
+        job = self.job_of(run, self.starts[0])
+        if job is None or job.first is None or job.cut is not None:
+            raise RuntimeError("the start at the lengthened count did not send")
+        predict = run.bcast.predicted
+        meeting = [cycle for cycle in range(job.earliest, wrap + 4 * FRAME_CYCLES)
+                   if cycle % FRAME_CYCLES == self.launch and predict(cycle) == self.bunch]
+        if len(meeting) != 2 or meeting[1] - meeting[0] != FRAME_CYCLES:
+            raise RuntimeError(f"cycles {meeting} at launch cycle {self.launch} meet the rule, not two in a row")
+        if job.first != meeting[0]:
+            raise RuntimeError(f"the message starts in cycle {job.first}, not at the first of {meeting}")
+        if any(timeline.bcnt(cycle + 4) != self.bunch for cycle in meeting):
+            raise RuntimeError(f"a front end samples the first bit of {meeting} at another count")
+        if not (job.accepted < wrap < job.first < bc0):
+            raise RuntimeError(f"the start in cycle {job.accepted} does not wait across the wrap in cycle {wrap}")
+
+        self.expect(run, [("BCAST_STATUS while waiting", 3), ("BCAST_SENT end", 1), ("BCAST_REFUSED end", 0),
+                          ("BCAST_STATUS end", 0)])
+        return None
+
+
+class BcastStartAtReset(BcastScenario):
+    name = "bcast_start_at_reset"
+    frames = 420
+    # every register access is in cycle 9m, the cycle of a frame enable
+    drop = 50
+    receivers = ((2, 0), (6, 500), (21, 1000))
+    mask = 0x200044
+
+    def __init__(self):
+        self.second_frame = None
+
+    def broadcasts(self, run):
+        run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
+        data = [0x3A, 0xC5, 0x69, 0x96]
+
+        # a start in the cycle of the watchdog's core reset, long after rst_ni
+        self.load(run, "at a core reset", data, self.mask, repeats=1, launch=0)
+        first = self.cursor + 2
+        self.start(run, "at the first core reset", data, self.mask, 1, frame=first)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the first start")
+        self.write(run, BCAST_ADDR_LAUNCH, 3, "launch while busy")
+        self.write(run, ADDR_CONTROL, 0x0004, "alarm clear")
+
+        # again at the core reset in the first cycle in which the unit is not busy
+        second = self.second_frame or self.message_end(first, len(data), 1)
+        self.start(run, "at the second core reset", data, self.mask, 1, frame=second)
+        self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the second start")
+        self.cursor = max(self.cursor, self.message_end(second, len(data), 1, wait=12))
+        self.bcast_reads(run, [BCAST_ADDR_SENT, BCAST_ADDR_REFUSED, BCAST_ADDR_STATUS], "end")
+
+    def plan(self, run):
+        super().plan(run)
+        for start in self.starts:
+            event = run.access_cycle(start["request"].frame) // FRAME_CYCLES - 1
+            first = FRAME_CYCLES * (event - WATCHDOG_FRAMES + 1)
+            run.holds.append((first, FRAME_CYCLES * event + 1 - first))
+
+    def retry(self, run):
+        jobs = [self.job_of(run, start) for start in self.starts]
+        if jobs[0] is None:
+            raise RuntimeError("the start at the first core reset was not accepted")
+        wanted = (jobs[0].end + 1) // FRAME_CYCLES - (run.access_cycle(0) // FRAME_CYCLES)
+        if self.second_frame != wanted:
+            self.second_frame = wanted
+            return REPLAN
+
+        accesses = [self.access_of(run, start["request"]) for start in self.starts]
+        resets = [FRAME_CYCLES * n for n in run.uplink.core_resets]
+        if accesses != resets:
+            raise RuntimeError(f"starts in cycles {accesses}, core resets in cycles {resets}")
+        if run.uplink.watchdog_events != [cycle // FRAME_CYCLES - 1 for cycle in accesses]:
+            raise RuntimeError(f"watchdog events {run.uplink.watchdog_events} for starts in cycles {accesses}")
+        if jobs[1] is None or jobs[0].end + 1 != accesses[1]:
+            raise RuntimeError(f"the second start in cycle {accesses[1]} is not in the first cycle after the "
+                               f"first message, which ends in cycle {jobs[0].end}")
+        if run.bcast.aborts or len(run.bcast.jobs) != 2:
+            raise RuntimeError(f"{len(run.bcast.jobs)} starts and aborts in cycles {run.bcast.aborts}")
+        for job in jobs:
+            if job.first is None or job.cut is not None or len(job.sends) != 2:
+                raise RuntimeError(f"the start in cycle {job.accepted} did not send whole")
+        if jobs[0].earliest != accesses[0] + 3 or jobs[1].earliest != accesses[1] + 10 * FRAME_CYCLES:
+            raise RuntimeError(f"earliest cycles {jobs[0].earliest} and {jobs[1].earliest} for starts in cycles "
+                               f"{accesses}")
+
+        self.expect_statuses(run, [("start at the first core reset", REPLY_OK),
+                                   ("start at the second core reset", REPLY_OK), ("launch while busy", REPLY_BUSY)])
+        self.expect(run, [("BCAST_STATUS after the first start", 1), ("BCAST_STATUS after the second start", 3),
+                          ("BCAST_SENT end", 4), ("BCAST_REFUSED end", 1), ("BCAST_STATUS end", 0)])
+        return None
+
+
+SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge, BcastSeu,
+    BcastLengthenedCount, BcastStartAtReset)})
