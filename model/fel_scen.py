@@ -4720,7 +4720,7 @@ class BcastLengthenedCount(BcastScenario):
 
 class BcastStartAtReset(BcastScenario):
     name = "bcast_start_at_reset"
-    frames = 420
+    frames = 440
     # every register access is in cycle 9m, the cycle of a frame enable
     drop = 50
     receivers = ((2, 0), (6, 500), (21, 1000))
@@ -4728,6 +4728,11 @@ class BcastStartAtReset(BcastScenario):
 
     def __init__(self):
         self.second_frame = None
+        self.later = 0
+
+    def profile(self, run, channel):
+        # short packets on most channels, so that the watchdog's count is zero when a hold begins
+        return "random" if channel == 1 else "tiny"
 
     def broadcasts(self, run):
         run.receivers = [FrontEnd(line, skew) for line, skew in self.receivers]
@@ -4735,7 +4740,7 @@ class BcastStartAtReset(BcastScenario):
 
         # a start in the cycle of the watchdog's core reset, long after rst_ni
         self.load(run, "at a core reset", data, self.mask, repeats=1, launch=0)
-        first = self.cursor + 2
+        first = self.cursor + 2 + self.later
         self.start(run, "at the first core reset", data, self.mask, 1, frame=first)
         self.bcast_reads(run, [BCAST_ADDR_STATUS], "after the first start")
         self.write(run, BCAST_ADDR_LAUNCH, 3, "launch while busy")
@@ -4763,6 +4768,16 @@ class BcastStartAtReset(BcastScenario):
         if self.second_frame != wanted:
             self.second_frame = wanted
             return REPLAN
+
+        # every payload around the start of a hold has a boundary in each half, else both starts move on
+        half = PAYLOAD_BYTES // 2
+        for first, _ in run.holds:
+            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
+                starts = run.uplink.record_starts[n]
+                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
+                    self.later += 1
+                    self.second_frame = None
+                    return REPLAN
 
         accesses = [self.access_of(run, start["request"]) for start in self.starts]
         resets = [FRAME_CYCLES * n for n in run.uplink.core_resets]
