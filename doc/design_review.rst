@@ -942,16 +942,18 @@ written.
      - low
      - The rule takes the first cycle that meets it, and the specification
        states that a BC0 can shorten or lengthen a value.
-     - top-level ``bcast_start_offset`` (the first BC0 after ``rst_ni``
-       moves the counter while a start waits), which does not reach a
-       lengthened value
+     - top-level ``bcast_lengthened_count`` (a BC0 in cycle 9m + 7 after the
+       wrap, and a start that waits across the wrap goes out at the first of
+       the two cycles that meet the rule), ``bcast_start_offset``
    * - 90
      - The reset text said that busy reads 0 from cycle T + 1 after every core
        reset, while a concurrent-request row accepted a start in cycle T on an
        idle unit, which is then busy from cycle T + 1.
      - low
      - Busy falls at T + 1 only when the core reset abandoned a message.
-     - model test ``test_core_reset_at_the_last_cycle_of_a_send`` only
+     - top-level ``bcast_start_at_reset`` (starts in the cycles of two of the
+       watchdog's core resets, the second in the first cycle after a
+       message), model test ``test_core_reset_at_the_last_cycle_of_a_send``
    * - 91
      - A receiver still inside a message cut short took the next length byte for
        its next data byte, because no rule told it where a message ends.

@@ -721,6 +721,27 @@ that the scenario wrote.
        value comes from the model's count of disagreement cycles. The scenario
        stops unless every site of the unit takes a single upset between the
        clear and the read (900 frames).
+   * - ``bcast_lengthened_count``
+     - No BC0 until the counter from ``rst_ni`` wraps to zero in cycle 9m
+       (m = 3564), and then one BC0 in cycle 9m + 7, which keeps ``bcnt_o``
+       at zero for 16 cycles. A start of mode 1 at count 0 and launch cycle 1,
+       accepted 25 frames before the wrap, finds two cycles that meet the
+       rule, 9m + 1 and 9m + 10, and the front end would sample either at
+       count 0. The scenario stops unless the model sends at the first. Two
+       cycles of one launch cycle can meet the rule only if the BC0 comes five
+       to seven cycles after the first of them, so the BC0 always follows the
+       wait, while the count waited for is first shown during it (3,660
+       frames).
+   * - ``bcast_start_at_reset``
+     - Every access in the cycle of a frame enable. The watchdog's core reset
+       is placed at the access of a start, once on a unit idle since
+       ``rst_ni`` and once in the first cycle after that message's last stop
+       bit. Both starts are answered with ``0x00``, ``BCAST_STATUS`` reads 1
+       and 3 five frames later, a write of ``BCAST_LAUNCH`` in between is
+       refused with ``0x02``, and both messages go out whole with one repeat.
+       ``seu_alarm_o`` is compared with the model (``+ALARM_CHECK``), with an
+       alarm clear between the two resets. The scenario stops unless each
+       start's access is in the cycle of a core reset (440 frames).
    * - ``seu_campaign_short``
      - ``seu_alarm`` now also sends a 16-byte message 14 times on every line
        from frame 111 to frame 2,760, while the 600 upsets, which include the
@@ -729,13 +750,15 @@ that the scenario wrote.
        ``seu_changed`` figure (3,000 frames).
 
 Each test but ``seu_campaign_short`` was run at seed 1 in both simulators,
-and all pass. CI runs
+and all pass. ``bcast_lengthened_count`` and ``bcast_start_at_reset`` were
+also run at seeds 2 and 3 in both simulators, and pass. CI runs
 ``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
 test. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
 checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
 the team simulator and with ``SIM=verilator`` for Verilator, on a shared
-machine.
+machine. The last two broadcast tests were timed with ``JOBS=2`` at seed 1 on
+the release 1.5 design.
 
 .. list-table::
    :header-rows: 1
@@ -772,12 +795,21 @@ machine.
      - 900
      - not run
      - 9
+   * - ``bcast_lengthened_count``
+     - 3,660
+     - 9
+     - 15
+   * - ``bcast_start_at_reset``
+     - 440
+     - 4
+     - 3
    * - ``seu_campaign_short``
      - 3,000
      - not run
      - 26
 
-Each test was also made to fail with one rule of the model changed, run in
+Each test but ``bcast_lengthened_count`` and ``bcast_start_at_reset`` was
+also made to fail with one rule of the model changed, run in
 the team simulator unless named: the CRC initial value 0x00
 (``bcast_phases``, the lines differ from cycle 2,094), the lines launched one
 cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
@@ -792,8 +824,20 @@ the simulation, so each was run again with that check removed to show the line
 check failing. The receiver check was made to fail on its own, with the lines
 unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
 reversed bytes in the messages that the scenario expects (``bcast_phases``).
-In Verilator every test also passes at seed 2. Other seeds, ``make coverage``, the CI run and ``seu_campaign_short`` in the team
-simulator were not run for these tests.
+In Verilator every test also passes at seed 2. Seeds other than those given,
+``make coverage``, the CI run and ``seu_campaign_short`` in the team simulator were not run for
+these tests.
+
+Two faults were planted in a copy of the broadcast's RTL, one line each, and
+run at seed 1 in both simulators as ``dv/mutants/run_mutants.py`` runs the
+planted-fault table. With the count compared as ``bcnt_o`` shows
+it two cycles before the first bit, without the steps up to the front end's
+sample, the message of ``bcast_lengthened_count`` went out nine cycles late,
+at the second cycle that meets the rule, and the lines differ from cycle
+32,077. With a start dropped when a core reset comes in its cycle,
+``bcast_start_at_reset`` fails from cycle 612, where the first message is
+missing, while ``bcast_resets`` passes on the same copy in the team
+simulator.
 
 Unit testbenches
 ----------------
