@@ -202,6 +202,15 @@ Weaknesses
        delay of the constraints. The unit met timing with margin when laid
        out alone in ``make pnr`` (+756.1 ps setup slack at the slow corner),
        but this is its tightest input path.
+   * - Bunch-count step at the sample of the first bit
+     - The starts at a bunch count in the top-level tests have ``bcnt_o`` step
+       in cycle s - 1, s, s + 1 or s + 3 of their first bit, never in cycle
+       s + 4, in which the front end samples it. A fault planted in a copy of
+       the RTL that leaves a step in cycle s + 4 out of the predicted count
+       passes ``bcast_start``, ``bcast_start_offset`` and
+       ``bcast_lengthened_count`` in the team simulator, and is found only by
+       ``bcast_start_offset`` run with its start at count 900 moved to launch
+       cycle 8.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
