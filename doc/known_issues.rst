@@ -208,9 +208,9 @@ Weaknesses
        s + 4, in which the front end samples it. A fault planted in a copy of
        the RTL that leaves a step in cycle s + 4 out of the predicted count
        passes ``bcast_start``, ``bcast_start_offset`` and
-       ``bcast_lengthened_count`` in the team simulator, and is found only by
-       ``bcast_start_offset`` run with its start at count 900 moved to launch
-       cycle 8.
+       ``bcast_lengthened_count`` in the team simulator. A copy of
+       ``bcast_start_offset`` with its start at count 900 moved to launch
+       cycle 8 finds it and passes on the design.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
