@@ -4804,5 +4804,44 @@ class BcastStartAtReset(BcastScenario):
         return None
 
 
+class BcastStepAtSample(BcastStartOffset):
+    name = "bcast_step_at_sample"
+    # after the first BC0 bcnt_o steps in cycles 9n + 3 at this bit offset, so launch cycle 8 puts the
+    # step to count 900 in cycle s + 4, where a front end at edge cycle 3 samples the first bit
+    launch_ahead = 8
+    phase = 3.5
+
+    def retry(self, run):
+        timeline = run.timeline
+        bunch = self.bunch_ahead
+        steps = [cycle for cycle in range(1, run.cycles)
+                 if timeline.bcnt(cycle) == bunch and timeline.bcnt(cycle - 1) != bunch]
+        if not steps:
+            raise RuntimeError(f"{self.name}: bcnt_o never steps to {bunch}")
+        launch = (steps[0] - 4) % FRAME_CYCLES
+        if launch != self.launch_ahead:
+            self.launch_ahead = launch
+            self.phase = (launch - 5) % FRAME_CYCLES + 0.5
+            return REPLAN
+
+        late = super().retry(run)
+        if late is not None:
+            return late
+
+        # the start at count 900 must see the step in the cycle of the sample, not before it
+        first = self.job_of(run, self._start_named("ahead")).first
+        shown = [timeline.bcnt(cycle) for cycle in range(first - 2, first + 5)]
+        if shown != [bunch - 1] * 6 + [bunch]:
+            raise RuntimeError(f"{self.name}: bcnt_o shows {shown} in cycles s - 2 to s + 4 of the start at count "
+                               f"{bunch} (s = {first}), not a single step in cycle s + 4")
+        moves = [cycle for cycle in timeline.bc0_cycles if first - 2 <= cycle <= first + 4]
+        if moves:
+            raise RuntimeError(f"{self.name}: a BC0 in cycles {moves} moves bcnt_o around the start at count {bunch}")
+        sampled = {rise // BCAST_CYCLE_PS for rise, _ in run.clock.pulses}
+        if first + 4 not in sampled:
+            raise RuntimeError(f"{self.name}: the front ends do not sample the first bit in cycle {first + 4}")
+        return None
+
+
 SCENARIOS.update({scenario.name: scenario for scenario in (BcastPhases, BcastLaunch, BcastStart, BcastStartOffset, BcastResets, BcastLarge, BcastSeu,
-    BcastLengthenedCount, BcastStartAtReset)})
+    BcastLengthenedCount, BcastStartAtReset, BcastStepAtSample)})
