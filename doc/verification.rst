@@ -742,6 +742,15 @@ that the scenario wrote.
        ``seu_alarm_o`` is compared with the model (``+ALARM_CHECK``), with an
        alarm clear between the two resets. The scenario stops unless each
        start's access is in the cycle of a core reset (440 frames).
+   * - ``bcast_step_at_sample``
+     - ``bcast_start_offset`` with the start at count 900 at launch cycle 8
+       and the front ends' clock at edge cycle 3. After the first BC0
+       ``bcnt_o`` steps in cycles 9n + 3, so it steps to 900 in cycle s + 4,
+       the cycle in which the front end samples the first bit, and shows 899
+       in cycles s - 2 to s + 3. The launch cycle is taken from the model's
+       counter, and the scenario stops unless the step falls in cycle s + 4
+       with no BC0 in cycles s - 2 to s + 4 and a front-end edge in cycle
+       s + 4 (1,340 frames).
    * - ``seu_campaign_short``
      - ``seu_alarm`` now also sends a 16-byte message 14 times on every line
        from frame 111 to frame 2,760, while the 600 upsets, which include the
@@ -750,15 +759,16 @@ that the scenario wrote.
        ``seu_changed`` figure (3,000 frames).
 
 Each test but ``seu_campaign_short`` was run at seed 1 in both simulators,
-and all pass. ``bcast_lengthened_count`` and ``bcast_start_at_reset`` were
-also run at seeds 2 and 3 in both simulators, and pass. CI runs
+and all pass. ``bcast_lengthened_count``, ``bcast_start_at_reset`` and
+``bcast_step_at_sample`` were also run at seeds 2 and 3 in both simulators,
+and pass. CI runs
 ``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as every upset
 test. No design failure was found. The
 table gives the seconds of each test's own steps (model, simulation and
 checks, without the build), as ``make test TEST=name JOBS=3`` reports them for
 the team simulator and with ``SIM=verilator`` for Verilator, on a shared
-machine. The last two broadcast tests were timed with ``JOBS=2`` at seed 1 on
-the release 1.5 design.
+machine. The last three broadcast tests were timed with ``JOBS=2`` at seed 1
+on the release 1.5 design.
 
 .. list-table::
    :header-rows: 1
@@ -803,14 +813,18 @@ the release 1.5 design.
      - 440
      - 4
      - 3
+   * - ``bcast_step_at_sample``
+     - 1,340
+     - 6
+     - 5
    * - ``seu_campaign_short``
      - 3,000
      - not run
      - 26
 
-Each test but ``bcast_lengthened_count`` and ``bcast_start_at_reset`` was
-also made to fail with one rule of the model changed, run in
-the team simulator unless named: the CRC initial value 0x00
+Each test but the last three broadcast tests was also made to fail with one
+rule of the model changed, run in the team simulator unless named: the CRC
+initial value 0x00
 (``bcast_phases``, the lines differ from cycle 2,094), the lines launched one
 cycle late (``bcast_launch``), bit 16 of the mask taken from bit 1 of
 ``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted for cycle s
@@ -828,8 +842,8 @@ In Verilator every test also passes at seed 2. Seeds other than those given,
 ``make coverage``, the CI run and ``seu_campaign_short`` in the team simulator were not run for
 these tests.
 
-Two faults were planted in a copy of the broadcast's RTL, one line each, and
-run at seed 1 in both simulators as ``dv/mutants/run_mutants.py`` runs the
+Three faults were planted in a copy of the broadcast's RTL, one line each,
+and run at seed 1 in both simulators as ``dv/mutants/run_mutants.py`` runs the
 planted-fault table. With the count compared as ``bcnt_o`` shows
 it two cycles before the first bit, without the steps up to the front end's
 sample, the message of ``bcast_lengthened_count`` went out nine cycles late,
@@ -837,7 +851,11 @@ at the second cycle that meets the rule, and the lines differ from cycle
 32,077. With a start dropped when a core reset comes in its cycle,
 ``bcast_start_at_reset`` fails from cycle 612, where the first message is
 missing, while ``bcast_resets`` passes on the same copy in the team
-simulator.
+simulator. With the step window compared with ``<`` instead of ``<=``, which
+leaves a step in cycle s + 4 out of the predicted count, the start at count
+900 of ``bcast_step_at_sample`` went out nine cycles late and the lines differ
+from cycle 8,468 (162 line checks fail in each simulator), while
+``bcast_start_offset`` passes on the same copy in both simulators.
 
 Unit testbenches
 ----------------
