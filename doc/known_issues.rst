@@ -202,15 +202,12 @@ Weaknesses
        delay of the constraints. The unit met timing with margin when laid
        out alone in ``make pnr`` (+756.1 ps setup slack at the slow corner),
        but this is its tightest input path.
-   * - Bunch-count step at the sample of the first bit
+   * - Bunch-count steps near the first bit
      - The starts at a bunch count in the top-level tests have ``bcnt_o`` step
-       in cycle s - 1, s, s + 1 or s + 3 of their first bit, never in cycle
-       s + 4, in which the front end samples it. A fault planted in a copy of
-       the RTL that leaves a step in cycle s + 4 out of the predicted count
-       passes ``bcast_start``, ``bcast_start_offset`` and
-       ``bcast_lengthened_count`` in the team simulator. A copy of
-       ``bcast_start_offset`` with its start at count 900 moved to launch
-       cycle 8 finds it and passes on the design.
+       in cycle s - 1, s, s + 1, s + 3 or s + 4 of their first bit, never in
+       cycle s - 2 or s + 2. A step in cycle s - 2 is already in the value
+       that the prediction starts from and must not be counted again, so the
+       lower end of the step window is not tested at the top level.
    * - Unit references share their origin with the RTL
      - The behavioral references inside the unit testbenches of the scheduler,
        slow-control agent and register file come from the same reading of the
