@@ -905,7 +905,8 @@ written.
      - In mode 1 the start bit goes out at phase L in the cycle s for which the
        bunch count predicted for cycle s + 4, from ``bcnt_o`` in cycle s - 2
        counting on without a BC0, is B.
-     - top-level ``bcast_start``, ``bcast_start_offset``
+     - top-level ``bcast_step_at_sample`` (``bcnt_o`` steps to B in cycle
+       s + 4), ``bcast_start``, ``bcast_start_offset``
    * - 86
      - An uplink core reset set the lines high in cycle T + 1, which is a launch
        cycle only for L = 1. With L = 6 the change fell at the start of the
