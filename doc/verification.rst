@@ -925,6 +925,36 @@ with a good CRC and the bytes that the scenario wrote.
        value comes from the model's count of disagreement cycles. The scenario
        stops unless every site of the unit takes a single upset between the
        clear and the read (900 frames).
+   * - ``bcast_lengthened_count``
+     - No BC0 until the counter from ``rst_ni`` wraps to zero in cycle 9m
+       (m = 3564), and then one BC0 in cycle 9m + 7, which keeps ``bcnt_o``
+       at zero for 16 cycles. A start of mode 1 at count 0 and launch cycle 1,
+       accepted 25 frames before the wrap, finds two cycles that meet the
+       rule, 9m + 1 and 9m + 10, and the front end would sample either at
+       count 0. The scenario stops unless the model sends at the first. Two
+       cycles of one launch cycle can meet the rule only if the BC0 comes five
+       to seven cycles after the first of them, so the BC0 always follows the
+       wait, while the count waited for is first shown during it (3,660
+       frames).
+   * - ``bcast_start_at_reset``
+     - Every access in the cycle of a frame enable. The watchdog's core reset
+       is placed at the access of a start, once on a unit idle since
+       ``rst_ni`` and once in the first cycle after that message's last stop
+       bit. Both starts are answered with ``0x00``, ``BCAST_STATUS`` reads 1
+       and 3 five frames later, a write of ``BCAST_LAUNCH`` in between is
+       refused with ``0x02``, and both messages go out whole with one repeat.
+       ``seu_alarm_o`` is compared with the model (``+ALARM_CHECK``), with an
+       alarm clear between the two resets. The scenario stops unless each
+       start's access is in the cycle of a core reset (440 frames).
+   * - ``bcast_step_at_sample``
+     - ``bcast_start_offset`` with the start at count 900 at launch cycle 8
+       and the front ends' clock at edge cycle 3. After the first BC0
+       ``bcnt_o`` steps in cycles 9n + 3, so it steps to 900 in cycle s + 4,
+       the cycle in which the front end samples the first bit, and shows 899
+       in cycles s - 2 to s + 3. The launch cycle is taken from the model's
+       counter, and the scenario stops unless the step falls in cycle s + 4
+       with no BC0 in cycles s - 2 to s + 4 and a front-end edge in cycle
+       s + 4 (1,340 frames).
    * - ``seu_campaign_short``
      - The upset campaign (see Upset campaign): three starts of a 16-byte
        message, each sent twice on every line, at once, at a bunch count and
@@ -934,11 +964,14 @@ with a good CRC and the bytes that the scenario wrote.
        frames).
 
 On release 1.5, each test was run at seed 1 in both simulators, and all
-pass. CI runs ``seu_campaign_short`` and ``bcast_seu`` in Verilator only, as
-every upset test. No design failure was found. The table gives the seconds of
-each test's own steps (model, simulation and checks, without the build), as
+pass. ``bcast_lengthened_count``, ``bcast_start_at_reset`` and
+``bcast_step_at_sample`` were also run at seeds 2 and 3 in both simulators,
+and pass. CI runs ``seu_campaign_short`` and ``bcast_seu`` in Verilator only,
+as every upset test. No design failure was found. The table gives the seconds
+of each test's own steps (model, simulation and checks, without the build), as
 ``make test TEST=name JOBS=3`` reports them for the team simulator and with
-``SIM=verilator`` for Verilator, on a shared machine.
+``SIM=verilator`` for Verilator, on a shared machine. The last three broadcast
+tests were timed with ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -975,28 +1008,56 @@ each test's own steps (model, simulation and checks, without the build), as
      - 900
      - not run
      - 9
+   * - ``bcast_lengthened_count``
+     - 3,660
+     - 9
+     - 15
+   * - ``bcast_start_at_reset``
+     - 440
+     - 4
+     - 3
+   * - ``bcast_step_at_sample``
+     - 1,340
+     - 6
+     - 5
    * - ``seu_campaign_short``
      - 1,600
      - 16
      - 19
 
-Each test was also made to fail with one rule of the model changed, run in the
-team simulator unless named: the CRC initial value 0x00 (``bcast_phases``, the
-lines differ from cycle 2,094), the lines launched one cycle late
-(``bcast_launch``), bit 16 of the mask taken from bit 1 of ``BCAST_MASK_HIGH``
-(``bcast_start``), the bunch count predicted for cycle s instead of s + 4
-(``bcast_start_offset``, the lines differ from cycle 414), the lines returned
-high at T + 1 instead of h (``bcast_resets``), repeats without the idle byte
+Each test but the last three broadcast tests was also made to fail with one
+rule of the model changed, run in the team simulator unless named: the CRC
+initial value 0x00 (``bcast_phases``, the lines differ from cycle 2,094), the
+lines launched one cycle late (``bcast_launch``), bit 16 of the mask taken
+from bit 1 of ``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted
+for cycle s instead of s + 4 (``bcast_start_offset``, the lines differ from
+cycle 414), the lines returned high at T + 1 instead of h (``bcast_resets``),
+repeats without the idle byte
 (``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
-Verilator, the lines differ from cycle 1,444). The line check fails in every one of them. For the late launch and
-the bunch count the scenario's own check of the model (the receivers' windows,
-and the first bit sampled at the count) already stops the run before the
-simulation, so each was run again with that check removed to show the line
-check failing. The receiver check was made to fail on its own, with the lines
+Verilator, the lines differ from cycle 1,444). The line check fails in every
+one of them. For the late launch and the bunch count the scenario's own check
+of the model (the receivers' windows, and the first bit sampled at the count)
+already stops the run before the simulation, so each was run again with that
+check removed to show the line check failing. The receiver check was made to fail on its own, with the lines
 unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
-reversed bytes in the messages that the scenario expects (``bcast_phases``). In
-Verilator every test also passes at seed 2. The tests run in CI (see CI time).
-Other seeds were not run for them.
+reversed bytes in the messages that the scenario expects (``bcast_phases``).
+In Verilator every test also passes at seed 2. The tests run in CI (see CI
+time). Seeds other than those given were not run for them.
+
+Three faults were planted in a copy of the broadcast's RTL, one line each,
+and run at seed 1 in both simulators as ``dv/mutants/run_mutants.py`` runs the
+planted-fault table. With the count compared as ``bcnt_o`` shows
+it two cycles before the first bit, without the steps up to the front end's
+sample, the message of ``bcast_lengthened_count`` went out nine cycles late,
+at the second cycle that meets the rule, and the lines differ from cycle
+32,077. With a start dropped when a core reset comes in its cycle,
+``bcast_start_at_reset`` fails from cycle 612, where the first message is
+missing, while ``bcast_resets`` passes on the same copy in the team
+simulator. With the step window compared with ``<`` instead of ``<=``, which
+leaves a step in cycle s + 4 out of the predicted count, the start at count
+900 of ``bcast_step_at_sample`` went out nine cycles late and the lines differ
+from cycle 8,468 (162 line checks fail in each simulator), while
+``bcast_start_offset`` passes on the same copy in both simulators.
 
 Unit testbenches
 ----------------
