@@ -238,22 +238,23 @@ module kk_up_rs_dec
   end
 
   // pair m holds positions 2m - 1 (bits 31:16, A then B) and 2m (bits 15:0)
-  for (genvar j = 0; j < Symbols; j++) begin : g_symbol
-    localparam logic [3:0] Pair = 4'((j + 1) / 2);
-    localparam int unsigned Slot = j % 2 == 0 ? 1 : 0;
-    logic write;
-    assign write = collect_q.count != 4'd0 && pair == Pair;
+  logic [Symbols-1:0] symbol_write;
 
-    always_ff @(posedge clk_i or negedge rst_vote_ni) begin
-      if (!rst_vote_ni) begin
-        for (int k = 0; k < Codewords; k++) begin
-          received_q[k][j] <= '0;
-          error_q[k][j]    <= '0;
-        end
-      end else if (write) begin
-        for (int k = 0; k < Codewords; k++) begin
-          received_q[k][j] <= delayed_word[16*(1-Slot)+8*(1-k)+:8];
-          error_q[k][j]    <= error[k][Slot];
+  for (genvar j = 0; j < Symbols; j++) begin : g_symbol
+    assign symbol_write[j] = collect_q.count != 4'd0 && pair == 4'((j + 1) / 2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      received_q <= '0;
+      error_q    <= '0;
+    end else begin
+      for (int j = 0; j < Symbols; j++) begin
+        if (symbol_write[j]) begin
+          for (int k = 0; k < Codewords; k++) begin
+            received_q[k][j] <= delayed_word[16*(j%2)+8*(1-k)+:8];
+            error_q[k][j]    <= error[k][1-j%2];
+          end
         end
       end
     end
