@@ -1731,7 +1731,7 @@ up_check --add-control 4 --add-data 4`` once its unit test passed.
      - up_check
      - killed
    * - m49
-     - ``kk_up_rs_syndrome.sv`` 110
+     - ``kk_up_rs_syndrome.sv`` 112
      - ``==`` to ``!=`` in the syndrome slot that a word steps
      - up_check
      - killed
@@ -1746,7 +1746,7 @@ up_check --add-control 4 --add-data 4`` once its unit test passed.
      - up_check
      - killed by ``copy_upsets``
    * - m52
-     - ``kk_up_rs_syndrome.sv`` 136
+     - ``kk_up_rs_syndrome.sv`` 146
      - a solve never finding the syndromes of its frame
      - up_check
      - killed

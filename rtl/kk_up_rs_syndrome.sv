@@ -94,6 +94,8 @@ module kk_up_rs_syndrome
 
   // datapath: syndromes of each slot and codeword, plain flops
   kk_gf_syndromes_t [Slots-1:0][KK_CHK_CODEWORDS-1:0] syndrome_q;
+  kk_gf_syndromes_t [Slots-1:0][KK_CHK_CODEWORDS-1:0] syndrome_d;
+  logic [Slots-1:0] slot_write;
   kk_gf_t [KK_CHK_CODEWORDS-1:0] first_symbol;
   kk_gf_t [KK_CHK_CODEWORDS-1:0] odd_symbol;
   kk_gf_t [KK_CHK_CODEWORDS-1:0] even_symbol;
@@ -111,18 +113,26 @@ module kk_up_rs_syndrome
 
     for (genvar k = 0; k < KK_CHK_CODEWORDS; k++) begin : g_codeword
       for (genvar i = 0; i < KK_GF_SYNDROMES; i++) begin : g_syndrome
-        always_ff @(posedge clk_i or negedge rst_vote_ni) begin
-          if (!rst_vote_ni) begin
-            syndrome_q[s][k][i] <= '0;
-          end else if (start || step) begin
-            // Horner over two symbols, S alpha^(2i) + a alpha^i + b, and a two-way select so
-            // that synthesis leaves no unknown default in the reference
-            syndrome_q[s][k][i] <= start ? first_symbol[k] : kk_gf_mul_const(
-                syndrome_q[s][k][i], 2 * i
-            ) ^ kk_gf_mul_const(
-                odd_symbol[k], i
-            ) ^ even_symbol[k];
-          end
+        // Horner over two symbols, S alpha^(2i) + a alpha^i + b, and a two-way select so
+        // that synthesis leaves no unknown default in the reference
+        assign syndrome_d[s][k][i] = start ? first_symbol[k] : kk_gf_mul_const(
+            syndrome_q[s][k][i], 2 * i
+        ) ^ kk_gf_mul_const(
+            odd_symbol[k], i
+        ) ^ even_symbol[k];
+      end
+    end
+
+    assign slot_write[s] = start || step;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      syndrome_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_write[s]) begin
+          syndrome_q[s] <= syndrome_d[s];
         end
       end
     end
