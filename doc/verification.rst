@@ -2018,7 +2018,7 @@ up_check --add-control 4 --add-data 4`` once its unit test passed.
      - up_check
      - killed
    * - m50
-     - ``kk_up_pcheck.sv`` 139
+     - ``kk_up_pcheck.sv`` 136
      - ``&`` to ``|`` in the mask of PRBS-checked bits
      - up_check
      - killed
