@@ -3242,6 +3242,11 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
     name = "suppress_watchdog_window"
     event_frame = 45
     clear_frame = 152
+    # furthest move of an event, in frames
+    most_earlier = 20
+
+    def __init__(self):
+        self.earlier = [0] * 4
 
     def setup(self, run):
         self.events = []
@@ -3249,10 +3254,10 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
         super().setup(run)
 
     def place_reset(self, run, keep, base):
-        # The testbench holds the watchdog's boundary input low from enable e - 15 to enable e,
-        # so the boundaries of the frames before the hold restart its count and e is the
-        # 16th enable without one.
-        event = base + self.event_frame
+        # The testbench holds the watchdog's boundary input low from enable e - 15 to enable e.
+        # Enable e - 16 takes the boundaries of payload e - 17 and restarts the count, so e is
+        # the 16th enable without one.
+        event = base + self.event_frame - self.earlier[keep]
         self.events.append(event)
         first = FRAME_CYCLES * (event - WATCHDOG_FRAMES + 1)
         run.holds.append((first, FRAME_CYCLES * event + 1 - first))
@@ -3263,6 +3268,19 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
     def windows(self, run):
         return [(FRAME_CYCLES * event + 1, FRAME_CYCLES * (event + 1)) for event in self.events]
 
+    def retry(self, run):
+        # Payload e - 17 must begin a record, or the round's event moves one enable earlier.
+        # The move changes no traffic that reaches the new payload e - 17.
+        for keep, event in enumerate(self.events):
+            if not run.uplink.record_starts[event - WATCHDOG_FRAMES - 1]:
+                if self.earlier[keep] == self.most_earlier:
+                    first = event - WATCHDOG_FRAMES - 1
+                    raise RuntimeError(f"round {keep}: payloads {first} to {first + self.most_earlier} "
+                                       "begin no record")
+                self.earlier[keep] += 1
+                return REPLAN
+        return super().retry(run)
+
     def check_resets(self, run):
         uplink = run.uplink
         if uplink.watchdog_events != self.events:
@@ -3270,15 +3288,6 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
         wanted = [event + 1 for event in self.events]
         if uplink.core_resets != wanted:
             raise RuntimeError(f"core resets at enables {uplink.core_resets}, not {wanted}")
-
-        # Where in its frame a boundary reaches the monitor is not specified, so every payload
-        # around the start of a hold must have a boundary in each half.
-        half = PAYLOAD_BYTES // 2
-        for first, _ in run.holds:
-            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
-                starts = uplink.record_starts[n]
-                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
-                    raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
 
         values = read_values(run)
         for keep in range(4):
@@ -3293,7 +3302,11 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
 class WatchdogBoundary(Scenario):
     name = "watchdog_boundary"
     frames = 320
-    last_seen = 150
+    latest = 150
+    earliest = 60
+
+    def __init__(self):
+        self.last_seen = self.latest
 
     def profile(self, run, channel):
         return ("random", "backlogged", "light", "dirty")[channel % 4]
@@ -3317,12 +3330,23 @@ class WatchdogBoundary(Scenario):
                 Segment(written + FRAME_CYCLES, profile)]
 
     def retry(self, run):
+        # m is the latest payload up to 150 with a record in its first half. Such a record is
+        # chosen well before enable m + 1, so a report made as the payload is built comes early.
+        # The traffic up to payload m does not depend on m, so one new plan settles it.
         uplink = run.uplink
+        half = PAYLOAD_BYTES // 2
+        if not any(start < half for start in uplink.record_starts[self.last_seen]):
+            found = [n for n in range(self.earliest, self.last_seen)
+                     if any(start < half for start in uplink.record_starts[n])]
+            if not found:
+                raise RuntimeError(f"no payload from {self.earliest} to {self.last_seen} begins a record "
+                                   "in its first half")
+            self.last_seen = found[-1]
+            return REPLAN
+
         if uplink.watchdog_events != [self.event] or uplink.core_resets != [self.event + 1]:
             raise RuntimeError(f"watchdog events at enables {uplink.watchdog_events} and core resets at "
                                f"{uplink.core_resets}, not {self.event} and {self.event + 1}")
-        if not uplink.record_starts[self.last_seen]:
-            raise RuntimeError(f"payload {self.last_seen} begins no record")
         values = read_values(run)
         wanted = {"WATCHDOG": 1, "SEU_STATUS": 1, "SEU_STATUS after the clear": 0}
         if any(values.get(label) != value for label, value in wanted.items()):
@@ -3331,7 +3355,7 @@ class WatchdogBoundary(Scenario):
 
     def summary(self, run):
         starts = run.uplink.record_starts[self.last_seen]
-        return {"measured": {"watchdog_events": run.uplink.watchdog_events,
+        return {"measured": {"last_payload": self.last_seen, "watchdog_events": run.uplink.watchdog_events,
                              "last_payload_starts": starts}}
 
 

@@ -1269,6 +1269,20 @@ def test_watchdog_takes_the_boundaries_of_a_payload_at_the_next_enable():
         assert all(uplink.record_starts[n] for n in range(38, 58))
 
 
+@pytest.mark.parametrize("seed", range(1, 11))
+def test_watchdog_scenarios_place_their_holds_at_every_seed(seed):
+    boundary = SCENARIOS["watchdog_boundary"]()
+    run = Run(Build(), boundary, boundary.frames, seed, 0.0, 0).execute()
+    last = boundary.last_seen
+    assert run.uplink.watchdog_events == [last + 17]
+    assert any(start < 13 for start in run.uplink.record_starts[last])
+
+    window = SCENARIOS["suppress_watchdog_window"]()
+    run = Run(Build(), window, window.frames, seed, 0.0, 0).execute()
+    assert run.uplink.watchdog_events == window.events and len(window.events) == 4
+    assert all(run.uplink.record_starts[event - 17] for event in window.events)
+
+
 def test_watchdog_count_stays_at_zero_outside_record_mode():
     uplink = quiet_uplink()
     uplink.write_up_mode(1, 80)
