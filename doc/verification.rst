@@ -452,18 +452,21 @@ its event count for KEEP of 1 to 3.
      - The same sweep, with each core reset applied by the watchdog itself.
        The testbench holds the watchdog's boundary input low from frame
        enable e - 15 to enable e (136 cycles), so that e is the 16th enable
-       without a boundary, at e = 235, 395, 555 and 715. The model predicts
-       the event at e, the core reset written in cycle 9e + 1, every uplink
-       frame, ``seu_alarm_o`` in every cycle (high from 9e + 2 until each
-       alarm clear), the alarm flag of the status messages (interval 64),
-       and ``WATCHDOG`` and ``SEU_STATUS`` read after every event, besides
-       the counters of ``suppress_core_window`` (1,110 frames).
+       without a boundary, at e = 235, 395, 555 and 715. An event moves one
+       enable earlier at a time while payload e - 17 begins no record, which
+       happens at no seed from 1 to 100. The model predicts the event at e,
+       the core reset written in cycle 9e + 1, every uplink frame,
+       ``seu_alarm_o`` in every cycle (high from 9e + 2 until each alarm
+       clear), the alarm flag of the status messages (interval 64), and
+       ``WATCHDOG`` and ``SEU_STATUS`` read after every event, besides the
+       counters of ``suppress_core_window`` (1,110 frames).
    * - ``watchdog_boundary``
      - Mixed traffic with the boundary input held low from cycle 9m + 10,
-       one cycle after the enable that takes payload m (m = 150), to enable
-       m + 17. The model predicts the event at m + 17, every uplink frame,
-       ``seu_alarm_o`` in every cycle, ``WATCHDOG`` and ``SEU_STATUS``, and
-       an alarm clear (320 frames).
+       one cycle after the enable that takes payload m, to enable m + 17.
+       Payload m is the latest up to 150 with a record beginning in its first
+       half (117 at seed 1). The model predicts the event at m + 17, every
+       uplink frame, ``seu_alarm_o`` in every cycle, ``WATCHDOG`` and
+       ``SEU_STATUS``, and an alarm clear (320 frames).
    * - ``efficiency_suppress``
      - The ``efficiency`` load with suppression on for every channel and no
        empty packets, with the channel-data share measured over frames 500 to
@@ -475,25 +478,28 @@ its event count for KEEP of 1 to 3.
 In record mode every payload of a working link passes a record boundary, so
 no stimulus at the ports can fire the watchdog. ``suppress_watchdog_window``
 forces the frame builder's boundary signal low at the monitor's input, while
-the frame builder and the uplink go on untouched. Each hold starts at an
-enable, and the scenario requires a record boundary in each half of every
-payload from e - 18 to e - 15, so the event does not depend on the cycle in
-which a boundary reaches the monitor. The model judges payload n - 1 at
-enable n, as the specification states, and a hold over cycle 9n hides its
-boundaries. ``watchdog_boundary`` checks that cycle: its hold starts one
-cycle after the enable that takes the last payload with a boundary, so a
-report of that payload in any earlier cycle moves the event one enable
-earlier. The model's own tests hold the input from one cycle before or after
-an enable and up to one cycle before an enable, and a model that judged
-payload n - 1 one cycle earlier or later failed them and the model step of
-``suppress_watchdog_window`` or ``watchdog_boundary``.
+the frame builder and the uplink go on untouched. The model judges payload
+n - 1 at enable n, where the specification places the frame builder's report,
+and a hold over cycle 9n hides its boundaries. A hold from enable e - 15 to e
+therefore needs a record to begin in payload e - 17 alone, whose boundaries
+restart the count at enable e - 16. ``watchdog_boundary`` checks the cycle of
+the report: its hold starts one cycle after the enable that takes payload m,
+so a report of payload m in any earlier cycle moves the event one enable
+earlier. A record in the first half of payload m is chosen several cycles
+before that enable, so a report made while the payload is built is caught.
+Both scenarios find these payloads in the planned traffic and plan again,
+which leaves the traffic up to them unchanged, so they plan at every seed.
+The model's own tests plan both at seeds 1 to 10, and hold the input from one
+cycle before or after an enable and up to one cycle before an enable. A model
+that judged payload n - 1 one cycle earlier or later failed them and the
+model step of ``suppress_watchdog_window`` or ``watchdog_boundary``.
 
 ``watchdog_boundary`` first failed on the design, which reported a boundary in
 the cycle after the build step in which the record began, so a payload whose
 last record began before its last build step was followed by one more count
-and the event came one enable early (at enable 166 against 167). The frame
-builder now keeps a payload's boundary until the next enable and reports it in
-that cycle only. The frame builder's unit test (``make test TEST=up_framer``)
+and the event came one enable early (at enable 166 against 167, with the
+hold then placed after payload 150 at every seed). The frame builder now keeps
+a payload's boundary until the next enable and reports it in that cycle only. The frame builder's unit test (``make test TEST=up_framer``)
 checks the report of every payload in the cycle of the next enable and fails on
 a report in any other cycle.
 
