@@ -4500,10 +4500,14 @@ class BcastResets(BcastScenario):
     channel = 1
     receivers = ((1, 0), (2, 700), (9, 1500))
 
+    # furthest move of the watchdog's core reset, in frames
+    most_earlier = 20
+
     def __init__(self):
         self.watchdog_frame = None
         self.exact_frame = None
         self.far_bunch = 0
+        self.earlier = 0
 
     def profile(self, run, channel):
         return "random" if channel == 1 else "tiny"
@@ -4599,21 +4603,25 @@ class BcastResets(BcastScenario):
             self.exact_frame = wanted
             self.far_bunch = far_bunch
             return REPLAN
+
+        # Payload e - 17 must begin a record in its first half, or the start after the watchdog reset and
+        # the hold move one frame earlier. The move changes no traffic that reaches the new payload e - 17.
         uplink = run.uplink
+        payload = run.holds[0][0] // FRAME_CYCLES - 2
+        if not any(start < PAYLOAD_BYTES // 2 for start in uplink.record_starts[payload]):
+            if self.earlier == self.most_earlier:
+                raise RuntimeError(f"payloads {payload} to {payload + self.most_earlier} begin no record in their "
+                                   "first half")
+            self.earlier += 1
+            self.watchdog_frame -= 1
+            return REPLAN
+
         access = self.access_of(run, after["request"])
         if access % FRAME_CYCLES != 1 or uplink.watchdog_events != [access // FRAME_CYCLES - 1]:
             raise RuntimeError(f"watchdog events {uplink.watchdog_events} for an access in cycle {access}")
         resets = [FRAME_CYCLES * n for n in uplink.core_resets]
         if access - 1 not in resets or ended.sends[0][1] not in resets or len(resets) != 3:
             raise RuntimeError(f"core resets in cycles {resets}, the start in cycle {access}")
-
-        # every payload around the start of the hold has a boundary in each half
-        half = PAYLOAD_BYTES // 2
-        for first, _ in run.holds:
-            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
-                starts = uplink.record_starts[n]
-                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
-                    raise RuntimeError(f"payload {n} has record boundaries only at {starts}")
 
         jobs = {start["tag"]: self.job_of(run, start) for start in self.starts}
         waveform = run.bcast.lines.waveform(run.cycles)
@@ -4815,6 +4823,8 @@ class BcastStartAtReset(BcastScenario):
     drop = 50
     receivers = ((2, 0), (6, 500), (21, 1000))
     mask = 0x200044
+    # furthest move of both starts, in frames
+    most_later = 20
 
     def __init__(self):
         self.second_frame = None
@@ -4859,15 +4869,17 @@ class BcastStartAtReset(BcastScenario):
             self.second_frame = wanted
             return REPLAN
 
-        # every payload around the start of a hold has a boundary in each half, else both starts move on
-        half = PAYLOAD_BYTES // 2
+        # Payload e - 17 of each hold must begin a record in its first half, or both starts move one frame
+        # later. The second start follows the end of the first message, so it cannot move alone.
         for first, _ in run.holds:
-            for n in range(first // FRAME_CYCLES - 3, first // FRAME_CYCLES + 1):
-                starts = run.uplink.record_starts[n]
-                if not (any(start < half for start in starts) and any(start >= half for start in starts)):
-                    self.later += 1
-                    self.second_frame = None
-                    return REPLAN
+            payload = first // FRAME_CYCLES - 2
+            if not any(start < PAYLOAD_BYTES // 2 for start in run.uplink.record_starts[payload]):
+                if self.later == self.most_later:
+                    raise RuntimeError(f"no placement of the starts up to {self.most_later} frames later finds "
+                                       "a record in the first half of payload e - 17 of both holds")
+                self.later += 1
+                self.second_frame += 1
+                return REPLAN
 
         accesses = [self.access_of(run, start["request"]) for start in self.starts]
         resets = [FRAME_CYCLES * n for n in run.uplink.core_resets]

@@ -1283,6 +1283,18 @@ def test_watchdog_scenarios_place_their_holds_at_every_seed(seed):
     assert all(run.uplink.record_starts[event - 17] for event in window.events)
 
 
+# bcast_resets moves its hold at seed 16 and bcast_start_at_reset at seed 9
+@pytest.mark.parametrize("seed", [*range(1, 11), 16])
+@pytest.mark.parametrize("name", ["bcast_resets", "bcast_start_at_reset"])
+def test_broadcast_reset_scenarios_place_their_holds_at_every_seed(name, seed):
+    scenario = SCENARIOS[name]()
+    run = Run(Build(), scenario, scenario.frames, seed, 0.0, 0).execute()
+    events = [(first + length - 1) // FRAME_CYCLES for first, length in run.holds]
+    assert events and run.uplink.watchdog_events == events
+    assert all(event + 1 in run.uplink.core_resets for event in events)
+    assert all(any(start < 13 for start in run.uplink.record_starts[event - 17]) for event in events)
+
+
 def test_watchdog_count_stays_at_zero_outside_record_mode():
     uplink = quiet_uplink()
     uplink.write_up_mode(1, 80)
