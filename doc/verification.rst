@@ -691,10 +691,14 @@ earlier. A record in the first half of payload m is chosen several cycles
 before that enable, so a report made while the payload is built is caught.
 Both scenarios find these payloads in the planned traffic and plan again,
 which leaves the traffic up to them unchanged, so they plan at every seed.
-The model's own tests plan both at seeds 1 to 10, and hold the input from one
-cycle before or after an enable and up to one cycle before an enable. A model
-that judged payload n - 1 one cycle earlier or later failed them and the
-model step of ``suppress_watchdog_window`` or ``watchdog_boundary``.
+``bcast_resets`` and ``bcast_start_at_reset`` place the watchdog's core reset
+of their broadcast cases by the same rule and ask for a record in the first
+half of payload e - 17, as ``watchdog_boundary`` does for payload m.
+The model's own tests plan these four scenarios at seeds 1 to 10, and hold
+the input from one cycle before or after an enable and up to one cycle before
+an enable. A model that judged payload n - 1 one cycle earlier or later failed
+them and the model step of ``suppress_watchdog_window`` or
+``watchdog_boundary``.
 
 During release 1.5, ``watchdog_boundary`` first failed on the design, which
 reported a boundary in
@@ -919,7 +923,12 @@ with a good CRC and the bytes that the scenario wrote.
        send ends with a repeat still to come, the watchdog's core reset in
        mid-message with a start in cycle T + 1 (first bit in cycle T + 99 at L
        = 0), and ``rst_ni`` while every line is low (``+RESET_AT``), after
-       which the whole run is repeated from reset (1,800 frames).
+       which the whole run is repeated from reset (1,800 frames). The
+       watchdog counts its event at enable e = T / 9 - 1 because its boundary
+       input is held low from enable e - 15 to e. The start and the hold move
+       one frame earlier at a time while payload e - 17 begins no record in
+       its first half, which happens at 10 of the seeds 1 to 100 (by up to
+       four frames, first at seed 16).
    * - ``bcast_large``
      - The 32-channel build: four bytes on all 32 lines sent twice, then one
        byte on line 31 alone, with both mask words read back (520 frames).
@@ -950,7 +959,11 @@ with a good CRC and the bytes that the scenario wrote.
        and 3 five frames later, a write of ``BCAST_LAUNCH`` in between is
        refused with ``0x02``, and both messages go out whole with one repeat.
        ``seu_alarm_o`` is compared with the model (``+ALARM_CHECK``), with an
-       alarm clear between the two resets. The scenario stops unless each
+       alarm clear between the two resets. Each reset comes from a hold of
+       the boundary input from enable e - 15 to e, and both starts move one
+       frame later at a time while payload e - 17 of either hold begins no
+       record in its first half, which happens at 10 of the seeds 1 to 100
+       (by up to two frames, first at seed 9). The scenario stops unless each
        start's access is in the cycle of a core reset (440 frames).
    * - ``bcast_step_at_sample``
      - ``bcast_start_offset`` with the start at count 900 at launch cycle 8
@@ -972,7 +985,11 @@ with a good CRC and the bytes that the scenario wrote.
 On release 1.5, each test was run at seed 1 in both simulators, and all
 pass. ``bcast_lengthened_count``, ``bcast_start_at_reset`` and
 ``bcast_step_at_sample`` were also run at seeds 2 and 3 in both simulators,
-and pass. CI runs ``seu_campaign_short`` and ``bcast_seu`` in Verilator only,
+and pass. Once their watchdog holds were placed from the planned traffic,
+``bcast_resets`` and ``bcast_start_at_reset`` were run at seeds 1 to 4 in
+both simulators, and also at the first seed at which each moves its hold (16
+and 9), and all pass. Before that change ``bcast_resets`` did not plan at
+seed 4. CI runs ``seu_campaign_short`` and ``bcast_seu`` in Verilator only,
 as every upset test. No design failure was found. The table gives the seconds
 of each test's own steps (model, simulation and checks, without the build), as
 ``make test TEST=name JOBS=3`` reports them for the team simulator and with
@@ -3267,7 +3284,8 @@ were not run after it either.
 
 Not run on release 1.5: the full ``ber`` and ``seu_campaign`` tests, the
 top-level tests at seeds other than 1 (the broadcast tests also ran at seed 2
-in Verilator), and ``.ci/run`` on eight cores.
+in Verilator, and the seeds given for them above), and ``.ci/run`` on eight
+cores.
 
 On the final design of release 1.4, with the clock-phase monitor:
 
