@@ -21,10 +21,11 @@ Missing features and unfinished checks
        processor time on two loaded cores (``make formal JOBS=1
        FORMAL_OPTIONS=--only=readout:records``), above a quarter of its
        3600 s limit. The ten steps from 50 on took seven eighths of that
-       time, and the last alone about three minutes. In ``make formal-long``
-       on release 1.5 (``JOBS=4``) it passed in 447 s, and at two channels
-       and 64-byte regions (``readout:records_wide``) in 1,410 s. The
-       two-core measurement was not repeated on release 1.5. The proof
+       time, and the last alone about three minutes. In the long proofs on the
+       final design of release 1.5 (three jobs beside other work) it passed
+       in 491 s, and at two channels and 64-byte regions
+       (``readout:records_wide``) in 1,579 s. The two-core measurement was
+       not repeated on release 1.5. The proof
        assumes that no ring word is upset, so damaged records are checked in
        simulation only. It runs only in ``make formal-long``, as do the other
        ``_wide`` tasks, at three channels (two for the records proof and its
@@ -98,20 +99,16 @@ Missing features and unfinished checks
      - ``ber`` (200,000 frames at a bit error rate of 1e-3) and
        ``seu_campaign`` (5,000 upset events) are left out of CI, which runs
        their shorter forms ``ber_short`` and ``seu_campaign_short`` instead.
-       The full campaign was run on release 1.5 at seeds 1 to 3 (see
-       Verification, Upset campaign). The top-level ``ber`` test was last run
-       during release 1.0, and the ``dl_aligner`` unit test, which runs the
-       same 200,000 frames on the aligner alone, passes in CI.
+       Both were run on the final design of release 1.5, ``ber`` at seed 1 in
+       Verilator and the campaign at seeds 1 to 3 (see Verification, Measured
+       results).
    * - Figures of earlier releases
-     - Several measured results in the README and in Verification were taken
-       on an earlier release and not measured again on release 1.5: the lock
-       and relock times, the fast-command latency spread, the channel-data
-       shares, the FEC8 decode counts and replies, the replies lost across
-       back-to-back core resets, the packets lost per damaged record, the
-       edge-position error, the run times of ``clkmon_window_max`` and the
-       upsets counted in the monitor by ``clkmon_seu``. Each names the
-       release it was measured on. Their tests run in CI and check their
-       limits on every run.
+     - A few figures in the README and in Verification were read on an
+       earlier release and not read again on release 1.5, although their
+       tests pass there: the replies across a core reset at 32 channels, the
+       packets lost per damaged record at seeds 2 and 3, the run times of
+       ``clkmon_window_max`` and most times in the CI history. Each names the
+       release it was measured on.
    * - Waived planted fault
      - ``m09`` changes a line that drives only the sink that collects unused
        signals of the slow-control agent, so no port and no test can see it.
@@ -129,8 +126,8 @@ Weaknesses
    * - Channel-data share at small bursts
      - With every channel backlogged and no idle fill, 91.11% of the payload
        carries channel data at 32-byte bursts (``make test TEST=burst32``,
-       release 1.0) and 95.33% at 64 (``make test TEST=burst64``, release
-       1.1). The three-byte record header per burst bounds the share at
+       release 1.5) and 95.33% at 64 (``make test TEST=burst64``, release
+       1.5). The three-byte record header per burst bounds the share at
        91.43% and 95.52%, so 97% is reachable only from bursts of about 103
        bytes. The share targets of these two tests are checked on the default
        build only.
@@ -149,7 +146,7 @@ Weaknesses
    * - Channel-data share in FEC8 at the status floor
      - With every channel backlogged at 128-byte bursts, the share is 97.57%
        in FEC8 with status at its default interval (``make test
-       TEST=fec8_efficiency``, release 1.1). At the 64-frame floor of
+       TEST=fec8_efficiency``, release 1.5). At the 64-frame floor of
        ``STATUS_INTERVAL`` the specification's bound falls to 96.77% in FEC8
        (97.03% in the standard code). This was not measured.
    * - Data lost after a damaged record
@@ -157,10 +154,11 @@ Weaknesses
        the packets with a byte in the damaged record and nothing more,
        because the channel's next data record that contains a packet start
        carries the start flag. The data is lost, never passed on changed, and
-       it takes two upsets in one ring word while its burst is held. On
-       release 1.1, ``make test TEST=ded_ring`` and ``make test
-       TEST=ded_ring_burst32`` measured 1.0 to 3.0 packets per damaged record
-       (at most 253 bytes) at seeds 1 to 3 (``SEED=1`` to ``3``).
+       it takes two upsets in one ring word while its burst is held. ``make
+       test TEST=ded_ring`` and ``make test TEST=ded_ring_burst32`` measured
+       1.0 to 3.0 packets per damaged record (at most 253 bytes) at seeds 1 to
+       3 (``SEED=1`` to ``3``) on release 1.1, and 1.0 and 1.4 packets on
+       average (at most 2) at seed 1 on release 1.5.
    * - Traffic of the upset campaign
      - ``seu_campaign`` runs every feature at once (see Verification, Upset
        campaign), but the broadcast unit is busy in 84% of its cycles, because

@@ -222,8 +222,10 @@ comparison of ``seu_alarm_o`` shows that the alarm stays set.
      - 3, 2
      - yes
 
-Release 1.5 gave these results with ``make test TEST=seu_campaign
-UPSETS=5000`` in Verilator. Each seed hit all 2,067 sites of the upset list.
+The final design of release 1.5 gave these results with ``make test
+TEST=seu_campaign UPSETS=5000 SEED=n`` in Verilator (the runs took 96 to 101 s
+each after a build, beside other work). Each seed hit all 2,067 sites of the
+upset list.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +252,7 @@ UPSETS=5000`` in Verilator. Each seed hit all 2,067 sites of the upset list.
      - 500
      - 6
      - 8,999
-     - 260,996
+     - 260,997
      - pass
    * - 3
      - 5,000
@@ -2236,10 +2238,11 @@ Measured results
 ----------------
 
 The figures below were measured by the make targets named, at seed 1 unless
-stated, on the release given. A figure of release 1.5 whose test runs in CI was
-measured by the CI run of that release. The figures of earlier releases were
-not measured again on release 1.5 (see the known issues). The top-level
-figures include the ten-cycle output latency of the fast commands.
+stated, on the release given. Release 1.5 means its final design, on which
+each of these tests was run again with the team simulator unless Verilator is
+named (see What was run). A figure of an earlier release was not read again
+on release 1.5, although its test passes there (see the known issues). The
+top-level figures include the ten-cycle output latency of the fast commands.
 
 .. list-table::
    :header-rows: 1
@@ -2252,29 +2255,31 @@ figures include the ten-cycle output latency of the fast commands.
      - Release
    * - Lock from any offset
      - within 10 frames
-     - 8.11 frames worst over all 72 offsets (4.11 with a lock count of 4)
+     - 8.11 frames worst over all 72 offsets (4.11 with a lock count of 4,
+       release 1.0)
      - ``make test TEST=dl_aligner``
-     - 1.0
+     - 1.5
    * - Lock at the top level
      - within 10 frames
-     - 9.6 frames (5.6 on the thresholds build)
+     - 9.6 frames (5.6 on the thresholds build, release 1.0)
      - ``make test TEST=e2e_one_channel``
-     - 1.0
+     - 1.5
    * - Relock after a bit slip
      - within 20 frames
-     - 10.22 frames worst over slips of 1 to 71 bits
+     - 10.11 frames worst over slips of 1 to 71 bits (10.22 in Verilator,
+       10.33 at seed 2)
      - ``make test TEST=dl_aligner``
-     - 1.0
+     - 1.5
    * - Relock at the top level
      - within 20 frames
      - 10.4 frames (``aligner_slip``), 12.2 frames (``fc_relock``)
      - ``make test TEST=aligner_slip``, ``make test TEST=fc_relock``
-     - 1.0
+     - 1.5
    * - No unlock at a bit error rate of 1e-3, top level
      - 0 in 200,000 frames
-     - 0 in 200,000 frames
-     - ``make test TEST=ber``
-     - 1.0
+     - 0 in 200,000 frames, 5,799,299 checks passed, in Verilator
+     - ``make test TEST=ber SIM=verilator``
+     - 1.5
    * - No unlock at a bit error rate of 1e-3, aligner alone
      - 0 in 200,000 frames
      - 0 in 200,000 frames
@@ -2284,39 +2289,40 @@ figures include the ten-cycle output latency of the fast commands.
      - identical across 100
      - spread 0 across 104 relocks
      - ``make test TEST=fc_relock``
-     - 1.0
+     - 1.5
    * - Channel-data share, all channels backlogged, status at its default
      - at least 97%
      - 97.58%
      - ``make test TEST=efficiency``
-     - 1.1
+     - 1.5
    * - Channel-data share at 32-byte bursts
      - no idle fill, and at least 90.43% (header bound 91.43% less one point)
-     - 91.11%, no idle fill (91.11% to 91.13% at seeds 2 to 4)
+     - 91.11%, no idle fill (91.11% to 91.13% at seeds 2 to 4, release 1.0)
      - ``make test TEST=burst32``
-     - 1.0
+     - 1.5
    * - Channel-data share at 64-byte bursts
      - no idle fill, and at least 94.52% (header bound 95.52% less one point)
      - 95.33%, no idle fill
      - ``make test TEST=burst64``
-     - 1.1
+     - 1.5
    * - Packets lost to a damaged staging-ring record
      - exactly the packets with a byte in the record
-     - as predicted in every run at seeds 1 to 3 on the default and 8-channel
-       builds. At seed 1, 1 packet (189 B and 150 B) for each of 2 records at
-       128-byte bursts, where the design before the forced start flag lost 5
-       packets (596 B) for the first of them, and 1.4 packets (94.4 B) on
-       average and at most 2 over 5 records at 32-byte bursts
+     - as predicted in every run. At seed 1, 1 packet (189 B and 150 B) for
+       each of 2 records at 128-byte bursts, and 1.4 packets (94.4 B) on
+       average and at most 2 over 5 records at 32-byte bursts. At seeds 1 to 3
+       on the default and 8-channel builds on release 1.1, 1.0 to 3.0 packets,
+       where the design before the forced start flag lost 5 packets (596 B)
+       for the first record of seed 1
      - ``make test TEST=ded_ring``, ``make test TEST=ded_ring_burst32``
-     - 1.1
+     - 1.5 (seed 1), 1.1
    * - Upsets without a changed frame or fast command
      - 5,000
-     - 5,500 upsets in 5,000 events at seeds 1 to 3 on release 1.5, over all
-       2,067 sites, under every feature's traffic (see Upset campaign), every
-       frame, fast command, alarm change, configuration line, receiver byte
-       and monitor read as predicted
-     - ``make test TEST=seu_campaign UPSETS=5000``
-     - 1.2
+     - 5,500 upsets in 5,000 events at each of seeds 1 to 3, over all 2,067
+       sites, under every feature's traffic (see Upset campaign), every frame,
+       fast command, alarm change, configuration line, receiver byte and
+       monitor read as predicted, in Verilator
+     - ``make test TEST=seu_campaign UPSETS=5000 SEED=n``
+     - 1.5
    * - Line and branch coverage
      - 90% each
      - lines 99.4% (98.6% before exclusions, 2400 of 2433), branches 99.8%
@@ -2347,13 +2353,14 @@ figures include the ten-cycle output latency of the fast commands.
      - 1.5
    * - Clock at the slow corner, full size before layout
      - 360 MHz
-     - worst setup slack +7.8 ps with an ideal clock, in the staging engine,
-       whose RTL the broadcast did not change, and +30 ps with the estimated
-       clock tree and wires, in the buffer manager's scrub (327,917 cells).
-       The synthesis inside ``make pnr`` gave +70.5 ps and +43 ps (327,573
-       cells). Earlier syntheses put the staging path at +48.8 ps and +5.8 ps
-       (versions of release 1.3 with earlier ingests), +35.7 ps (release 1.3)
-       and +49.7 ps (release 1.4)
+     - worst setup slack +39.1 ps with an ideal clock, in the staging
+       engine's damage flag, and +33 ps with the estimated clock tree and
+       wires (331,332 cells, 64,118 registers), the same in ``make synth``
+       and in the synthesis inside ``make pnr``. Earlier syntheses put the
+       staging path at +48.8 ps and +5.8 ps (versions of release 1.3 with
+       earlier ingests), +35.7 ps (release 1.3), +49.7 ps (release 1.4), and
+       +7.8 ps and +70.5 ps (release 1.5 before the register file split and
+       the decoder's single-process registers)
      - ``make synth``, ``make pnr``
      - 1.5
    * - Clock at both corners after layout, every net routed, no router

@@ -191,42 +191,43 @@ each step.
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1 unless stated,
-and the release it was measured on. A row of release 1.5 whose test runs in CI
-was measured by the CI run of that release. Rows of earlier releases were not
-measured again on release 1.5 (see Known issues).
+and the release it was measured on. Release 1.5 means its final design, on
+which each test was run again in the team simulator unless Verilator is named.
+A row of an earlier release was not read again, although its test passes on
+release 1.5 (see Known issues).
 
 | Target | Required | Measured | Measured by | Release |
 |---|---|---|---|---|
-| Lock from any offset | 10 frames | 8.11 frames worst over all 72 offsets | `make test TEST=dl_aligner` | 1.0 |
-| Lock at the top level, with output latency | 10 frames | 9.6 frames | `make test TEST=e2e_one_channel` | 1.0 |
-| Relock after a bit slip | 20 frames | 10.22 frames worst over slips of 1 to 71 bits | `make test TEST=dl_aligner` | 1.0 |
-| Relock at the top level | 20 frames | 10.4 frames (`aligner_slip`), 12.2 (`fc_relock`) | `make test TEST=aligner_slip`, `TEST=fc_relock` | 1.0 |
-| No unlock at BER 1e-3, top level | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=ber` | 1.0 |
+| Lock from any offset | 10 frames | 8.11 frames worst over all 72 offsets | `make test TEST=dl_aligner` | 1.5 |
+| Lock at the top level, with output latency | 10 frames | 9.6 frames | `make test TEST=e2e_one_channel` | 1.5 |
+| Relock after a bit slip | 20 frames | 10.11 frames worst over slips of 1 to 71 bits (10.22 in Verilator, 10.33 at seed 2) | `make test TEST=dl_aligner` | 1.5 |
+| Relock at the top level | 20 frames | 10.4 frames (`aligner_slip`), 12.2 (`fc_relock`) | `make test TEST=aligner_slip`, `TEST=fc_relock` | 1.5 |
+| No unlock at BER 1e-3, top level | 0 in 200,000 frames | 0 in 200,000 frames, in Verilator | `make test TEST=ber SIM=verilator` | 1.5 |
 | No unlock at BER 1e-3, aligner alone | 0 in 200,000 frames | 0 in 200,000 frames | `make test TEST=dl_aligner` | 1.5 |
-| Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` | 1.0 |
-| Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` | 1.1 |
-| Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` | 1.0 |
-| Channel data at 64-byte bursts | no idle fill | 95.33%, no idle fill (header bound 95.52%) | `make test TEST=burst64` | 1.1 |
-| Channel data in FEC8, all backlogged, status at default | 97% | 97.57% over the FEC8 frames | `make test TEST=fec8_efficiency` | 1.1 |
-| Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` | 1.1 |
-| Code changes | exactly at the announced frame | 13 switches taken at their announced frames, 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` | 1.1 |
-| Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 and at 32 channels, queue reaching five entries | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` | 1.1 |
-| Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, 4 replies and 1 status message lost and counted, the rest sent in order | `make test TEST=core_reset_run_sc` and its three variants | 1.3 |
+| Fast-command latency across relocks | identical over 100 | identical over 104 (spread 0) | `make test TEST=fc_relock` | 1.5 |
+| Channel data, all backlogged, status at default | 97% | 97.58% | `make test TEST=efficiency` | 1.5 |
+| Channel data at 32-byte bursts | no idle fill | 91.11%, no idle fill (header bound 91.43%) | `make test TEST=burst32` | 1.5 |
+| Channel data at 64-byte bursts | no idle fill | 95.33%, no idle fill (header bound 95.52%) | `make test TEST=burst64` | 1.5 |
+| Channel data in FEC8, all backlogged, status at default | 97% | 97.57% over 2,499 FEC8 frames | `make test TEST=fec8_efficiency` | 1.5 |
+| Bursts corrected in FEC8 | 57 bits | 126 bursts of up to 57 bits corrected, a 65-bit burst reported uncorrectable as the model predicts | `make test TEST=fec8_capture_burst` | 1.5 |
+| Code changes | exactly at the announced frame | 20 switches taken at their announced frames (13 in `fec8_second_write`), 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` | 1.5 |
+| Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 channels, queue reaching five entries (also at 32 channels on release 1.1) | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` | 1.5, 1.1 |
+| Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, queue at six entries, 4 of 16 replies and 1 of 4 status messages lost and `SC_LOST` read as 5, the rest sent in order | `make test TEST=core_reset_run_sc` and its three variants | 1.5 |
 | Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at each of seeds 1 to 3 over all 2,067 sites, under every feature's traffic at once, every frame, fast command, alarm change, configuration line, receiver byte and monitor read as predicted | `make test TEST=seu_campaign UPSETS=5000 SEED=1` to `3` | 1.5 |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` | 1.5 |
-| Packets lost to a damaged staging record | those with a byte in it | exactly those, 1.0 to 3.0 packets (at most 253 bytes) per damaged record, seeds 1 to 3 | `make test TEST=ded_ring` and its three variants | 1.1 |
+| Packets lost to a damaged staging record | those with a byte in it | exactly those: at seed 1, 1.0 packets (at most 189 bytes) per damaged record at 128-byte bursts and 1.4 (at most 2) at 32-byte bursts; 1.0 to 3.0 packets (at most 253 bytes) at seeds 1 to 3 on release 1.1 | `make test TEST=ded_ring`, `ded_ring_burst32` and two more variants | 1.5, 1.1 |
 | Check unit decoding | bounded distance, t = 2 or 4 | every single-symbol error, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` | 1.5 |
 | Check unit latency | fixed | 54 cycles from word 0 to the counters, in both codes and on both sources | `make test TEST=up_check` | 1.5 |
 | Check unit lock on the loopback source | within four frames of the first of four exact headers | locked in cycle t1 + 28, proved unbounded | `make formal` (`up_find:lock`) | 1.5 |
 | Zero suppression at the top level | frames and counters as predicted, event count kept | every frame and counter read as the model predicts, KEEP 0 to 3, 24 and 32 channels, FEC8, resets in mid-packet | `make test TEST=suppress_mix` and five more | 1.5 |
-| Channel data with suppression on every channel | 97% | 97.53% | `make test TEST=efficiency_suppress` | 1.3 |
+| Channel data with suppression on every channel | 97% | 97.53% | `make test TEST=efficiency_suppress` | 1.5 |
 | Upsets with suppression on | every frame unchanged | 600 upsets in 3,000 frames, every frame as predicted | `make test TEST=seu_suppress` | 1.5 |
 | Commit step of a good packet | L + 1, KEEP + 1 or 0 | proved unbounded at 8 channels and 512-byte regions | `make formal` (`ingest:pointer`, `ingest:bytes`) | 1.5 |
 | Check unit at the top level | uplink frames unchanged, counters as predicted | every frame and counter as predicted on both sources, with injection, latencies of 0 to 20 words and a dropped word | `make test TEST=check_internal` and four more | 1.5 |
 | Clock-phase monitor at the top level | reads, flags and counts by the specification's rules | every frame, monitor read and clock-alarm flag as predicted, in both simulators | `make test TEST=clkmon_dither` and six more | 1.5 |
-| Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 | `make test TEST=clkmon_dither` | 1.4 |
+| Edge position from the histograms | none given | 274 ps worst error over nine phases at W = 6 | `make test TEST=clkmon_dither` | 1.5 |
 | Largest window, 32,768 frames, 8-channel build | runs in CI | 27 to 42 s in the team simulator (22 to 26 s of simulation), 79 to 96 s in Verilator after a build of about 130 s, on a loaded machine | `make test TEST=clkmon_window_max` | 1.4 |
-| Upsets with the monitor running | every frame and monitor read unchanged | 600 upsets in 3,000 frames, 15 of them in the monitor's cells, every frame, fast command, alarm change and monitor read as predicted | `make test TEST=clkmon_seu` | 1.4 |
+| Upsets with the monitor running | every frame and monitor read unchanged | 660 upsets in 600 events over 3,000 frames, 21 of them in the monitor's cells (`SEU_CLKMON` read as 21), every frame, fast command, alarm change and monitor read as predicted, in Verilator | `make test TEST=clkmon_seu` | 1.5 |
 | Broadcast received at the front ends | every byte and CRC decoded | four receivers with skews of 0 to 1,200 ps at four clock phases, every byte and CRC decoded | `make test TEST=bcast_phases` | 1.5 |
 | Broadcast launch cycles | each of 0 to 8 | errors only where the model predicts line changes inside a receiver's window | `make test TEST=bcast_launch` | 1.5 |
 | Broadcast start at a bunch count | first bit in that bunch crossing | sampled while `bcnt_o` shows the count at two downlink offsets, counts of 3564 and 4095 refused | `make test TEST=bcast_start`, `bcast_start_offset` | 1.5 |
@@ -235,32 +236,31 @@ measured again on release 1.5 (see Known issues).
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
 | CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, not run on eight | `.ci/run` on a clean clone | 1.5 |
-| Clock at the slow corner, full size before layout | 360 MHz | +7.8 ps worst setup slack with an ideal clock, +30 ps with the estimated clock tree and wires (327,917 cells) | `make synth` | 1.5 |
+| Clock at the slow corner, full size before layout | 360 MHz | +39.1 ps worst setup slack with an ideal clock, +33 ps with the estimated clock tree and wires (331,332 cells) | `make synth`, `make pnr` | 1.5 |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold | `make pnr` | 1.5 |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes, every output known in 2,702 of 2,702 cycles | `make pnr` | 1.5 |
 
 `make pnr` synthesizes the full default build, proves the netlist equal to
 the RTL and runs `ded_short` on the netlist from unknown register values, with
-two bank words given double-bit errors through the macro model. On release 1.5
-the full-size synthesis (`make synth`) gave 327,917 cells, 64,118 registers and
-687 voted cells with every copy kept. The block is past 40,000 cells, so each
-unit is laid out alone from one flow configuration (`syn/config.mk`) and one
-constraints file (`syn/constraints.sdc`), every unit at the default size. The
-units are the frame timer, one channel ingest, the buffer manager with its
-eight bank macros, the readout, the code schedule, the frame builder, the
-encoder, the check unit, the aligner, the decoder, the fast-command unit, the
-slow-control agent, the register file (with its broadcast and channel
-register blocks), the upset monitor, the clock-phase
+two bank words given double-bit errors through the macro model. The block is
+past 40,000 cells, so each unit is laid out alone from one flow configuration
+(`syn/config.mk`) and one constraints file (`syn/constraints.sdc`), every unit
+at the default size. The units are the frame timer, one channel ingest, the
+buffer manager with its eight bank macros, the readout, the code schedule, the
+frame builder, the encoder, the check unit, the aligner, the decoder, the
+fast-command unit, the slow-control agent, the register file (with its
+broadcast and channel register blocks), the upset monitor, the clock-phase
 monitor and the configuration broadcast. Each routed netlist is proved equal
 to its RTL, and `syn/check_reports.py` fails the run on a missing report or
 section, negative slack, a port without both delays, an unrouted net, a
 router violation or a failed gate-level run. The top level's own logic is
 checked in the full-size synthesis and its equivalence proof.
 
-The table gives the layout of each unit at 360 MHz, measured by `make pnr` on
-release 1.5, with slack in ps at the slow and fast corners. Cells exclude
-fill, decap and tap cells, and area includes macros. Every unit has every net
-routed and no router violation.
+The table gives the layout of each unit at 360 MHz, measured by one run of the
+whole `make pnr` on the final design of release 1.5, with slack in ps at the
+slow and fast corners. Cells exclude fill, decap and tap cells, and area
+includes macros. Every unit has every net routed, no router violation and
+both delays on every port.
 
 | Unit | Cells | Area (µm²) | Setup slow | Setup fast | Hold slow | Hold fast |
 |---|---|---|---|---|---|---|
@@ -271,7 +271,7 @@ routed and no router violation.
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
 | kk_up_framer | 8389 | 1232 | 598.3 | 834.3 | 17.4 | 12.0 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
-| kk_up_check | 31349 | 4623 | 756.1 | 910.0 | 35.3 | 5.5 |
+| kk_up_check | 31827 | 4644 | 719.9 | 901.5 | 35.8 | 6.2 |
 | kk_dl_aligner | 11212 | 1489 | 716.0 | 1330.8 | 46.7 | 19.4 |
 | kk_dl_decoder | 2608 | 398 | 899.2 | 1413.4 | 9.4 | 19.5 |
 | kk_fc_timing | 1247 | 187 | 1204.0 | 1571.0 | 1.8 | 11.7 |
@@ -281,22 +281,14 @@ routed and no router violation.
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 | kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
-Every row but that of `kk_regfile` comes from one run of the whole `make pnr`
-on release 1.5, which
-passed in 913 s with two layouts of two threads at a time on six shared cores
-(`taskset -c 2-7`, `CORES=4`), beside other simulation work. Its full-size
-synthesis gave 327,573 cells, 64,118 registers and 687 voted cells with every
-copy kept, +70.5 ps worst setup slack with an ideal clock and +43 ps
-estimated, and its netlist was proved equal to the RTL. Every unit's routed
-netlist was proved equal to its RTL, and `ded_short` passed on the netlist
-from unknown register values with every output known in 2,702 of 2,702
-cycles and 8,694 checks passed.
-
-The `kk_regfile` row comes from `make pnr-unit UNIT=kk_regfile` on release
-1.5 after the per-channel registers were moved into `kk_regfile_channels`,
-which passed in 100 s with three threads. Its synthesis gave 42,356 cells,
-9,042 registers and 185 voted cells with every copy kept, and its routed
-netlist was proved equal to the RTL.
+That run passed in 2,075 s with two layouts of two threads at a time
+(`CORES=4`) on six cores shared with proofs and simulations. Its full-size
+synthesis gave 331,332 cells, 64,118 registers and 687 voted cells with every
+copy kept, +39.1 ps worst setup slack with an ideal clock and +33 ps
+estimated, as `make synth` did, and its netlist was proved equal to the RTL.
+Every unit's routed netlist was proved equal to its RTL, and `ded_short`
+passed on the netlist from unknown register values with every output known in
+2,702 of 2,702 cycles and 8,694 checks passed.
 
 Verification describes how each figure was measured, and Known issues lists
 what is missing.
