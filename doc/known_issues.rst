@@ -237,8 +237,9 @@ Weaknesses
        which they are sampled, so ``up_loop_i`` drives a 16-bit compare, a
        popcount and the finder's next state within one cycle after the input
        delay of the constraints. The unit met timing with margin when laid
-       out alone in ``make pnr`` on release 1.5 (+756.1 ps setup slack at the
-       slow corner), but this is its tightest input path.
+       out alone in ``make pnr`` on the final design of release 1.5 (+719.9
+       ps setup slack at the slow corner), but this is its tightest input
+       path.
    * - Bunch-count steps near the first bit
      - The starts at a bunch count in the top-level tests have ``bcnt_o`` step
        in cycle s - 1, s, s + 1, s + 3 or s + 4 of their first bit, never in

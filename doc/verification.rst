@@ -1226,8 +1226,9 @@ words are in the ring, that the specification's backlog recurrence equals the
 words still to be requested, that each channel's bytes reach the back end in
 order with every gap announced by a marker, that no channel has two bursts
 staging, that no region overfills, and that a channel with data is granted
-within nine enables. It explores about 4.3 million states, in 25 s on
-release 1.5 (``make model``), and
+within nine enables. It explores about 4.3 million states (``make model``),
+in 25 s on release 1.5 on a quiet machine and in 172 s on its final design
+beside other work, inside the five-minute limit of each model run, and
 a second run with one ring word fewer makes the ring limit bind on its own.
 Cover points show that each of the three room limits stops a grant alone. What
 it leaves out is listed in the known issues.
@@ -3242,7 +3243,41 @@ release 1.5 described above were made with this split.
 What was run
 ------------
 
-On the final design of release 1.5, with the configuration broadcast:
+On the final design of release 1.5, after the per-channel registers moved into
+``kk_regfile_channels``, the check unit's decoder and syndrome registers were
+each written from one process, and the campaign took every feature's traffic:
+
+* ``.ci/run`` on clean clones with an empty home folder, on two cores while
+  the other six ran the figures below, and on all eight cores (see CI time).
+* ``make test TEST=ber SIM=verilator`` (200,000 frames, no unlock), ``make
+  test TEST=seu_campaign UPSETS=5000`` at seeds 1, 2 and 3, the tests whose
+  figures are in Measured results at seed 1 in the team simulator
+  (``clkmon_seu`` in Verilator), ``make test TEST=dl_aligner``, and the unit
+  tests and top-level list at seed 2 in the team simulator (``make test
+  SEED=2``: ten of ten unit tests and 95 of 95 top-level tests passed).
+* The whole ``make pnr`` (see the README's layout table), ``make synth``,
+  ``make model`` and the long proofs (see Formal proofs).
+* The new top-level tests ``bcast_lengthened_count``,
+  ``bcast_start_at_reset`` and ``bcast_step_at_sample`` at seeds 1 to 3 in
+  both simulators, each once against a copy of the broadcast's RTL with one
+  planted line, which failed (see Top-level tests of the configuration
+  broadcast), and ``watchdog_boundary``, ``suppress_watchdog_window``,
+  ``bcast_resets`` and ``bcast_start_at_reset`` at seeds 1 to 3 in both
+  simulators after their holds were placed from the planned traffic
+  (``bcast_resets`` and ``bcast_start_at_reset`` also at seed 4, and at
+  seeds 16 and 9, the first at which each moves its hold).
+* ``make test TEST=up_check`` in both simulators, the check unit's
+  top-level tests, and the planted faults m47, m49 and m52 in both
+  simulators, after the decoder change, whose old and new RTL a separate
+  equivalence run also found equal.
+* ``make pnr-unit UNIT=kk_regfile`` after the split, whose routed netlist
+  was proved equal to the new RTL and to the RTL from before the split, and
+  the planted faults m06, m08, m13, m26 and m36 in the team simulator.
+
+Not run on the final design: the top-level list at seeds other than 1 and 2,
+and the top-level tests of the default build at seed 2 in Verilator.
+
+On release 1.5 before those changes, with the configuration broadcast:
 
 * ``.ci/run`` on clean clones with an empty home folder, on six cores and on
   two cores of the machine at the same time, and on two cores before the
@@ -3251,7 +3286,7 @@ On the final design of release 1.5, with the configuration broadcast:
   and equivalence proof, every unit laid out alone, each routed netlist proved
   equal to its RTL, and ``ded_short`` on the netlist, every output known in
   2,702 of 2,702 cycles, in 913 s on six shared cores, and ``make synth`` at
-  full size (see Measured results).
+  full size (327,917 cells, +7.8 ps worst setup slack with an ideal clock).
 * The six broadcast tests in both simulators, ``bcast_seu`` and
   ``seu_campaign_short`` in Verilator, ``bcast_seu`` also in the team
   simulator, each broadcast test once against a model with one rule changed,
@@ -3264,35 +3299,9 @@ On the final design of release 1.5, with the configuration broadcast:
   the same checks.
 * The planted faults m67 to m72 in the team simulator, and m69 in Verilator.
 
-On release 1.5 after those, ``make formal-long`` (83 of 89 tasks passed, six
-without a verdict, see Formal proofs) and ``make model`` (every model and
-every planted protocol fault as expected, see Protocol models).
-
-On release 1.5 after the per-channel registers were moved into
-``kk_regfile_channels``:
-
-* ``make lint`` and ``make elab``. The upset-site check found the same 2,067
-  sites as before (2,061 voted copies and six synchronizer flops, 42,105
-  bits), with the 432 sites of the channel registers under their new names;
-* ``make test TEST=control`` in both simulators, 38 of 38 passed in each;
-* ``make test SEED=1 JOBS=3`` in the team simulator, every unit test and 92 of
-  92 top-level tests passed, in 429 s;
-* ``seu_campaign_short``, ``seu_counters`` and ``bcast_seu`` in Verilator,
-  each with no changed frame;
-* the planted faults m06, m08, m13, m26 and m36 in the team simulator, each
-  killed by the control unit test;
-* ``make pnr-unit UNIT=kk_regfile``, whose figures are in the layout table
-  of the README (Measured results). Its routed netlist was proved equal to
-  the new RTL and also to the register file's RTL from before the move.
-
-``make formal`` was not run after the move, because no proof task reads the
-register file. The whole ``make pnr``, ``make coverage`` and ``make mutants``
-were not run after it either.
-
-Not run on release 1.5: the full ``ber`` and ``seu_campaign`` tests, the
-top-level tests at seeds other than 1 (the broadcast tests also ran at seed 2
-in Verilator, and the seeds given for them above), and ``.ci/run`` on eight
-cores.
+On release 1.5 after those, ``make formal-long`` (83 of 89 tasks passed and
+six had no verdict, in 7,651 s with ``JOBS=4``) and ``make model`` (every
+model and every planted protocol fault as expected).
 
 On the final design of release 1.4, with the clock-phase monitor:
 
