@@ -65,11 +65,6 @@ Missing features and unfinished checks
        changed lines. None was drawn from the suppress bits and ``KEEP`` in
        the register file, which are checked by the control unit test and the
        top-level tests.
-   * - CI time on eight cores
-     - ``.ci/run`` was not run on eight cores. On clean clones of release 1.5
-       run side by side on the eight-core machine, it passed in 1,310 s on six
-       cores and in 3,727 s on two, against aims of about half an hour on
-       eight and 75 minutes on two.
    * - Decoder proofs beyond one error per codeword
      - ``make formal`` proves that the check unit's decoding core corrects one
        error symbol in each codeword back to the codeword, in either code and

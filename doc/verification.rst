@@ -2338,7 +2338,7 @@ top-level figures include the ten-cycle output latency of the fast commands.
        every counter and status field in every cycle against an independent
        reference, counts at 54 cycles after word 0, 2,699,605 checks
      - ``make test TEST=up_check``
-     - 1.2 (the count of checks), 1.5 (the pass)
+     - 1.5
    * - Check unit lock bound
      - as specified
      - locked in cycle t1 + 28 after four exact headers from t1, unbounded
@@ -2347,9 +2347,9 @@ top-level figures include the ten-cycle output latency of the fast commands.
    * - Planted faults
      - 30, at most two waived
      - 72 faults: 66 killed, 1 waived (``m09``), 5 proved equivalent
-       (``m33``, ``m39``, ``m43``, ``m44``, ``m68``), no survivor, in 509 s
-       of wall time and 748 s of processor time on one job beside the other
-       CI steps on six cores
+       (``m33``, ``m39``, ``m43``, ``m44``, ``m68``), no survivor, in 410 s
+       of wall time and 515 s of processor time on two jobs beside the other
+       CI steps on eight cores
      - ``make mutants``
      - 1.5
    * - Clock at the slow corner, full size before layout
@@ -3154,6 +3154,68 @@ eight cores. Against release 1.4 on two cores, ``make coverage`` fell from
 1,629 s, although it now runs the broadcast's tests and checks the lines in
 every test. Between the two-core runs before and after the broadcast the
 processor time grew by 675 s. No run was made on eight cores.
+
+The final design of release 1.5, with the register file split, the decoder's
+single-process registers, the campaign's full traffic in
+``seu_campaign_short`` and the three new broadcast tests, was run on clean
+clones with an empty home folder twice. On two cores (``taskset -c 0,1``, at
+commit 8e9b120, which differs from the release only in how two broadcast
+scenarios place their holds and in documents) it ran while the other six
+cores took the release figures, layout and proofs. On all eight cores (at
+commit 0127f7e, whose code is that of the release) it ran beside two proof
+tasks of the long run, which kept two cores busy throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Eight cores, clock
+     - Eight cores, processor time
+     - Two cores, clock
+     - Two cores, processor time
+   * - ``make lint``
+     - 37 s
+     - 59 s
+     - 250 s
+     - 76 s
+   * - model tests
+     - 45 s
+     - 44 s
+     - 212 s
+     - 46 s
+   * - ``make test``
+     - 446 s
+     - 1,242 s
+     - 1,433 s
+     - 1,428 s
+   * - ``make elab``
+     - 2 s
+     - 1 s
+     - 1 s
+     - 1 s
+   * - ``make coverage`` (lines 99.4%, branches 99.8%, 64 of 64 cover points)
+     - 494 s
+     - 2,900 s
+     - 1,388 s
+     - 2,744 s
+   * - ``make formal`` (71 tasks, beside the steps above)
+     - 418 s
+     - 1,294 s
+     - 1,827 s
+     - 1,557 s
+   * - ``make mutants`` (72 faults, beside the steps above)
+     - 410 s
+     - 515 s
+     - 839 s
+     - 657 s
+   * - whole run
+     - 1,024 s (17 minutes)
+     - 6,056 s
+     - 3,286 s (55 minutes)
+     - 6,511 s
+
+Both runs are inside their aims, 75 minutes on two cores and about half an
+hour on eight.
 
 The split of the top-level tests between the simulators (see the table at the
 top of this section) was measured during release 1.5, before the broadcast, by

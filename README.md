@@ -183,10 +183,10 @@ from the cores found. In CI the team simulator runs every top-level test but
 those that force upsets, on all five builds, and `make coverage` runs the unit
 testbenches and the default build's tests, upset tests included, in
 Verilator, with `clkmon_window_max` as the one test of another build that it
-keeps for its cover point. On clean clones of release 1.5, run at the same
-time on the eight-core machine, `.ci/run` passed in 62 minutes on two cores
-and in 22 minutes on the other six. The CI time section of Verification gives
-each step.
+keeps for its cover point. On clean clones of the final design of release 1.5
+with an empty home folder, `.ci/run` passed in 17 minutes on eight cores and
+in 55 minutes on two (`taskset -c 0,1`, beside other work on the remaining
+six). The CI time section of Verification gives each step.
 
 ## Measured results
 
@@ -235,7 +235,7 @@ release 1.5 (see Known issues).
 | Upsets under every feature's traffic, in CI | every line and frame unchanged | 600 upsets in 1,600 frames of the campaign's traffic, every line, receiver byte and frame as predicted | `make test TEST=seu_campaign_short` | 1.5 |
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
-| CI time | 75 minutes on two cores, about half an hour on eight | 62 minutes on two cores and 22 minutes on six, not run on eight | `.ci/run` on a clean clone | 1.5 |
+| CI time | 75 minutes on two cores, about half an hour on eight | 55 minutes on two cores, 17 minutes on eight | `.ci/run` on a clean clone | 1.5 |
 | Clock at the slow corner, full size before layout | 360 MHz | +39.1 ps worst setup slack with an ideal clock, +33 ps with the estimated clock tree and wires (331,332 cells) | `make synth`, `make pnr` | 1.5 |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold | `make pnr` | 1.5 |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes, every output known in 2,702 of 2,702 cycles | `make pnr` | 1.5 |
