@@ -703,14 +703,14 @@ them and the model step of ``suppress_watchdog_window`` or
 ``watchdog_boundary``.
 
 During release 1.5, ``watchdog_boundary`` first failed on the design, which
-reported a boundary in
-the cycle after the build step in which the record began, so a payload whose
-last record began before its last build step was followed by one more count
-and the event came one enable early (at enable 166 against 167, with the
-hold then placed after payload 150 at every seed). The frame builder now keeps
-a payload's boundary until the next enable and reports it in that cycle only. The frame builder's unit test (``make test TEST=up_framer``)
-checks the report of every payload in the cycle of the next enable and fails on
-a report in any other cycle.
+reported a boundary in the cycle after the build step in which the record
+began, so a payload whose last record began before its last build step was
+followed by one more count and the event came one enable early (at enable 166
+against 167, with the hold then placed after payload 150 at every seed). The
+frame builder now keeps a payload's boundary until the next enable and reports
+it in that cycle only. The frame builder's unit test (``make test
+TEST=up_framer``) checks the report of every payload in the cycle of the next
+enable and fails on a report in any other cycle.
 
 Top-level tests of the clock-phase monitor
 ------------------------------------------
@@ -1057,17 +1057,17 @@ lines launched one cycle late (``bcast_launch``), bit 16 of the mask taken
 from bit 1 of ``BCAST_MASK_HIGH`` (``bcast_start``), the bunch count predicted
 for cycle s instead of s + 4 (``bcast_start_offset``, the lines differ from
 cycle 414), the lines returned high at T + 1 instead of h (``bcast_resets``),
-repeats without the idle byte
-(``bcast_large``) and bytes sent with bit 0 first (``seu_campaign_short``, in
-Verilator, the lines differ from cycle 1,444). The line check fails in every
-one of them. For the late launch and the bunch count the scenario's own check
-of the model (the receivers' windows, and the first bit sampled at the count)
-already stops the run before the simulation, so each was run again with that
-check removed to show the line check failing. The receiver check was made to fail on its own, with the lines
-unchanged, by another bit of the receivers' draw (``bcast_launch``) and by
-reversed bytes in the messages that the scenario expects (``bcast_phases``).
-In Verilator every test also passes at seed 2. The tests run in CI (see CI
-time). Seeds other than those given were not run for them.
+repeats without the idle byte (``bcast_large``) and bytes sent with bit 0 first
+(``seu_campaign_short``, in Verilator, the lines differ from cycle 1,444). The
+line check fails in every one of them. For the late launch and the bunch count
+the scenario's own check of the model (the receivers' windows, and the first
+bit sampled at the count) already stops the run before the simulation, so each
+was run again with that check removed to show the line check failing. The
+receiver check was made to fail on its own, with the lines unchanged, by
+another bit of the receivers' draw (``bcast_launch``) and by reversed bytes in
+the messages that the scenario expects (``bcast_phases``). In Verilator every
+test also passes at seed 2. The tests run in CI (see CI time). Seeds other than
+those given were not run for them.
 
 Three faults were planted in a copy of the broadcast's RTL, one line each,
 and run at seed 1 in both simulators as ``dv/mutants/run_mutants.py`` runs the
