@@ -72,9 +72,9 @@ Missing features and unfinished checks
        ``up_rs_dec:fec8_after``, bounded at the result step, 53 cycles). The
        same frame from reset (``up_rs_dec:standard`` and ``up_rs_dec:fec8``)
        runs only in ``make formal-long``. It passed in 87 s and 176 s on
-       release 1.2, and in 39 s and 86 s in ``make formal-long`` on release
-       1.5. Two forms had no verdict within their 60-minute limit in ``make
-       formal-long`` on release 1.5: t errors in one codeword
+       release 1.2, and in 32 s and 68 s in the long proofs on the final design
+       of release 1.5. Two forms had no verdict within their 60-minute limit
+       there: t errors in one codeword
        (``standard_two`` and ``fec8_four``) and the zero-syndrome property on
        free received bytes (``free_root0`` to ``free_root3``). The step from
        the zero codeword to any codeword rests on the linearity of the

@@ -1735,11 +1735,16 @@ proof tool's front end rejects, and the proof asserts a zero syndrome on every
 word decoded, where the two agree. On release 1.3 the three tasks took 3 s,
 66 to 71 s and 10 s on one core of the loaded machine.
 
-The whole ``make formal-long`` was run on release 1.5 with ``JOBS=4``,
-beside other simulation work on the eight-core machine. It ran 89 tasks in
-7,651 s with 8,085 s of processor time: 83 passed and six ended at their
-3,600 s limit without a verdict, so the target failed, as it must. The tasks
-that ``make formal`` leaves out gave:
+The long proofs were run on the final design of release 1.5 by the command of
+``make formal-long`` (``formal/run.py --long``) in two parts, beside other work
+on the eight-core machine: every proof but those of the check unit with three
+jobs, and then the check unit's two proofs (``up_rs_dec`` and ``up_find``) with
+four jobs, after their RTL had last changed. Of 89 tasks, 83 passed and six
+ended at their 3,600 s limit without a verdict, so the target fails, as it
+must. The first part took 2,867 s with 7,914 s of processor time, and the
+second 7,203 s on the clock, because two of the six tasks that reached their
+limit could start only when the first four had ended. The tasks that ``make
+formal`` leaves out gave:
 
 .. list-table::
    :header-rows: 1
@@ -1751,51 +1756,51 @@ that ``make formal`` leaves out gave:
    * - ``readout:records``
      - 60 cycles
      - pass
-     - 447
+     - 491
    * - ``readout:safety_wide``
      - 60 cycles
      - pass
-     - 253
+     - 233
    * - ``readout:service_wide``
      - 48 cycles
      - pass
-     - 152
+     - 160
    * - ``readout:service_2_wide``
      - 57 cycles
      - pass
-     - 289
+     - 302
    * - ``readout:service_3_wide``
      - 66 cycles
      - pass
-     - 459
+     - 464
    * - ``readout:records_wide``
      - 60 cycles
      - pass
-     - 1,410
+     - 1,579
    * - ``readout:cover_wide``
      - 36 cycles
      - pass
-     - 84
+     - 83
    * - ``readout:service_cover_wide``
      - 60 cycles
      - pass
-     - 361
+     - 401
    * - ``readout:damage_cover_wide``
      - 58 cycles
      - pass
-     - 1,166
+     - 1,288
    * - ``readout:records_cover_wide``
      - 60 cycles
      - pass
-     - 1,708
+     - 1,781
    * - ``up_rs_dec:standard``
      - result step of 44 cycles
      - pass
-     - 39
+     - 32
    * - ``up_rs_dec:fec8``
      - result step of 44 cycles
      - pass
-     - 86
+     - 68
    * - ``up_rs_dec:standard_two``
      - result step of 44 cycles
      - no verdict (time-out)
@@ -1803,10 +1808,22 @@ that ``make formal`` leaves out gave:
    * - ``up_rs_dec:fec8_four``
      - result step of 44 cycles
      - no verdict (time-out)
-     - 3,602
-   * - ``up_rs_dec:free_root0`` to ``free_root3``
+     - 3,601
+   * - ``up_rs_dec:free_root0``
      - result step of 44 cycles
-     - no verdict (time-out), each
+     - no verdict (time-out)
+     - 3,601
+   * - ``up_rs_dec:free_root1``
+     - result step of 44 cycles
+     - no verdict (time-out)
+     - 3,601
+   * - ``up_rs_dec:free_root2``
+     - result step of 44 cycles
+     - no verdict (time-out)
+     - 3,602
+   * - ``up_rs_dec:free_root3``
+     - result step of 44 cycles
+     - no verdict (time-out)
      - 3,601
 
 Gate-level simulation
