@@ -3335,6 +3335,11 @@ class SuppressWatchdogWindow(SuppressCoreWindow):
         return dict(super().final_values(), WATCHDOG=4)
 
 
+def early_record(uplink, payload):
+    """Whether a record begins in the first half of the payload."""
+    return any(start < PAYLOAD_BYTES // 2 for start in uplink.record_starts[payload])
+
+
 class WatchdogBoundary(Scenario):
     name = "watchdog_boundary"
     frames = 320
@@ -3370,10 +3375,8 @@ class WatchdogBoundary(Scenario):
         # chosen well before enable m + 1, so a report made as the payload is built comes early.
         # The traffic up to payload m does not depend on m, so one new plan settles it.
         uplink = run.uplink
-        half = PAYLOAD_BYTES // 2
-        if not any(start < half for start in uplink.record_starts[self.last_seen]):
-            found = [n for n in range(self.earliest, self.last_seen)
-                     if any(start < half for start in uplink.record_starts[n])]
+        if not early_record(uplink, self.last_seen):
+            found = [n for n in range(self.earliest, self.last_seen) if early_record(uplink, n)]
             if not found:
                 raise RuntimeError(f"no payload from {self.earliest} to {self.last_seen} begins a record "
                                    "in its first half")
@@ -4608,7 +4611,7 @@ class BcastResets(BcastScenario):
         # the hold move one frame earlier. The move changes no traffic that reaches the new payload e - 17.
         uplink = run.uplink
         payload = run.holds[0][0] // FRAME_CYCLES - 2
-        if not any(start < PAYLOAD_BYTES // 2 for start in uplink.record_starts[payload]):
+        if not early_record(uplink, payload):
             if self.earlier == self.most_earlier:
                 raise RuntimeError(f"payloads {payload} to {payload + self.most_earlier} begin no record in their "
                                    "first half")
@@ -4873,7 +4876,7 @@ class BcastStartAtReset(BcastScenario):
         # later. The second start follows the end of the first message, so it cannot move alone.
         for first, _ in run.holds:
             payload = first // FRAME_CYCLES - 2
-            if not any(start < PAYLOAD_BYTES // 2 for start in run.uplink.record_starts[payload]):
+            if not early_record(run.uplink, payload):
                 if self.later == self.most_later:
                     raise RuntimeError(f"no placement of the starts up to {self.most_later} frames later finds "
                                        "a record in the first half of payload e - 17 of both holds")
