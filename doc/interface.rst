@@ -753,7 +753,8 @@ A priority message queued in cycle t is available from the first enable after
 t. A burst is ready from the enable at which its staging completes. Whenever a
 priority record (a code announcement included) is chosen while a staged record
 was ready, the channel of that staged record is shown as the saved channel in
-``SCHED_STATUS``.
+``SCHED_STATUS``. The saved channel stays shown, with bit 13 set, until the
+next staged record is chosen. An uplink core reset clears it.
 
 Channel-data share
 ~~~~~~~~~~~~~~~~~~
@@ -811,15 +812,18 @@ Payload modes
 ~~~~~~~~~~~~~
 
 ``UP_MODE`` selects the payload of each frame, changing only at frame enables
-and never while a code change is pending (see Code changes).
-In record mode the payload is the record stream. In PRBS mode every payload
-bit (208 a frame in the standard code, 144 in FEC8) comes from a PRBS-31
-generator (x^31 + x^28 + 1), MSB of byte 0 first: every bit is the XOR of the
-bits 28 and 31 before it, with 31 ones before the first bit on entering the
-mode. The generator runs on from frame to frame and across a code change. In loopback mode bytes 0 to 5 hold the 48 descrambled data bits of the
-last good downlink frame (user bits first) and the remaining bytes (6 to 25, or
-6 to 17 in FEC8) are zero. Outside record mode the record stream pauses, with
-no record chosen or emitted, and resumes where it stopped.
+and never while a code change is pending (see Code changes). A mode loaded at
+enable n applies from the payload built for enable n. In record mode the
+payload is the record stream. In PRBS mode every payload bit (208 a frame in
+the standard code, 144 in FEC8) comes from a PRBS-31 generator (x^31 + x^28 +
+1), MSB of byte 0 first: every bit is the XOR of the bits 28 and 31 before it,
+with 31 ones before the first bit on entering the mode. The generator runs on
+from frame to frame and across a code change. In loopback mode bytes 0 to 5 of
+the payload built for enable n hold the 48 descrambled data bits of the last
+good downlink frame whose t_last is at most 9n - 2 (user bits first), and the
+remaining bytes (6 to 25, or 6 to 17 in FEC8) are zero. Outside record mode
+the record stream pauses, with no record chosen or emitted, and resumes where
+it stopped.
 
 Uplink frame
 ------------
@@ -1342,7 +1346,8 @@ active ``STATUS_INTERVAL`` less one. The decision at enable n uses the active
 interval as it was before that enable's load, so a newly written interval counts
 from the following enable. The timer counts frame enables from zero
 after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
-or above the interval less one. Its frame number is that of enable n (see Code
+or above the interval less one, so with an unchanged interval I, messages are
+queued at enables I - 1, 2I - 1, 3I - 1 and so on. Its frame number is that of enable n (see Code
 changes). The status sequence number counts status messages from zero after
 ``rst_ni``, including those dropped on a full queue.
 
@@ -1453,7 +1458,9 @@ arrives. The frame's last bit, k + 71, arrives in cycle ``t_last = (k + 71) / 8`
   The frame of that check is the first locked frame.
 * While locked, every frame at the locked offset is delivered to the decoder.
   Its header is accepted if it differs from ``0xE4`` in at most one bit. A frame
-  is bad if its header is rejected or its codeword is uncorrectable.
+  is bad if its header is rejected or its codeword is uncorrectable. A frame
+  whose verdict falls after the lock dropped is not delivered: it gives no fast
+  command, user bits or slow-control word, and it is not counted.
 * The verdict of a frame is applied in cycle ``t_last + 4``: the lock state in
   that cycle and later includes it, and a check in that cycle may already
   relock. The lock drops when
@@ -2152,6 +2159,12 @@ frame enable before the read, so a read whose register access is in the cycle
 of enable n shows the state after enable n - 1. Bit 10 is zero while no change
 is pending.
 
+``SCHED_STATUS`` bits 5:0 and 14, ``CH_STATUS`` bits 2:0, ``BURST_ACTIVE``,
+``COUNT_ACTIVE``, ``READ_POINTER``, ``COMMIT_POINTER`` and ``OVERFLOWS`` show
+the state after the steps of the last frame enable n before the access. A read
+whose register access is in cycles 9n + 1 to 9n + 4 may show the state before
+or after enable n.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -2203,12 +2216,14 @@ Global registers
      - RO
      - 0
      - 4:0 active channel, 5 active valid, 12:8 saved channel, 13 saved valid,
-       14 priority reset pending
+       14 priority reset pending; while bit 5 is clear, bits 4:0 hold the
+       channel that started the last transfer, 0 after ``rst_ni`` and an uplink
+       core reset
    * - ``0x0009``
      - ``DL_STATUS``
      - RO
      - 0
-     - 0 locked, 7:1 locked offset
+     - 0 locked, 7:1 locked offset, any value while bit 0 is clear
    * - ``0x000A``
      - ``SEU_STATUS``
      - RO
@@ -2404,16 +2419,18 @@ Global registers
      - Counts
    * - 0
      - ``DL_CORRECTED``
-     - downlink codewords corrected
+     - downlink codewords corrected, counted in cycle t_last + 6 of the frame
    * - 1
      - ``DL_UNCORRECTABLE``
-     - delivered downlink frames that were bad
+     - delivered downlink frames that were bad, counted in cycle t_last + 6
    * - 2
      - ``SC_CRC``
-     - slow-control check word failures
+     - slow-control check word failures, counted in cycle t_last + 22 of the
+       frame that causes the event
    * - 3
      - ``SC_ABORT``
-     - slow-control aborts
+     - slow-control aborts, counted in cycle t_last + 22 of the frame that
+       causes the event
    * - 4
      - ``SC_DUPLICATE``
      - duplicate requests answered by replay
@@ -2428,7 +2445,8 @@ Global registers
      - double-bit bank words (readout and scrub)
    * - 8
      - ``DL_PRBS``
-     - good downlink frames with a PRBS error in their user bits
+     - good downlink frames with a PRBS error in their user bits, counted in
+       cycle t_last + 6
    * - 9
      - ``WATCHDOG``
      - watchdog events
@@ -2729,7 +2747,8 @@ Channel c has its registers at ``0x0100 + 16c``.
      - ``DROPPED``
      - counter
      - 0
-     - packets that did not fit in the region
+     - packets that did not fit in the region, counted in the cycle after the
+       length byte
    * - 9
      - ``READ_POINTER``
      - RO
@@ -2739,7 +2758,7 @@ Channel c has its registers at ``0x0100 + 16c``.
      - ``COMMIT_POINTER``
      - RO
      - 0
-     - commit pointer K
+     - commit pointer K as visible to the scheduler (see Commit visibility)
    * - 11
      - ``SUPPRESSED``
      - counter
@@ -2785,7 +2804,8 @@ cycle t_w = w + 1, and is said below to be written in that cycle.
      -
    * - uplink core reset
      - first frame enable T after the write
-     - ingest state and queued words, pointers, scheduler contexts, held
+     - ingest state and queued words, pointers, scheduler contexts, the
+       round-robin pointer (to channel 0), pending channel-reset markers, held
        bursts, staging ring and queue, frame builder records, the message and
        start of the configuration broadcast
      - downlink, slow-control agent, register file, priority queue, code

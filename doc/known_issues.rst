@@ -187,16 +187,17 @@ Weaknesses
        cycle, so the rule that the lowest offset wins a tie cannot be
        exercised.
    * - Points the specification leaves open
-     - Which good downlink frame loopback mode sends when a frame ends near
-       the enable, which payload a new ``UP_MODE`` first applies to, the
-       active channel in ``SCHED_STATUS`` outside a transfer and when its
-       saved-valid bit clears, the length of a scrub pass, whether
-       ``ALIGN_RESYNC0`` to ``2`` count cells of the aligner outside its three
-       cores, and the order in which the priority queue fills its entries after
-       a reset. The model refuses a read of each of these, and the tests avoid
-       them. A nonzero ``SRAM_DED`` depends on the scrub pass, so the tests
-       read it only where it must be zero. Bit 14 of ``SCHED_STATUS`` clears
-       within 36 cycles and cannot be seen set through slow control.
+     - The length of a scrub pass, whether ``ALIGN_RESYNC0`` to ``2`` count
+       cells of the aligner outside its three cores, and the order in which
+       the priority queue fills its entries after a reset. The model refuses a
+       read of each of these, and the tests avoid them. A nonzero
+       ``SRAM_DED`` depends on the scrub pass, so the tests read it only where
+       it must be zero.
+   * - Specified reads the model does not predict
+     - The model refuses a read of ``SCHED_STATUS`` outside a transfer or after
+       the saved record resumed, and a loopback payload whose enable is near
+       the verdict of a downlink frame, although the specification gives both.
+       The tests avoid them, so these rules are not checked at the top level.
    * - Readout protocol model
      - The Murphi model of the readout leaves out the word-level bypass,
        transfer counts above one, fill bursts, start flags, the region wrap,
