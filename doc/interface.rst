@@ -409,8 +409,10 @@ packet start (``pkt_left``), and the records since its last start flag
 ``pkt_left`` to 0 and ``since_flag`` to 7.
 
 The enable acts at once. The shadow configuration loads into the active one at
-every frame enable at which the channel is not in a transfer, before the grant
-decision at that enable, and at no other time.
+every frame enable at which the channel is not in a transfer once that
+enable's uplink core reset, a priority reset completing there and step 1 of
+the grant rule have acted, before the grant decision at that enable, and at no
+other time.
 
 Eligibility
 ~~~~~~~~~~~
@@ -455,8 +457,8 @@ overflow. Software clears the overflow flag by writing one to it.
 Priority reset
 ~~~~~~~~~~~~~~
 
-A priority reset (``CONTROL`` bit 1) becomes pending at the next frame enable
-and stops new grants. At the first frame enable at which no burst is staging,
+A priority reset (``CONTROL`` bit 1) written in cycle t_w (see Resets) becomes
+pending at the first frame enable after t_w and stops new grants. At the first frame enable at which no burst is staging,
 the active transfer ends, the round-robin pointer is set to channel 0 and the
 pending state clears, before that enable's grant decision. Bursts already
 granted complete and are emitted first.
