@@ -767,6 +767,8 @@ class Uplink:
         active = self.active
         if active is not None and states[active].staging is None and not self._eligible(active):
             self._end_transfer(cycle)
+            # out of its transfer before the grant decision, so the shadow loads at this enable
+            self._load(states[active], cycle)
             active = None
         if not self.room():
             return None

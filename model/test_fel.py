@@ -882,6 +882,58 @@ def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
     assert uplink.grants[-1][:2] == (5, 0)
 
 
+def in_transfer(uplink, channel, burst, count, left):
+    state = uplink.channel_states[channel]
+    state.burst_active = state.burst_shadow = burst
+    state.count_active = state.count_shadow = count
+    state.bursts_left = left
+    uplink.active = channel
+    uplink.round_robin = channel + 1
+    return state
+
+
+def test_priority_reset_ending_a_transfer_loads_the_shadow_before_the_grant():
+    uplink = eligible_uplink(data={0: 500})
+    state = in_transfer(uplink, 0, 16, 12, 10)
+    staging(uplink, 0, 0)
+    state.burst_shadow, state.count_shadow = 40, 3
+    uplink.request_priority_reset(9)
+    for n in range(2, 5):
+        uplink._enable(n)
+        assert uplink.priority_pending and (state.burst_active, state.count_active) == (16, 12)
+    uplink._enable(5)
+    assert uplink.priority_resets == [5]
+    assert uplink.grants[-1][:5] == (5, 0, 8, 40, False)
+    assert uplink.active == 0 and state.bursts_left == 2
+    assert uplink.channel_register(0, fel_sc.CH_BURST_ACTIVE, 60) == 40
+    assert uplink.channel_register(0, fel_sc.CH_COUNT_ACTIVE, 60) == 3
+
+
+def test_priority_reset_restarts_at_channel_zero_with_its_new_configuration():
+    uplink = eligible_uplink(channels=32, data={0: 500, 31: 500})
+    state = in_transfer(uplink, 0, 16, 12, 8)
+    staging(uplink, 0, 0)
+    state.burst_shadow, state.count_shadow = 32, 2
+    uplink.request_priority_reset(1)
+    for n in range(1, 6):
+        uplink._enable(n)
+    assert uplink.priority_resets == [5]
+    assert uplink.grants[-1][:5] == (5, 0, 8, 32, False)
+    assert uplink.round_robin == 1 and state.bursts_left == 1
+    uplink._enable(6)
+    assert uplink.grants[-1][:2] == (6, 31) and uplink.grants[-1][4]
+
+
+def test_transfer_ended_at_step_one_loads_the_shadow_at_that_enable():
+    uplink = eligible_uplink(data={2: 100})
+    state = in_transfer(uplink, 0, 16, 12, 5)
+    state.burst_shadow, state.count_shadow = 40, 3
+    uplink._enable(3)
+    assert uplink.active is None and uplink.grants[-1][:2] == (3, 2)
+    assert (state.burst_active, state.count_active) == (40, 3)
+    assert uplink.channel_register(0, fel_sc.CH_BURST_ACTIVE, 33) == 40
+
+
 # slow control
 
 def test_request_words_and_check():
