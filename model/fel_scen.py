@@ -42,7 +42,7 @@ from fel_poison import (ACT_OPEN, ACT_PRIO, ACT_ROLLBACK, BYTE_GUARD, INGEST_UNI
 from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     MARK_CLEARED, PAYLOAD_BYTES, STAGE_FRAMES, WATCHDOG_FRAMES, Uplink, encode_uplink)
-from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
+from fel_up import ACT_RING, CODE_BITS, COMMIT_CYCLES, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
 from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED, QUEUE_DEPTH, VERSION_VALUE
@@ -810,6 +810,141 @@ class PriorityReset(Scenario):
         return {"measured": {"priority_resets": first}}
 
 
+class PriorityResetShadow(Scenario):
+    name = "prio_reset_shadow"
+    frames = 240
+    transfer = (16, 12)
+    # channel 0's new shadow burst and count in each phase
+    changes = ((40, 3), (32, 2))
+    # enables from channel 0's last grant to the enable at which the reset is pending
+    waits = (2, 1)
+    # whether the last channel is eligible where the reset ends the transfer
+    partner_eligible = (False, True)
+    partner_burst = 8
+
+    def __init__(self):
+        self.phases = []
+        self.partner_from = None
+        self.restored = None
+
+    def partner(self, run):
+        return run.build.channels - 1
+
+    def profile(self, run, channel):
+        return "long" if channel == 0 else "quiet"
+
+    def segments(self, run, channel):
+        # the partner starts sending once the first phase is over
+        if channel != self.partner(run) or self.partner_from is None:
+            return [Segment(0, self.profile(run, channel))]
+        return [Segment(0, "quiet"), Segment(self.partner_from, "backlogged")]
+
+    def setup(self, run):
+        burst, count = self.transfer
+        run.write(30, channel_address(0, CH_BURST_SHADOW), burst)
+        run.write(36, channel_address(0, CH_COUNT_SHADOW), count)
+        run.write(42, channel_address(self.partner(run), CH_BURST_SHADOW), self.partner_burst)
+        for index, phase in enumerate(self.phases, 1):
+            new_burst, new_count = self.changes[index - 1]
+            run.write(phase["write"], channel_address(0, CH_BURST_SHADOW), new_burst)
+            run.write(phase["write"] + 6, channel_address(0, CH_COUNT_SHADOW), new_count)
+            run.write(phase["control"], ADDR_CONTROL, 0x0002, f"priority reset {index}")
+            run.read(phase["read"], channel_address(0, CH_BURST_ACTIVE), f"BURST_ACTIVE after reset {index}")
+            run.read(phase["read"] + 6, channel_address(0, CH_COUNT_ACTIVE), f"COUNT_ACTIVE after reset {index}")
+            if index == 1:
+                run.write(phase["read"] + 12, channel_address(0, CH_BURST_SHADOW), burst)
+                self.restored = run.write(phase["read"] + 18, channel_address(0, CH_COUNT_SHADOW), count)
+
+    def _starts(self, run):
+        trace = [(n, state[0]) for n, _, state in run.uplink.sched_trace]
+        restarts = set(run.uplink.priority_resets)
+        return [n for (_, before), (n, after) in zip(trace, trace[1:])
+                if after == 0 and (before != 0 or n in restarts)]
+
+    def _transfer(self, run, start):
+        later = [n for n in self._starts(run) if n > start]
+        end = later[0] if later else run.frames
+        return [(n, length) for n, channel, _, length, *_ in run.uplink.grants if channel == 0 and start <= n < end]
+
+    def _place(self, run, earliest, after_cycle):
+        number = len(self.phases) + 1
+        burst, count = self.transfer
+        for start in self._starts(run):
+            grants = [n for n, length in self._transfer(run, start) if length == burst]
+            if FRAME_CYCLES * start <= after_cycle or len(grants) != count:
+                continue
+
+            # shadow writes with ten bursts left, then the reset pending a few enables after a later grant
+            frame = earliest
+            while run.access_cycle(frame) <= FRAME_CYCLES * grants[1]:
+                frame += 1
+            control = frame + 12
+            while True:
+                pending = run.access_cycle(control) // FRAME_CYCLES + 1
+                grant = pending - self.waits[number - 1]
+                if pending > grants[-1]:
+                    break
+                done = grant + STAGE_FRAMES
+                eligible = self._has_data(run, self.partner(run), done)
+                if grant in grants[2:-1] and eligible == self.partner_eligible[number - 1]:
+                    read = control + 6
+                    while run.access_cycle(read) <= FRAME_CYCLES * (done + 1):
+                        read += 1
+                    self.phases.append({"transfer": start, "write": frame, "control": control, "grant": grant,
+                                        "done": done, "read": read})
+                    return
+                control += 1
+        raise RuntimeError(f"no place for priority reset {number}")
+
+    def retry(self, run):
+        if not self.phases:
+            self._place(run, 50, 0)
+            self.partner_from = FRAME_CYCLES * (self.phases[0]["done"] + 2)
+            return REPLAN
+        if len(self.phases) < len(self.changes):
+            self._place(run, self.phases[0]["read"] + 24, run.access_of(self.restored).cycle)
+            return REPLAN
+        self._check(run)
+        return None
+
+    def _has_data(self, run, channel, n):
+        state = run.uplink.channel_states[channel]
+        visible = sum(len(packet) for packet, cycle in zip(state.packets, state.commit_cycles)
+                      if cycle <= FRAME_CYCLES * n - COMMIT_CYCLES)
+        taken = sum(length for grant, index, _, length, *_ in run.uplink.grants
+                    if index == channel and grant + STAGE_FRAMES <= n)
+        return visible > taken
+
+    def _check(self, run):
+        # refuse vectors that miss the case
+        uplink = run.uplink
+        active = {n: state[0] for n, _, state in uplink.sched_trace}
+        granted = {n: (channel, fill) for n, channel, _, _, fill, _ in uplink.grants}
+        values = read_values(run)
+        for number, phase in enumerate(self.phases, 1):
+            burst, count = self.changes[number - 1]
+            done = phase["done"]
+            problems = []
+            if done not in uplink.priority_resets:
+                problems.append(f"it ended at enables {uplink.priority_resets}")
+            if active.get(done - 1) != 0 or granted.get(phase["grant"]) != (0, False):
+                problems.append("channel 0 was not in a transfer")
+            if granted.get(done) != (0, False) or self._transfer(run, done) != [
+                    (done + STAGE_FRAMES * step, burst) for step in range(count)]:
+                problems.append(f"channel 0's next transfer was not {count} bursts of {burst}")
+            reads = (values[f"BURST_ACTIVE after reset {number}"], values[f"COUNT_ACTIVE after reset {number}"])
+            if reads != (burst, count):
+                problems.append(f"BURST_ACTIVE and COUNT_ACTIVE read {reads}")
+            wanted = self.partner_eligible[number - 1]
+            if self._has_data(run, self.partner(run), done) != wanted:
+                problems.append(f"channel {self.partner(run)} {'was not' if wanted else 'was'} eligible")
+            if problems:
+                raise RuntimeError(f"priority reset {number} at enable {done}: " + ", ".join(problems))
+
+    def summary(self, run):
+        return {"measured": {"phases": self.phases, "partner": self.partner(run)}}
+
+
 class AlignerSlip(Scenario):
     name = "aligner_slip"
     frames = 3000
@@ -1157,6 +1292,7 @@ SCENARIOS = {scenario.name: scenario for scenario in (
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
     Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuAlarm,
     SeuCounters)}
+SCENARIOS[PriorityResetShadow.name] = PriorityResetShadow
 
 
 # staging ring words

@@ -25,6 +25,7 @@ PROFILES = {
     "light": Profile(rate=1.2, long=(33, 120), long_share=0.2, gap=(1, 6)),
     "random": Profile(rate=2.5, bad=0.03, gap=(0, 4)),
     "backlogged": Profile(rate=4.0, short=(16, 64), long=(65, 255), long_share=0.5, gap=(0, 0)),
+    "long": Profile(rate=4.0, short=(200, 255), long=(200, 255), gap=(0, 0)),
     "dirty": Profile(rate=4.0, bad=0.05, gap=(0, 2)),
     "light_bad": Profile(rate=1.2, long=(33, 120), long_share=0.2, bad=0.15, gap=(1, 6)),
     "tiny": Profile(rate=1.2, short=(1, 4), long_share=0.0, gap=(1, 6)),

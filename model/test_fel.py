@@ -7,6 +7,7 @@ import reedsolo
 
 import fel
 import fel_sc
+import fel_scen
 import fel_up
 import hashlib
 import json
@@ -932,6 +933,22 @@ def test_transfer_ended_at_step_one_loads_the_shadow_at_that_enable():
     assert uplink.active is None and uplink.grants[-1][:2] == (3, 2)
     assert (state.burst_active, state.count_active) == (40, 3)
     assert uplink.channel_register(0, fel_sc.CH_BURST_ACTIVE, 33) == 40
+
+
+@pytest.mark.parametrize("seed", range(1, 6))
+@pytest.mark.parametrize("channels,region", [(24, 1024), (32, 4096)])
+def test_prio_reset_shadow_places_both_resets(channels, region, seed):
+    scenario = SCENARIOS["prio_reset_shadow"]()
+    run = Run(Build(channels, region), scenario, scenario.frames, seed, 0.0, 0).execute()
+    first, second = scenario.phases
+    assert run.uplink.priority_resets == [first["done"], second["done"]]
+    grants = {n: grant for n, *grant in run.uplink.grants}
+    assert grants[first["done"]][0] == 0 and grants[first["done"]][2] == 40
+    assert grants[second["done"]][0] == 0 and grants[second["done"]][2] == 32
+    assert grants[second["done"] + 1][0] == channels - 1
+    values = fel_scen.read_values(run)
+    assert [values[f"{name} after reset {number}"] for number in (1, 2)
+            for name in ("BURST_ACTIVE", "COUNT_ACTIVE")] == [40, 3, 32, 2]
 
 
 # slow control
