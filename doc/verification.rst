@@ -126,6 +126,14 @@ in mid-traffic, every frame compared), ``dl_prbs`` and ``dl_prbs_gap``
 campaign) and
 ``seu_counters`` (``SEU_*`` counters read after upsets).
 
+``prio_reset_shadow`` and ``prio_reset_shadow_large`` write a new burst size
+and transfer count to channel 0 while it is in a transfer of 12 bursts of 16
+bytes, then a priority reset that ends the transfer at the enable where the
+channel's staged burst completes. The transfer started at that enable must use
+the new values, which are also read back from ``BURST_ACTIVE`` and
+``COUNT_ACTIVE``, first with channel 0 alone and then with the last channel
+eligible as well, so that the round-robin restart at channel 0 is seen.
+
 The double-bit tests cover every kind of SEC-DED word. ``ded`` and its variants
 on the other builds put double-bit errors into bank words before their bursts
 are granted, and ``ded_short`` does the same in 300 frames for the netlist.
