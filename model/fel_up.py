@@ -394,7 +394,7 @@ class Uplink:
         elif offset == CH_COUNT_SHADOW:
             channel.count_shadow = (data & 0xFF) or 1
         elif offset == CH_BURST_SHADOW:
-            channel.burst_shadow = min(MAX_BURST, data) or 1
+            channel.burst_shadow = min(MAX_BURST, data & 0xFF) or 1
         elif offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED):
             channel.clears[offset] = cycle
 

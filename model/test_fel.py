@@ -2472,3 +2472,13 @@ def test_suppressed_counter_reads_clears_and_survives_a_channel_reset():
     uplink.write_channel_register(0, 11, 0, 160)
     assert uplink.channel_register(0, 11, 170) == 0
     assert uplink.channel_register(0, 0, 170) == 0x0005
+
+
+@pytest.mark.parametrize("data, burst, count", [
+    (0x0000, 1, 1), (0x0028, 40, 40), (0x00FF, 128, 255), (0x0100, 1, 1), (0x0185, 128, 133)])
+def test_shadow_writes_clamp_their_low_byte(data, burst, count):
+    uplink = quiet_uplink(2)
+    uplink.write_channel_register(1, fel_sc.CH_BURST_SHADOW, data, 10)
+    uplink.write_channel_register(1, fel_sc.CH_COUNT_SHADOW, data, 11)
+    state = uplink.channel_states[1]
+    assert (state.burst_shadow, state.count_shadow) == (burst, count)
