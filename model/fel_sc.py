@@ -457,7 +457,7 @@ class RegisterFile:
             if data & 1:
                 self.uplink.request_core_reset(cycle + 1)
             if data & 2:
-                self.uplink.request_priority_reset(cycle)
+                self.uplink.request_priority_reset(cycle + 1)
             if data & 4 and self.monitor is not None:
                 self.monitor.clear(cycle)
             return True

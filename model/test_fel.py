@@ -2482,3 +2482,13 @@ def test_shadow_writes_clamp_their_low_byte(data, burst, count):
     uplink.write_channel_register(1, fel_sc.CH_COUNT_SHADOW, data, 11)
     state = uplink.channel_states[1]
     assert (state.burst_shadow, state.count_shadow) == (burst, count)
+
+
+def test_priority_reset_written_in_the_cycle_before_an_enable_waits_for_the_next():
+    uplink = eligible_uplink(data={0: 500})
+    registers = RegisterFile(4, 1024, uplink, None, Agent(), [])
+    registers.write(fel_sc.ADDR_CONTROL, 0x0002, FRAME_CYCLES * 3 - 1)
+    uplink._enable(3)
+    assert not uplink.priority_pending
+    uplink._enable(4)
+    assert uplink.priority_pending
