@@ -394,7 +394,7 @@ class Uplink:
         elif offset == CH_COUNT_SHADOW:
             channel.count_shadow = (data & 0xFF) or 1
         elif offset == CH_BURST_SHADOW:
-            channel.burst_shadow = min(MAX_BURST, data) or 1
+            channel.burst_shadow = min(MAX_BURST, data & 0xFF) or 1
         elif offset in (CH_OVERFLOWS, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED):
             channel.clears[offset] = cycle
 
@@ -767,6 +767,8 @@ class Uplink:
         active = self.active
         if active is not None and states[active].staging is None and not self._eligible(active):
             self._end_transfer(cycle)
+            # out of its transfer before the grant decision, so the shadow loads at this enable
+            self._load(states[active], cycle)
             active = None
         if not self.room():
             return None

@@ -7,6 +7,7 @@ import reedsolo
 
 import fel
 import fel_sc
+import fel_scen
 import fel_up
 import hashlib
 import json
@@ -880,6 +881,74 @@ def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
     uplink._enable(5)
     assert not uplink.priority_pending and uplink.priority_resets == [5]
     assert uplink.grants[-1][:2] == (5, 0)
+
+
+def in_transfer(uplink, channel, burst, count, left):
+    state = uplink.channel_states[channel]
+    state.burst_active = state.burst_shadow = burst
+    state.count_active = state.count_shadow = count
+    state.bursts_left = left
+    uplink.active = channel
+    uplink.round_robin = channel + 1
+    return state
+
+
+def test_priority_reset_ending_a_transfer_loads_the_shadow_before_the_grant():
+    uplink = eligible_uplink(data={0: 500})
+    state = in_transfer(uplink, 0, 16, 12, 10)
+    staging(uplink, 0, 0)
+    state.burst_shadow, state.count_shadow = 40, 3
+    uplink.request_priority_reset(9)
+    for n in range(2, 5):
+        uplink._enable(n)
+        assert uplink.priority_pending and (state.burst_active, state.count_active) == (16, 12)
+    uplink._enable(5)
+    assert uplink.priority_resets == [5]
+    assert uplink.grants[-1][:5] == (5, 0, 8, 40, False)
+    assert uplink.active == 0 and state.bursts_left == 2
+    assert uplink.channel_register(0, fel_sc.CH_BURST_ACTIVE, 60) == 40
+    assert uplink.channel_register(0, fel_sc.CH_COUNT_ACTIVE, 60) == 3
+
+
+def test_priority_reset_restarts_at_channel_zero_with_its_new_configuration():
+    uplink = eligible_uplink(channels=32, data={0: 500, 31: 500})
+    state = in_transfer(uplink, 0, 16, 12, 8)
+    staging(uplink, 0, 0)
+    state.burst_shadow, state.count_shadow = 32, 2
+    uplink.request_priority_reset(1)
+    for n in range(1, 6):
+        uplink._enable(n)
+    assert uplink.priority_resets == [5]
+    assert uplink.grants[-1][:5] == (5, 0, 8, 32, False)
+    assert uplink.round_robin == 1 and state.bursts_left == 1
+    uplink._enable(6)
+    assert uplink.grants[-1][:2] == (6, 31) and uplink.grants[-1][4]
+
+
+def test_transfer_ended_at_step_one_loads_the_shadow_at_that_enable():
+    uplink = eligible_uplink(data={2: 100})
+    state = in_transfer(uplink, 0, 16, 12, 5)
+    state.burst_shadow, state.count_shadow = 40, 3
+    uplink._enable(3)
+    assert uplink.active is None and uplink.grants[-1][:2] == (3, 2)
+    assert (state.burst_active, state.count_active) == (40, 3)
+    assert uplink.channel_register(0, fel_sc.CH_BURST_ACTIVE, 33) == 40
+
+
+@pytest.mark.parametrize("seed", range(1, 6))
+@pytest.mark.parametrize("channels,region", [(24, 1024), (32, 4096)])
+def test_prio_reset_shadow_places_both_resets(channels, region, seed):
+    scenario = SCENARIOS["prio_reset_shadow"]()
+    run = Run(Build(channels, region), scenario, scenario.frames, seed, 0.0, 0).execute()
+    first, second = scenario.phases
+    assert run.uplink.priority_resets == [first["done"], second["done"]]
+    grants = {n: grant for n, *grant in run.uplink.grants}
+    assert grants[first["done"]][0] == 0 and grants[first["done"]][2] == 40
+    assert grants[second["done"]][0] == 0 and grants[second["done"]][2] == 32
+    assert grants[second["done"] + 1][0] == channels - 1
+    values = fel_scen.read_values(run)
+    assert [values[f"{name} after reset {number}"] for number in (1, 2)
+            for name in ("BURST_ACTIVE", "COUNT_ACTIVE")] == [40, 3, 32, 2]
 
 
 # slow control
@@ -2403,3 +2472,23 @@ def test_suppressed_counter_reads_clears_and_survives_a_channel_reset():
     uplink.write_channel_register(0, 11, 0, 160)
     assert uplink.channel_register(0, 11, 170) == 0
     assert uplink.channel_register(0, 0, 170) == 0x0005
+
+
+@pytest.mark.parametrize("data, burst, count", [
+    (0x0000, 1, 1), (0x0028, 40, 40), (0x00FF, 128, 255), (0x0100, 1, 1), (0x0185, 128, 133)])
+def test_shadow_writes_clamp_their_low_byte(data, burst, count):
+    uplink = quiet_uplink(2)
+    uplink.write_channel_register(1, fel_sc.CH_BURST_SHADOW, data, 10)
+    uplink.write_channel_register(1, fel_sc.CH_COUNT_SHADOW, data, 11)
+    state = uplink.channel_states[1]
+    assert (state.burst_shadow, state.count_shadow) == (burst, count)
+
+
+def test_priority_reset_written_in_the_cycle_before_an_enable_waits_for_the_next():
+    uplink = eligible_uplink(data={0: 500})
+    registers = RegisterFile(4, 1024, uplink, None, Agent(), [])
+    registers.write(fel_sc.ADDR_CONTROL, 0x0002, FRAME_CYCLES * 3 - 1)
+    uplink._enable(3)
+    assert not uplink.priority_pending
+    uplink._enable(4)
+    assert uplink.priority_pending
