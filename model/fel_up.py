@@ -886,7 +886,9 @@ class Uplink:
         self.ready.append(burst)
 
     def _clear_channel(self, channel, n):
-        dropped = (channel.visible - channel.read) & 0xFFFF
+        # The count runs to the commit pointer, not the visible one, because a packet committed
+        # up to t_w is held by the channel even when the scheduler cannot see it yet.
+        dropped = (channel.commit - channel.read) & 0xFFFF
         pending = self.channel_markers.get(channel.index, 0)
         self.channel_markers[channel.index] = (pending + dropped) & 0xFFFF
         self.channel_resets.append((n, channel.index, dropped))

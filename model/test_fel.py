@@ -410,7 +410,8 @@ def test_two_packets_by_hand():
 def eligible_uplink(channels=4, data=None):
     uplink = quiet_uplink(channels)
     for channel, amount in (data or {}).items():
-        uplink.channel_states[channel].visible = amount
+        state = uplink.channel_states[channel]
+        state.write = state.commit = state.visible = amount
     return uplink
 
 
@@ -866,6 +867,81 @@ def test_channel_reset_waits_for_every_queued_burst():
     assert uplink.channel_resets == [(cleared, 1, 3000 - sum(grant[3] for grant in granted))]
     assert [grant[1] for grant in uplink.grants if written <= grant[0] < cleared].count(0) >= 1
     assert uplink.channel_states[1].read == 0 and uplink.channel_states[1].visible == 0
+
+
+# t_w of 98 puts the clearing enable T' at 99, enable 11
+RESET_WRITTEN = 98
+RESET_ENABLE = 11
+
+
+def spaced_stream(ends, packets, step=3):
+    """An idle byte and a packet for each end cycle, one byte every step cycles up to its end."""
+    cycles, data = [], []
+    for end, packet in zip(ends, packets):
+        body = b"\x00" + packet
+        cycles += [end - step * (len(body) - 1 - index) for index in range(len(body))]
+        data += list(body)
+    return cycles, data
+
+
+def reset_uplink(cycles, data, written=RESET_WRITTEN, keep=None):
+    uplink = quiet_uplink(stimulus={0: (cycles, data)})
+    if keep is not None:
+        uplink.write_channel_register(0, 0, 0x0005, -1)
+        uplink.write_suppress_keep(keep, -1)
+    uplink.request_channel_reset(0, written)
+    return uplink
+
+
+@pytest.mark.parametrize("offset", range(-4, 2))
+def test_channel_reset_counts_every_packet_committed_up_to_the_write(offset):
+    # second CRC byte in T' + offset; from T' - 3 on the packet is committed but not yet visible
+    end = FRAME_CYCLES * RESET_ENABLE + offset
+    uplink = reset_uplink(*spaced_stream([end], [packet_bytes([0x5A])]))
+    payloads = uplink.run(RESET_ENABLE + 4)
+    committed = end <= RESET_WRITTEN
+    dropped = 2 if committed else 0
+    channel = uplink.channel_states[0]
+    assert channel.commit_cycles == ([end] if committed else [])
+    assert uplink.grants == []
+    assert uplink.channel_resets == [(RESET_ENABLE, 0, dropped)]
+    assert fel_up.marker_record(0, fel_up.MARK_CHANNEL_RESET, dropped) in payloads[RESET_ENABLE]
+    assert channel.commit == 0 and channel.state == HUNT
+
+
+def test_channel_reset_marker_still_pending_takes_the_new_commits():
+    # the record stream pauses in PRBS mode, so the first marker is still pending at the second clear
+    second_written = RESET_WRITTEN + 6 * FRAME_CYCLES
+    cycles, data = spaced_stream([RESET_WRITTEN - 1, second_written],
+                                 [packet_bytes([0x5A]), packet_bytes([0x11, 0x22, 0x33])])
+    uplink = reset_uplink(cycles, data)
+    uplink.write_up_mode(fel_up.MODE_PRBS, 40)
+    uplink.run(RESET_ENABLE + 2)
+    assert uplink.channel_resets == [(RESET_ENABLE, 0, 2)] and uplink.channel_markers == {0: 2}
+    uplink.request_channel_reset(0, second_written)
+    uplink.write_up_mode(fel_up.MODE_RECORDS, second_written + 3 * FRAME_CYCLES)
+    uplink.run(RESET_ENABLE + 12)
+    assert uplink.channel_resets[1] == (RESET_ENABLE + 6, 0, 4)
+    stream = b"".join(payload for payload, mode in zip(uplink.payloads, uplink.payload_modes)
+                      if mode == fel_up.MODE_RECORDS)
+    assert stream.count(fel_up.marker_record(0, fel_up.MARK_CHANNEL_RESET, 6)) == 1
+    assert all(fel_up.marker_record(0, fel_up.MARK_CHANNEL_RESET, count) not in stream for count in (2, 4))
+
+
+@pytest.mark.parametrize("keep, payload, suppressed, dropped", [
+    (2, [0x11, 0x22, 0, 0, 0], True, 2 + 3),
+    (0, [0, 0, 0], True, 2),
+    (0, [0, 0, 1], False, 2 + 4),
+])
+def test_channel_reset_counts_a_suppressed_packet_as_committed(keep, payload, suppressed, dropped):
+    # a whole packet visible at T' and a second one ending in t_w, one byte a cycle
+    cycles, data = spaced_stream([RESET_WRITTEN - 6, RESET_WRITTEN], [packet_bytes([0x5A]), packet_bytes(payload)],
+                                 step=1)
+    uplink = reset_uplink(cycles, data, keep=keep)
+    uplink.run(RESET_ENABLE + 2)
+    channel = uplink.channel_states[0]
+    assert len(channel.suppress_events) == int(suppressed)
+    assert uplink.channel_resets == [(RESET_ENABLE, 0, dropped)]
 
 
 def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
