@@ -116,6 +116,13 @@ def write_vectors(run, out):
             json.dump(expected_losses(run.uplink, len(uplink) - 2), handle)
             handle.write("\n")
 
+    if getattr(run.scenario, "accounts", False):
+        from fel_loss import expected_accounts
+
+        with open(os.path.join(out, "accounts.json"), "w") as handle:
+            json.dump(expected_accounts(run.uplink, uplink), handle)
+            handle.write("\n")
+
     summary = run.summary()
     summary["uplink_frames"] = len(uplink)
     with open(os.path.join(out, "summary.json"), "w") as handle:
@@ -218,6 +225,18 @@ def command_losses(args):
     return 0 if ok else 1
 
 
+def command_accounts(args):
+    from fel_decode import decode_frames, read_hex
+    from fel_loss import compare_accounts
+
+    with open(args.expected) as handle:
+        expected = json.load(handle)
+    ok, lines = compare_accounts(expected, decode_frames(read_hex(args.file, 36)))
+    for line in lines:
+        print(line)
+    return 0 if ok else 1
+
+
 def command_clkmon(args):
     from fel_clkmon import compare_captured
     from fel_decode import decode_frames, read_hex
@@ -293,6 +312,12 @@ def main(argv=None):
     losses.add_argument("expected", help="losses.json written with the vectors")
     losses.add_argument("file")
     losses.set_defaults(handler=command_losses)
+
+    accounts = commands.add_parser("accounts", help="compare the channel-reset markers in captured uplink frames "
+                                   "with those predicted, and account for every committed byte")
+    accounts.add_argument("expected", help="accounts.json written with the vectors")
+    accounts.add_argument("file")
+    accounts.set_defaults(handler=command_accounts)
 
     clkmon = commands.add_parser("clkmon", help="compare the clock-phase monitor's reads and alarm flags in "
                                  "captured uplink frames with those predicted, and estimate the edge phases")

@@ -128,6 +128,7 @@ def _settle(parsers, pending, whole):
 def parse_records(stream, bad):
     parsers = [PacketParser() for _ in range(MAX_CHANNELS)]
     kinds = Counter()
+    data_bytes = Counter()
     markers = []
     messages = []
     stream_errors = 0
@@ -205,6 +206,7 @@ def parse_records(stream, bad):
             if spoiled:
                 parsers[channel].lose()
             else:
+                data_bytes[channel] += length
                 pending = (channel,) + parsers[channel].feed(payload, flag, offset)
         elif kind == KIND_MARKER and reason == MARK_CORE_RESET:
             for parser in parsers:
@@ -242,4 +244,5 @@ def parse_records(stream, bad):
                       if parser.discarded},
         "skipped": {channel: parser.skipped for channel, parser in enumerate(parsers) if parser.skipped},
         "held": held,
+        "data_bytes": dict(data_bytes),
     }

@@ -1,4 +1,4 @@
-from fel_up import STAGE_FRAMES, ModelError
+from fel_up import MARK_CHANNEL_RESET, MARK_DED, MARK_RING, STAGE_FRAMES, ModelError
 
 
 def packet_spans(packets):
@@ -140,4 +140,79 @@ def compare_losses(expected, report):
     compared = sum(len(entry["packets"]) for entry in expected["channels"].values())
     lines.append(f"packets compared {compared}, lost {sum(map(len, lost.values()))}, "
                  f"expected lost {sum(len(entry['lost']) for entry in expected['channels'].values())}")
+    return ok, lines
+
+
+ACCOUNTED_REASONS = (MARK_DED, MARK_CHANNEL_RESET, MARK_RING)
+DECODE_ERRORS = ("uncorrectable", "header_errors", "stream_errors")
+
+
+def byte_accounts(report, channels):
+    """Bytes of each channel in data records and in the counts of the markers that report them."""
+    delivered = report.get("data_bytes", {})
+    marked = {channel: 0 for channel in range(channels)}
+    for channel, reason, dropped in report["markers"]:
+        if reason in ACCOUNTED_REASONS:
+            marked[channel] += dropped
+    return {channel: (delivered.get(channel, 0), marked[channel]) for channel in range(channels)}
+
+
+def expected_accounts(uplink, frames):
+    """Committed bytes and channel-reset markers of each channel, for a run that drains.
+
+    Every committed byte must reach a data record or the count of a marker. The model's own
+    frames are held to that first, so a run that ends with bytes still held is refused.
+    """
+    from fel_decode import decode_frames
+
+    report = decode_frames(frames)
+    committed = {state.index: sum(len(packet) for packet in state.packets) for state in uplink.channel_states}
+    for channel, (delivered, marked) in byte_accounts(report, len(committed)).items():
+        if delivered + marked != committed[channel]:
+            raise ModelError(f"channel {channel}: {committed[channel]} bytes committed, {delivered} in data "
+                             f"records and {marked} in markers at the end of the run")
+    return {"committed": {str(channel): count for channel, count in committed.items()},
+            "markers": [list(marker) for marker in report["markers"] if marker[1] == MARK_CHANNEL_RESET],
+            "errors": {name: report[name] for name in DECODE_ERRORS}}
+
+
+def compare_accounts(expected, report):
+    lines = []
+    ok = True
+    # a payload mode other than records is a stream error to the decoder, so the counts must match
+    for name in DECODE_ERRORS:
+        if report[name] != expected["errors"][name]:
+            lines.append(f"FAIL decoded stream has {report[name]} {name.replace('_', ' ')}, expected "
+                         f"{expected['errors'][name]}")
+            ok = False
+    committed = {int(channel): count for channel, count in expected["committed"].items()}
+    wanted = [tuple(marker) for marker in expected["markers"]]
+    seen = [marker for marker in report["markers"] if marker[1] == MARK_CHANNEL_RESET]
+    if not wanted:
+        lines.append("FAIL no channel-reset marker to check")
+        ok = False
+    for channel in sorted(committed):
+        mine = [marker[2] for marker in wanted if marker[0] == channel]
+        theirs = [marker[2] for marker in seen if marker[0] == channel]
+        for index in range(max(len(mine), len(theirs))):
+            want = f"{mine[index]:#06x}" if index < len(mine) else "none"
+            got = f"{theirs[index]:#06x}" if index < len(theirs) else "none"
+            if want != got:
+                lines.append(f"FAIL channel {channel} channel-reset marker {index + 1}: {got} bytes dropped, "
+                             f"expected {want}")
+                ok = False
+
+    total = delivered_total = marked_total = 0
+    for channel, (delivered, marked) in byte_accounts(report, len(committed)).items():
+        total += committed[channel]
+        delivered_total += delivered
+        marked_total += marked
+        missing = committed[channel] - delivered - marked
+        if missing:
+            lines.append(f"FAIL channel {channel}: {committed[channel]} bytes committed, {delivered} in data "
+                         f"records, {marked} in markers, {missing} unaccounted")
+            ok = False
+    lines.append(f"FIGURE committed_bytes {total}: {delivered_total} in data records, {marked_total} in "
+                 f"markers, {total - delivered_total - marked_total} unaccounted; channel-reset markers "
+                 f"{len(seen)}, expected {len(wanted)}")
     return ok, lines

@@ -779,11 +779,14 @@ def run_one(test, args, binaries, slots, position):
         if decode_problem:
             lines.append("FAIL " + decode_problem)
 
-    # packets lost, and the clock-phase monitor's reads, flags and phase estimates, in the captured
-    # frames against what the model predicts
+    # packets lost, channel-reset markers and byte accounts, and the clock-phase monitor's reads,
+    # flags and phase estimates, in the captured frames against what the model predicts
     loss_ok = True
     if test.plusarg("LOSS_CHECK") is not None:
         loss_ok = model_check("losses", "losses.json", "lost-packet", vec, out, folder, slots, lines)
+    account_ok = True
+    if test.plusarg("ACCOUNT_CHECK") is not None:
+        account_ok = model_check("accounts", "accounts.json", "byte-accounting", vec, out, folder, slots, lines)
     clkmon_ok = True
     if test.plusarg("CLKMON_CHECK") is not None:
         clkmon_ok = model_check("clkmon", "clkmon.json", "clock-phase", vec, out, folder, slots, lines)
@@ -815,6 +818,8 @@ def run_one(test, args, binaries, slots, position):
         return finish(False, "decode check failed")
     if not loss_ok:
         return finish(False, "lost packets differ from the model")
+    if not account_ok:
+        return finish(False, "channel-reset markers or byte accounts differ from the model")
     if not alarm_ok:
         return finish(False, "seu_alarm_o differs from the model")
     if not clkmon_ok:
