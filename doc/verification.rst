@@ -153,6 +153,17 @@ replies and a status message wait in a PRBS pause, so that all three are sent
 as damaged messages, and single flips are read back in ``SEU_SC`` with
 ``SC_LOST`` unchanged.
 
+``channel_reset_commit`` writes each channel reset one cycle before its
+clearing enable T' and ends a packet on the empty channel in one of the cycles
+T' - 4 to T' + 1, so that the marker must count the packets committed by t_w
+although only the one at T' - 4 is visible. It also covers a packet removed and
+one shortened by zero suppression in t_w, and a second reset whose bytes are
+added to a marker still pending in a PRBS pause. ``channel_reset_commit_random``
+resets eight channels 236 times in 1,600 frames of random events, and these
+tests and their ``_large`` variants check with ``fel.py accounts`` that every
+channel-reset marker matches the model and that the committed bytes of each
+channel equal the bytes of its data records plus the counts of its markers.
+
 Upset campaign
 --------------
 
@@ -409,7 +420,7 @@ two do not agree on counts as uncorrectable.
      - uplink frame in which each announcement begins, its code, F and S
    * - ``decoder_disagreements``
      - codewords that galois and reedsolo decoded differently
-   * - ``records``, ``packets``, ``markers``, ``messages``
+   * - ``records``, ``packets``, ``markers``, ``messages``, ``data_bytes``
      - the record stream recovered, as in the standard code
 
 The model's tests check the FEC8 generator against the specification's

@@ -43,6 +43,7 @@ from fel_stim import Segment, channel_stimulus, check_peak
 from fel_up import (CHANNEL_BYTES, FRAME_CYCLES, KIND_DATA, KIND_IDLE, KIND_MARKER, KIND_PRIORITY,
                     MARK_CLEARED, PAYLOAD_BYTES, STAGE_FRAMES, WATCHDOG_FRAMES, Uplink, encode_uplink)
 from fel_up import ACT_RING, CODE_BITS, RING_WORDS, STAGE_UNIT, WORD_DATA_BITS, RingFlips
+from fel_up import MARK_CHANNEL_RESET
 from fel_fec import CODE_NAMES, FEC8, PAYLOAD_SIZES, STANDARD, encode_frames
 from fel_sc import ADDR_UP_CODE, ADDR_UP_SWITCH
 from fel_sc import ADDR_SUPPRESS_KEEP, CH_BAD_PACKETS, CH_DROPPED, CH_SUPPRESSED, QUEUE_DEPTH, VERSION_VALUE
@@ -786,6 +787,222 @@ class ChannelReset(Scenario):
                              "cleared_at_enable": run.uplink.channel_resets[0][0]}}
 
 
+# Each case is a channel-reset write and the packets before it, each given by the cycle of its
+# second CRC byte relative to the clearing enable T'. Slots count from ten below the top channel.
+COMMIT_CASES = (
+    ("second CRC byte in t_w", 0, ((-1, b"\x5a"),)),
+    ("second CRC byte in T' - 2", 1, ((-2, b"\x5a"),)),
+    ("second CRC byte in T' - 3", 2, ((-3, b"\x5a"),)),
+    ("visible at T'", 3, ((-4, b"\x5a"),)),
+    ("second CRC byte in T'", 4, ((0, b"\x5a"),)),
+    ("second CRC byte in T' + 1", 5, ((1, b"\x5a"),)),
+    ("removed in t_w", 6, ((-1, bytes(3)),)),
+    ("removed, then a packet in t_w", 7, ((-16, bytes(3)), (-1, b"\x5a"))),
+    ("shortened in t_w", 8, ((-1, bytes([0x11, 0x22, 0, 0, 0])),)),
+    ("visible at T', stream paused", 9, ((-4, b"\x5a"),)),
+    ("second CRC byte in t_w, pending marker", 9, ((-1, bytes([0x11, 0x22, 0x33])),)),
+)
+COMMIT_SUPPRESSED = (6, 7, 8)
+COMMIT_SHORTENED = 8
+COMMIT_PENDING = 9
+COMMIT_KEEP = 2
+COMMIT_SPACING = 8
+
+
+def commit_drop(run):
+    # a bit offset that puts every register access in a cycle 9n + 7, so that t_w = T' - 1
+    return 64 + run.drop % 8
+
+
+def clearing_enable(written):
+    return (written // FRAME_CYCLES + 1) * FRAME_CYCLES
+
+
+class ChannelResetCommit(Scenario):
+    name = "channel_reset_commit"
+    frames = 240
+    accounts = True
+
+    def channel_of(self, run, slot):
+        return run.build.channels - 10 + slot
+
+    def setup(self, run):
+        if run.build.channels < 10:
+            raise ValueError(f"{self.name} needs 10 channels")
+        run.drop = commit_drop(run)
+        frame = 20
+        for slot in COMMIT_SUPPRESSED:
+            run.write(frame, channel_address(self.channel_of(run, slot), CH_CONTROL), SUPPRESS_ON,
+                      f"suppression on, slot {slot}")
+            frame += 6
+        self.resets = []
+        pausing = True
+        for label, slot, _ in COMMIT_CASES:
+            if slot == COMMIT_SHORTENED:
+                run.write(frame, ADDR_SUPPRESS_KEEP, COMMIT_KEEP, f"KEEP {COMMIT_KEEP}")
+                frame += COMMIT_SPACING
+            if slot == COMMIT_PENDING and pausing:
+                run.write(frame, ADDR_UP_MODE, 1, "PRBS payload")
+                frame += COMMIT_SPACING
+                pausing = False
+            control = RESET_SUPPRESS_ON if slot in COMMIT_SUPPRESSED else 0x0003
+            self.resets.append(run.write(frame, channel_address(self.channel_of(run, slot), CH_CONTROL),
+                                         control, label))
+            frame += COMMIT_SPACING
+        run.write(frame, ADDR_UP_MODE, 0, "record payload")
+        run.read(frame + 6, channel_address(self.channel_of(run, COMMIT_PENDING), CH_COMMIT_POINTER))
+        self.last_request = frame + 6
+
+    def writes(self, run):
+        """t_w of each case, or None before the downlink is simulated."""
+        written = [reset_written(run, request) for request in self.resets]
+        return None if None in written else written
+
+    def channel_stream(self, run, channel, phase, segments):
+        # an idle byte, then the packet, one byte every third cycle up to its second CRC byte
+        cycles, data = [], []
+        for (_, slot, packets), written in zip(COMMIT_CASES, self.writes(run) or ()):
+            if self.channel_of(run, slot) != channel:
+                continue
+            for offset, payload in packets:
+                end = clearing_enable(written) + offset
+                body = b"\x00" + packet_bytes(payload)
+                cycles += range(end - 3 * (len(body) - 1), end + 1, 3)
+                data += body
+        return np.array(cycles, dtype=np.int64), np.array(data, dtype=np.uint8)
+
+    def expected(self, run):
+        """The bytes of each clear and the markers sent, by the rule, as (clears, markers)."""
+        clears = []
+        markers = []
+        pending = {}
+        for (_, slot, packets), written in zip(COMMIT_CASES, self.writes(run)):
+            channel = self.channel_of(run, slot)
+            keep = COMMIT_KEEP if slot == COMMIT_SHORTENED else 0
+            count = 0
+            for offset, payload in packets:
+                if clearing_enable(written) + offset > written:
+                    continue
+                if slot in COMMIT_SUPPRESSED and len(payload) > keep and not any(payload[keep:]):
+                    count += keep + 1 if keep else 0
+                else:
+                    count += len(payload) + 1
+            clears.append((clearing_enable(written) // FRAME_CYCLES, channel, count))
+            if channel in pending:
+                index = pending.pop(channel)
+                markers[index] = (channel, MARK_CHANNEL_RESET, markers[index][2] + count)
+            else:
+                markers.append((channel, MARK_CHANNEL_RESET, count))
+            # the record stream is paused over the two resets of this slot alone
+            if slot == COMMIT_PENDING:
+                pending[channel] = len(markers) - 1
+        return clears, markers
+
+    def retry(self, run):
+        if self.last_request + 20 > run.frames:
+            raise ValueError(f"{self.name} needs {self.last_request + 20} frames")
+        written = self.writes(run)
+        if written is None or any(clearing_enable(cycle) - cycle != 1 for cycle in written):
+            raise RuntimeError(f"channel-reset writes not in the cycle before an enable: {written}")
+        clears, markers = self.expected(run)
+        if run.uplink.channel_resets != clears:
+            raise RuntimeError(f"model clears {run.uplink.channel_resets}, the rule {clears}")
+        sent = [marker for marker in decode_uplink(run.uplink_frames())["markers"]
+                if marker[1] == MARK_CHANNEL_RESET]
+        if sent != markers:
+            raise RuntimeError(f"model sends markers {sent}, the rule {markers}")
+        return None
+
+    def summary(self, run):
+        return {"measured": {"cases": [
+            {"case": label, "channel": channel, "written": written, "enable": n, "dropped": dropped}
+            for (label, *_), written, (n, channel, dropped)
+            in zip(COMMIT_CASES, self.writes(run), run.uplink.channel_resets)]}}
+
+
+class ChannelResetCommitRandom(Scenario):
+    """Random events on every channel and channel resets of the four lowest and four highest.
+
+    Before each reset the channel pauses long enough to send what it holds, and then a random
+    event ends a few cycles around the write, so that many clears find a packet committed but
+    not yet visible.
+    """
+    name = "channel_reset_commit_random"
+    frames = 1600
+    accounts = True
+    keep = 1
+    traffic_end = 1500
+    spacing = 6
+    pause = 10
+
+    def targets(self, run):
+        return list(range(4)) + list(range(run.build.channels - 4, run.build.channels))
+
+    def suppressed(self, run):
+        return self.targets(run)[4:]
+
+    def setup(self, run):
+        run.drop = commit_drop(run)
+        rng = np.random.default_rng([run.seed, 43])
+        frame = 20
+        for channel in self.suppressed(run):
+            run.write(frame, channel_address(channel, CH_CONTROL), SUPPRESS_ON, f"suppression on {channel}")
+            frame += 6
+        run.write(frame, ADDR_SUPPRESS_KEEP, self.keep, f"KEEP {self.keep}")
+        frame += 20
+        self.resets = []
+        while frame < self.traffic_end - 20:
+            channel = int(rng.choice(self.targets(run)))
+            control = RESET_SUPPRESS_ON if channel in self.suppressed(run) else 0x0003
+            self.resets.append((channel, run.write(frame, channel_address(channel, CH_CONTROL), control,
+                                                   f"channel reset {channel}")))
+            frame += self.spacing
+
+    def channel_stream(self, run, channel, phase, segments):
+        rng = np.random.default_rng([run.seed, channel, 47])
+        builder = StreamBuilder(channel, phase, run.cycles, rng)
+        builder.idle(1)
+        rate = 1.5 if channel in self.targets(run) else 0.8
+        draw = event_draw(0.3)
+        for index, request in self.resets:
+            written = reset_written(run, request)
+            if index != channel or written is None:
+                continue
+            clear = clearing_enable(written)
+            builder.fill(clear - FRAME_CYCLES * self.pause, rate, draw)
+            payload, good, _ = draw(rng)
+            # a fill that ran past the chosen cycle leaves the reset to the random traffic alone
+            try:
+                builder.place(payload, good, last=clear + int(rng.integers(-6, 2)))
+            except ValueError:
+                pass
+            builder.idle(1, first=clear + 1)
+        builder.fill(FRAME_CYCLES * self.traffic_end, rate, draw)
+        return builder.arrays()
+
+    def hidden(self, run):
+        """Bytes of each clear committed in the three cycles before it, which are not yet visible."""
+        out = []
+        for n, index, dropped in run.uplink.channel_resets:
+            state = run.uplink.channel_states[index]
+            out.append(sum(len(packet) for packet, cycle in zip(state.packets, state.commit_cycles)
+                           if FRAME_CYCLES * n - 4 < cycle < FRAME_CYCLES * n))
+        return out
+
+    def retry(self, run):
+        hits = sum(1 for size in self.hidden(run) if size)
+        if hits < 20:
+            raise RuntimeError(f"only {hits} clears found a packet committed in the three cycles before them")
+        return None
+
+    def summary(self, run):
+        hidden = self.hidden(run)
+        return {"measured": {"clears": len(hidden),
+                             "dropped_bytes": sum(dropped for *_, dropped in run.uplink.channel_resets),
+                             "clears_with_hidden_bytes": sum(1 for size in hidden if size),
+                             "hidden_bytes": sum(hidden)}}
+
+
 class PriorityReset(Scenario):
     name = "prio_reset"
     frames = 2000
@@ -1157,6 +1374,7 @@ SCENARIOS = {scenario.name: scenario for scenario in (
     Ded, CoreReset, ChannelReset, PriorityReset, AlignerSlip, FcRelock, Efficiency, Ber, Burst32,
     Burst64, DedBurst32, DedShort, CoreResetBurst32, ChannelResetQueued, FalseResync, SeuAlarm,
     SeuCounters)}
+SCENARIOS.update({scenario.name: scenario for scenario in (ChannelResetCommit, ChannelResetCommitRandom)})
 
 
 # staging ring words

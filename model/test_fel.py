@@ -944,6 +944,43 @@ def test_channel_reset_counts_a_suppressed_packet_as_committed(keep, payload, su
     assert uplink.channel_resets == [(RESET_ENABLE, 0, dropped)]
 
 
+def account_report(*records):
+    report = parse(*records)
+    report.update({"uncorrectable": 0, "header_errors": 0, "stream_errors": 0})
+    return report
+
+
+def test_accounts_find_a_committed_byte_in_no_record_or_marker():
+    from fel_loss import compare_accounts
+
+    expected = {"committed": {"0": 6, "1": 0}, "markers": [[0, 0x02, 2]],
+                "errors": {"uncorrectable": 0, "header_errors": 0, "stream_errors": 0}}
+    sent = data_record(0, [3, 1, 2, 3], offset=0)
+    ok, lines = compare_accounts(expected, account_report(sent, marker(0, 0x02, 2)))
+    assert ok and lines[-1].startswith("FIGURE committed_bytes 6: 4 in data records, 2 in markers, 0 unaccounted")
+    ok, lines = compare_accounts(expected, account_report(sent, marker(0, 0x02, 0)))
+    assert not ok
+    assert "FAIL channel 0 channel-reset marker 1: 0x0000 bytes dropped, expected 0x0002" in lines
+    assert "FAIL channel 0: 6 bytes committed, 4 in data records, 0 in markers, 2 unaccounted" in lines
+    ok, lines = compare_accounts(expected, account_report(sent, marker(0, 0x02, 2), marker(1, 0x02, 0)))
+    assert not ok and "FAIL channel 1 channel-reset marker 1: 0x0000 bytes dropped, expected none" in lines
+
+
+@pytest.mark.parametrize("channels", (24, 32))
+def test_channel_reset_commit_scenario_follows_the_rule(channels):
+    from fel_loss import compare_accounts, expected_accounts
+
+    run = Run(Build(channels=channels, region=1024 * channels // 24), SCENARIOS["channel_reset_commit"](),
+              SCENARIOS["channel_reset_commit"].frames, 1, 0.0, 0).execute()
+    dropped = [count for _, _, count in run.uplink.channel_resets]
+    assert dropped == [2, 2, 2, 2, 0, 0, 0, 2, 3, 2, 4]
+    frames = run.uplink_frames()
+    expected = expected_accounts(run.uplink, frames)
+    assert [marker[2] for marker in expected["markers"]] == [2, 2, 2, 2, 0, 0, 0, 2, 3, 6]
+    ok, lines = compare_accounts(expected, decode_uplink(frames))
+    assert ok, lines
+
+
 def test_priority_reset_waits_for_staging_then_restarts_at_channel_zero():
     uplink = eligible_uplink(data={0: 500, 2: 500, 3: 500})
     uplink.round_robin = 2
