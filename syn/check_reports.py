@@ -112,9 +112,19 @@ def check_unit(build, unit, problems):
     return summary, layout
 
 
+def check_synthesis(build, top, problems):
+    source = os.path.join(build, top, "reports", "summary.txt")
+    summary = read_sections(source, SUMMARY, problems)
+    for name, text in (("slack", "worst setup slack"), ("estimate", "estimated setup slack")):
+        slack = value(summary, name)
+        if slack is not None and float(slack) < 0:
+            problems.add(source, "%s %s ps" % (text, slack))
+    return summary
+
+
 def check_top(build, top, problems):
     folder = os.path.join(build, top)
-    summary = read_sections(os.path.join(folder, "reports", "summary.txt"), SUMMARY, problems)
+    summary = check_synthesis(build, top, problems)
     verdict_path = os.path.join(folder, "equiv", "synth", "verdict.txt")
     verdict = read_sections(verdict_path, EQUIVALENCE, problems)
     if verdict is not None and value(verdict, "verdict") not in (None, top):
@@ -169,16 +179,25 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, help="folder of the designs' results")
     parser.add_argument("--top", help="full design, synthesized and simulated but not laid out")
+    parser.add_argument("--synthesis-only", action="store_true",
+                        help="judge the top's synthesis summary alone, as make synth does")
     parser.add_argument("--table", help="file for the units' figures as a Markdown table")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if not args.top and not args.units:
         parser.error("name the top, a unit or both")
+    if args.synthesis_only and (args.units or not args.top):
+        parser.error("--synthesis-only takes the top and no unit")
 
     problems = Problems()
     rows = [(unit, *check_unit(args.build, unit, problems)) for unit in args.units]
     text = table(rows) if rows else ""
-    if args.top:
+    if args.synthesis_only:
+        summary = check_synthesis(args.build, args.top, problems)
+        text = "%s: %s cells, worst setup slack %s ps, estimate %s ps" % (
+            args.top, shown(value(summary, "cells")), shown(value(summary, "slack")),
+            shown(value(summary, "estimate")))
+    elif args.top:
         summary, gates = check_top(args.build, args.top, problems)
         text += "\n\n%s: %s cells, %s um2, setup slack estimate %s ps, gate-level %s" % (
             args.top, shown(value(summary, "cells")), shown(value(summary, "area"), 0),
