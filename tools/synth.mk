@@ -49,6 +49,7 @@ SYNTH_DEPS  := $(RTL_SOURCES) tools/synth.tcl syn/constraints.sdc syn/check_tmr_
 
 synth: $(BUILD_DIR)/$(TOP)/reports/summary.txt
 	@cat $<
+	@$(PYTHON) syn/check_reports.py --build $(BUILD_DIR) --top $(TOP) --synthesis-only
 
 equiv: $(BUILD_DIR)/$(TOP)/equiv/synth/verdict.txt
 	@cat $<

@@ -95,3 +95,22 @@ report_design_area > $build_dir/reports/area.txt
 report_worst_slack -max -digits 1 > $build_dir/reports/setup_slack.txt
 report_checks -path_count 5 -digits 1 > $build_dir/reports/setup_paths.txt
 report_estimate -path_count 4 > $build_dir/reports/estimate.txt
+
+# slack at every port
+set channel [open $build_dir/reports/port_slack.txt w]
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set slack [get_property $port slack_max]
+  if {$slack > 1e29} {
+    set slack untimed
+  } else {
+    set slack [format %.1f $slack]
+  }
+  puts $channel "[get_property $port direction] [get_full_name $port] $slack"
+}
+close $channel
+
+# paths through the design and recovery paths
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 5 -digits 1 \
+  > $build_dir/reports/through_paths.txt
+report_checks -to [all_registers -async_pins] -path_count 3 -digits 1 \
+  > $build_dir/reports/recovery_paths.txt
