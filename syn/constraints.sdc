@@ -10,6 +10,11 @@ set_clock_uncertainty -setup 60 [get_clocks clk_i]
 set_clock_uncertainty -hold 20 [get_clocks clk_i]
 
 # ports
+# Every port of a unit laid out alone takes the budgets of the block's ports. Between two units
+# these leave each side 1888 ps of the period, so the paths between units are timed only in the
+# full-size synthesis. The minimum delays do compose, because no unit may change an output
+# earlier than 80 ps after the edge, and each unit is checked for hold with inputs that change
+# from 60 ps on.
 set_input_delay -max $input_max -clock clk_i [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk_i [all_outputs]
@@ -34,7 +39,10 @@ if {[llength [get_ports -quiet clk_mon_i]] > 0} {
   set_max_delay [expr {$input_max + 500}] -from [get_ports clk_mon_i]
 }
 
-# The reset nets reach the asynchronous pins of the registers with no buffers until placement
-# repairs them, so their recovery and removal checks wait for placement. The floorplan hook
-# takes this exception back.
-set_false_path -to [all_registers -async_pins]
+# A unit's reset nets reach the asynchronous pins of its registers with no buffers until
+# placement repairs them, so their recovery and removal checks wait for placement. The floorplan
+# hook takes this exception back. The full design is never laid out, so its synthesis times
+# recovery from the three reset synchronizers from the start.
+if {[llength [get_ports -quiet {rst_ni[*]}]] > 0} {
+  set_false_path -to [all_registers -async_pins]
+}
