@@ -43,6 +43,34 @@ Missing features and unfinished checks
        the worst case of the grant rule. No make target runs these tasks
        deeper or unbounded. The service check bound into simulation covers
        transfers of one burst only.
+   * - Timing between units
+     - Each unit is laid out alone with 830 ps of input and of output delay on
+       every port, in a 2,778 ps period with 60 ps of setup uncertainty. A
+       path between two units can then take up to 2 x (2,778 - 830 - 60) =
+       3,776 ps and still pass both layouts. The paths between units and the
+       top level's own logic (the reset synchronizers and their vote, and the
+       gates between units) are therefore timed for setup only in the
+       full-size synthesis, before layout and at the slow corner, where the
+       worst slack was +39.1 ps with an ideal clock and +33 ps estimated on
+       release 1.5. The wires between units and the skew between their clock
+       trees are not timed. The minimum delays do compose, because no unit may
+       change an output before 80 ps and every unit is checked for hold with
+       inputs from 60 ps on, so hold between units is covered while that skew
+       stays within 40 ps. Maximum delays that add up to the period less the
+       uncertainty cannot be given to the ports between units, because eight
+       units have combinational paths from an input port to an output port
+       (see Paths through units). With 830 ps at the inputs and 1,888 ps at the
+       outputs, these eight miss setup in synthesis and the other eight meet
+       it. Registering one end of each such path would remove it, at the cost
+       of a cycle on that interface.
+   * - Reset tree timing
+     - The full design is never laid out, so its synthesis keeps the recovery
+       checks from the three reset synchronizers. It reports +2,116.9 ps of
+       recovery slack (``reports/recovery_paths.txt``, release 1.5) on the
+       voted reset net, whose 22,007 pins are driven by one gate, because the
+       synthesis tool leaves reset nets unloaded until layout. It times no
+       removal check. Neither check is meaningful before the reset nets are
+       buffered, and no layout of the top level buffers them.
    * - Expression coverage
      - Verilator places coverage points on procedural code only, so
        continuous assignments and the conditional operator are not measured
@@ -247,3 +275,62 @@ Weaknesses
        specification as their RTL, so a point misread the same way in both is
        not caught there. The reference model and the top-level tests were
        written from the specification without the RTL.
+
+Paths through units
+-------------------
+
+These are the worst paths from an input port to an output port of each unit,
+in synthesis of the final design of release 1.5 at the slow corner with an
+ideal clock. The first delay is reached with the current budgets, the second
+with 1,888 ps of output delay on the ports between units. The input and
+output delays then add up to the period less the uncertainty, so any delay
+through a unit misses setup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From
+     - To
+     - Delay at 830 ps (ps)
+     - Delay at 1,888 ps (ps)
+   * - ``kk_buf_mgr``
+     - ``wr_req_i``, ``rd_req_i``
+     - ``wr_ready_o``
+     - 1,048
+     - 597
+   * - ``kk_ch_ingest``
+     - ``frame_en_i``
+     - ``status_o``
+     - 48
+     - 41
+   * - ``kk_readout``
+     - ``frame_en_i``
+     - ``ingest_o``, ``rec_head_o``
+     - 555
+     - 178
+   * - ``kk_regfile``
+     - ``reg_req_i``
+     - ``clkmon_reg2hw_o``
+     - 1,006
+     - 352
+   * - ``kk_sc_agent``
+     - ``status_interval_i``
+     - ``lost_o``
+     - 991
+     - 301
+   * - ``kk_seu_monitor``
+     - ``reset_mismatch_i``
+     - ``reset_window_o``
+     - 62
+     - 51
+   * - ``kk_up_check``
+     - ``reg_i``
+     - ``reg_o``
+     - 713
+     - 78
+   * - ``kk_up_framer``
+     - ``prio_valid_i``, ``rec_head_i``
+     - ``rec_pull_o``
+     - 832
+     - 280

@@ -1826,6 +1826,32 @@ formal`` leaves out gave:
      - no verdict (time-out)
      - 3,601
 
+Timing sign-off
+---------------
+
+The full default build is synthesized at the slow corner (SS, 0.63 V) with the
+period and port delays of ``syn/constraints.sdc``. ``make synth`` and ``make
+pnr`` fail if the worst setup slack of the full design is negative, under an
+ideal clock or as estimated with a clock tree, wires and port buffers, and if
+either figure is missing or cannot be read. Both judge the summary through one
+function of ``syn/check_reports.py``, which ``make synth`` calls with
+``--synthesis-only``. The full-size synthesis also times recovery from the
+three reset synchronizers, which a unit leaves cut until its floorplan, but
+with the reset nets unloaded (see the known issues, Reset tree timing).
+
+Each unit is laid out alone, and ``make pnr`` fails on negative setup or hold
+slack at either corner of a unit, on a port without both delays, on an
+unrouted net and on a router violation. The units take the block's port
+budgets on every port, so the paths between units and the top level's own
+logic are timed for setup only in the full-size synthesis (see the known
+issues, Timing between units and Reset tree timing).
+
+The check was shown to fail on copies of the full-size synthesis summary in a
+folder of their own. With -50 ps as the ideal-clock slack, or as the estimate,
+it reported that figure and ``make synth`` stopped with an error. It also
+failed on a summary without the estimate and on one whose slack could not be
+parsed.
+
 Gate-level simulation
 ---------------------
 
@@ -3352,9 +3378,16 @@ each written from one process, and the campaign took every feature's traffic:
 * ``make pnr-unit UNIT=kk_regfile`` after the split, whose routed netlist
   was proved equal to the new RTL and to the RTL from before the split, and
   the planted faults m06, m08, m13, m26 and m36 in the team simulator.
+* After the full-size slacks became a check, ``make synth`` (331,332 cells,
+  +39.1 ps with an ideal clock, +33 ps estimated and +2,116.9 ps of recovery
+  slack), the synthesis of every unit with the current port budgets and with
+  1,888 ps of output delay between units (see the known issues, Paths through
+  units), and ``make pnr-unit UNIT=kk_fc_timing``, which passed with the
+  figures of the README's layout table.
 
 Not run on the final design: the top-level list at seeds other than 1 and 2,
-and the top-level tests of the default build at seed 2 in Verilator.
+the top-level tests of the default build at seed 2 in Verilator, and the
+whole ``make pnr`` after the full-size slacks became a check.
 
 On release 1.5 before those changes, with the configuration broadcast:
 
