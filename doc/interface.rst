@@ -3070,9 +3070,12 @@ disagreement of the three synchronized resets separately.
      - scheduler
      - ``kk_ingest_status_t``
      - ``commit_ptr`` in cycle T covers packets whose last byte was in a cycle
-       up to T - 4; ``request`` is high in cycle T when that value differs from
-       the one covered at the previous enable; ``bad_packet`` and ``drop``
-       events come one cycle after the byte that causes them
+       up to T - 4; ``held_ptr`` in cycle T is the commit pointer K after
+       every packet whose last byte was in a cycle up to T - 1, a commit that a
+       clear in cycle T overrides included, and gives the marker count at a
+       channel reset; ``request`` is high in cycle T when ``commit_ptr``
+       differs from the value covered at the previous enable; ``bad_packet``
+       and ``drop`` events come one cycle after the byte that causes them
    * - scheduler
      - ingest c
      - ``kk_ingest_ctrl_t``

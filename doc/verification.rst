@@ -2119,7 +2119,7 @@ registers, which ``draw.py`` counts in the control unit.
      - ingest_buf
      - killed
    * - m56
-     - ``kk_ch_ingest.sv`` 575
+     - ``kk_ch_ingest.sv`` 609
      - ``-`` to ``+`` in the count of committed words still queued at a
        roll-back
      - ingest_buf

@@ -84,34 +84,34 @@ module kk_ch_ingest
     count_t count;
   } queue_t;
 
-  input_stage_t       input_q;
-  input_stage_t       input_d;
-  rx_state_e          state_q;
-  rx_state_e          state_d;
-  kk_bptr_t           write_ptr;
-  kk_bptr_t           commit_q;
-  kk_bptr_t           commit_d;
-  kk_bptr_t           read_ptr_q;
-  kk_bptr_t           read_ptr_d;
-  packet_t            packet_q;
-  packet_t            packet_d;
-  skip_t              skip_q;
-  skip_t              skip_d;
-  visibility_t        visibility_q;
-  visibility_t        visibility_d;
-  queue_t             queue_q;
-  queue_t             queue_d;
-  logic               bad_packet;
-  logic               drop;
-  logic               suppressed;
+  input_stage_t        input_q;
+  input_stage_t        input_d;
+  rx_state_e           state_q;
+  rx_state_e           state_d;
+  kk_bptr_t            write_ptr;
+  kk_bptr_t            commit_q;
+  kk_bptr_t            commit_d;
+  kk_bptr_t            read_ptr_q;
+  kk_bptr_t            read_ptr_d;
+  packet_t             packet_q;
+  packet_t             packet_d;
+  skip_t               skip_q;
+  skip_t               skip_d;
+  visibility_t         visibility_q;
+  visibility_t         visibility_d;
+  queue_t              queue_q;
+  queue_t              queue_d;
+  logic                bad_packet;
+  logic                drop;
+  logic                suppressed;
 
-  logic         [9:0] mismatch;
-  logic               state_illegal;
+  logic         [10:0] mismatch;
+  logic                state_illegal;
 
   // input stage
-  // Front-end bytes are registered before any ingest logic. The stage keeps the read pointer of
-  // the byte's own cycle for the fit test, and the commit pipeline and the events are one cycle
-  // shorter, so the timing at the ports is unchanged.
+  // Front-end bytes are registered before the ingest logic, and only the commit look-ahead reads
+  // the port. The stage keeps the read pointer of the byte's own cycle for the fit test, and the
+  // commit pipeline and the events are one cycle shorter, so the timing at the ports is unchanged.
   assign input_d = '{
           valid: fe_valid_i && !ctrl_i.discard && !ctrl_i.clear,
           data: fe_data_i,
@@ -372,6 +372,40 @@ module kk_ch_ingest
 
   assign status_o.commit_ptr = visibility_q.visible;
   assign status_o.request = frame_en_i && visibility_q.changed;
+
+  // commit pointer a cycle ahead
+  // The byte at the port is matched against the crc that it will meet, so the pointer shown in
+  // cycle T already holds a packet whose last byte came in T - 1. A clear in T overrides that
+  // commit here, and the scheduler reports the packet from this pointer.
+  logic     [CrcW-1:0] crc_ahead;
+  logic                crc_low_next;
+  logic                commit_ahead;
+  kk_bptr_t            held_q;
+  kk_bptr_t            held_d;
+
+  assign crc_ahead = state_q == RxCrcHigh ? crc_out : packet_q.crc;
+  assign crc_low_next = state_q == RxCrcHigh ? byte_valid : state_q == RxCrcLow && !byte_valid;
+  assign commit_ahead = crc_low_next && input_d.valid && input_d.data == crc_ahead[CrcW-1:8] &&
+      crc_ahead[7:0] == '0 && (!suppress_hit || shorten);
+
+  always_comb begin
+    held_d = commit_d;
+    if (commit_ahead) begin
+      held_d = suppress_hit ? short_end : write_ptr;
+    end
+  end
+
+  kk_tmr_reg #(
+      .T(kk_bptr_t)
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (held_d),
+      .q_o       (held_q),
+      .mismatch_o(mismatch[10])
+  );
+
+  assign status_o.held_ptr = held_q;
 
   // open word and roll-back copy, held as codewords and corrected every cycle
   kk_code_t open_code_q;
@@ -707,6 +741,10 @@ module kk_ch_ingest
 
   a_write_stable :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) write_waits |=> $stable(wr_req_o));
+
+  // outside a clear the pointer ahead holds this cycle's commit
+  a_held_pointer :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n) !ctrl_i.clear |-> held_q == commit_d);
 
   a_commit_spacing :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) commit |-> visibility_q.pipe == '0);

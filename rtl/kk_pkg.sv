@@ -676,6 +676,7 @@ package kk_pkg;
   // ingest to scheduler, per channel
   typedef struct packed {
     kk_bptr_t commit_ptr;
+    kk_bptr_t held_ptr;
     logic     request;
   } kk_ingest_status_t;
 

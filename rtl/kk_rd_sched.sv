@@ -425,7 +425,7 @@ module kk_rd_sched
           context_d[c] = CONTEXT_RESET;
           status_d[c].pending = 1'b0;
           status_d[c].marker_valid = !core_now;
-          status_d[c].marker_dropped = ingest_i[c].commit_ptr - context_q[c].read_ptr;
+          status_d[c].marker_dropped = ingest_i[c].held_ptr - context_q[c].read_ptr;
           if (status_q[c].marker_valid && !popped[c]) begin
             status_d[c].marker_dropped += status_q[c].marker_dropped;
           end

@@ -1051,6 +1051,7 @@ module tb_readout;
     frame_en = (cycle % longint'(FRAME)) == 0;
     for (int c = 0; c < N; c++) begin
       ingest_status[c].commit_ptr = commit[c];
+      ingest_status[c].held_ptr = commit[c];
       ingest_status[c].request = frame_en ? commit[c] != shown[c] : next_random() % 2 == 0;
       ch_reg[c] = '{
           enable: enable[c],
