@@ -1297,6 +1297,11 @@ formal-long``. A frame is nine cycles.
      - ``kk_readout`` (small size, no resets, ring reads free)
      - bounded: T = 1 at 30 cycles (3.3 frames), T = 2 at 39 cycles (4.3
        frames), T = 3 at 48 cycles (5.3 frames)
+   * - a channel-reset marker is pending from its clear until it is taken,
+       lowest channel first, and counts K - P of every clear of its channel
+       since it was last taken, with K the held pointer at the clear
+     - ``kk_readout`` (small size, resets and ring reads free)
+     - bounded, depth 60 cycles (6.7 frames), in ``readout:safety``
    * - held bursts leave in grant order, and each record carries exactly the
        bytes of its grant with their committed values, or is cut and followed
        by a marker whose count reaches the commit pointer seen at the grant
@@ -1720,7 +1725,10 @@ discards, free read pointers, staging reads and bank grants, and keeps its own
 packet tracking, CRC-16 (written out in the harness), zero test and commit
 pointer. ``ingest:pointer`` proves by induction (depth 2) that the commit
 pointer equals that reference in every cycle, so a good packet advances it by
-exactly L + 1, KEEP + 1 or 0 and it moves at no other time but a clear.
+exactly L + 1, KEEP + 1 or 0 and it moves at no other time but a clear. The
+same task proves that the held pointer the scheduler reads for a channel reset
+already holds the packet whose second CRC byte came in the cycle before, also
+when a clear in the current cycle discards that commit.
 ``ingest:bytes`` proves by induction that in the cycle after a good packet
 every byte it committed is found at its pointer in the open word, a queued
 word or the last word written to its address, so a shortened packet holds the

@@ -6,7 +6,9 @@
 #   pointer  unbounded (k-induction, depth 2): the commit pointer equals the reference in every
 #            cycle. The reference moves only in the cycle after the second CRC byte of a good
 #            packet, by L + 1, by KEEP + 1 when zero suppression shortens the packet and by 0
-#            when it removes it, and goes to zero after a clear.
+#            when it removes it, and goes to zero after a clear. The held pointer equals the
+#            reference moved by a good packet whose second CRC byte was in the cycle before, even
+#            when a clear in this cycle discards it.
 #   bytes    unbounded (k-induction, depth 2): as pointer, and in the cycle after a good packet
 #            every byte that it committed is found at its pointer with the value received there,
 #            or KEEP at the length byte of a shortened packet. The byte is read from the open

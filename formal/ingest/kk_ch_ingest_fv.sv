@@ -154,12 +154,14 @@ module kk_ch_ingest_fv
   logic                length_byte;
   logic         [15:0] crc_next;
   logic                good_end;
+  logic                good_last;
   logic                hit;
   kk_bptr_t            commit_next;
 
   assign length_byte = byte_valid && byte_data != '0 && part == Outside && u_dut.store;
   assign crc_next = crc_step(part == Outside ? 16'hFFFF : crc, byte_data);
   assign good_end = byte_valid && part == CrcLow && crc_next == '0 && !ctrl_i.clear;
+  assign good_last = byte_valid && part == CrcLow && crc_next == '0;
 
   // zero suppression rule, with the pair taken at the length byte
   assign hit = pair.enable && length > 8'(pair.keep) && zero;
@@ -229,6 +231,9 @@ module kk_ch_ingest_fv
   always_comb begin
     if (check) begin
       a_commit : assert (u_dut.commit_q == commit);
+
+      // the pointer shown for a channel reset counts the packet of the last byte, clear or not
+      a_held : assert (status.held_ptr == (good_last ? commit_next : commit));
 
       a_length_byte : assert (!(part == Outside && u_dut.store) || (byte_valid && byte_data != '0));
 

@@ -17,7 +17,9 @@
 #                  staging; one grant per enable; the active burst and count load at every
 #                  enable outside a transfer and at no other time; the scheduler never
 #                  disagrees, and the staging unit only in the cycle after a ring read with an
-#                  error.
+#                  error. Every channel-reset marker is pending from its clear until it is taken,
+#                  lowest channel first, and counts K - P of each clear since it was last taken,
+#                  with K the channel's held pointer at the clear.
 #   service        bounded, enabled channels, transfers of one burst and no resets: a channel
 #                  that is eligible at an enable with room is granted by the second such enable
 #                  (bound 2), depth 30 cycles (3.3 frames).

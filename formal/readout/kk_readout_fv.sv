@@ -99,7 +99,8 @@ module kk_readout_fv
 
   assign frame_en = phase == '0;
 
-  // ingest: commit pointers advance freely within the region and return to zero on a clear
+  // Ingest: commit pointers advance freely within the region and return to zero on a clear.
+  // The pointer for a channel reset leads the one the scheduler sees by this cycle's advance.
   kk_bptr_t [CHANNELS-1:0] commit;
   kk_bptr_t [CHANNELS-1:0] commit_seen;
   kk_bptr_t [CHANNELS-1:0] commit_next;
@@ -109,6 +110,7 @@ module kk_readout_fv
       commit_next[c] = commit[c] + kk_bptr_t'(advance_i[c]);
       assume (commit_next[c] - ingest_ctrl[c].read_ptr <= kk_bptr_t'(REGION));
       ingest_status[c].commit_ptr = commit[c];
+      ingest_status[c].held_ptr = commit_next[c];
       ingest_status[c].request = frame_en && commit[c] != commit_seen[c];
     end
   end
@@ -647,6 +649,48 @@ module kk_readout_fv
         if (check) begin
           a_service : assert (32'(waiting[c]) <= SERVICE_BOUND);
         end
+      end
+    end
+  end
+
+  // channel-reset markers: the bytes held at each clear, added to a marker still pending
+  mask_t                   marker_pending;
+  kk_bptr_t [CHANNELS-1:0] marker_count;
+  mask_t                   marker_popped;
+  mask_t                   marker_lowest;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      marker_popped[c] = marker_pop_i && 32'(chm.channel) == c;
+    end
+    marker_lowest = marker_pending & (~marker_pending + mask_t'(1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_pending <= '0;
+      marker_count   <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (core_clear) begin
+          marker_pending[c] <= 1'b0;
+        end else if (ingest_ctrl[c].clear) begin
+          marker_pending[c] <= 1'b1;
+          marker_count[c] <= (marker_pending[c] && !marker_popped[c] ? marker_count[c] : '0) +
+              ingest_status[c].held_ptr - read_ref[c];
+        end else if (marker_popped[c]) begin
+          marker_pending[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      a_marker_pending : assert (chm.valid == (marker_pending != '0));
+      if (chm.valid) begin
+        a_marker_lowest : assert ((mask_t'(1) << chm.channel) == marker_lowest);
+        a_marker_count : assert (chm.dropped == marker_count[chm.channel]);
       end
     end
   end

@@ -29,7 +29,9 @@ module kk_readout_sva
     input logic              [             7:0] grant_length,
     input logic                                 done_valid,
     input kk_ch_t                               done_channel,
-    input kk_bptr_t                             done_read_ptr
+    input kk_bptr_t                             done_read_ptr,
+    input kk_chm_t                              chm_o,
+    input logic                                 chm_pop_i
 );
 
   localparam int unsigned N = CFG.channels;
@@ -343,6 +345,46 @@ module kk_readout_sva
   assert property (@(posedge clk_i) disable iff (!rst_vote_n || core_clear_o)
       rec_head_o.valid && rec_head_o.kind == KK_REC_MARKER |->
       (oldest_cut || damaged) && rec_head_o.length == 8'(KK_MARK_BYTES) && marker_ok == '1);
+
+  // channel-reset markers: the bytes held at each clear, added to a marker still pending
+  mask_t            marker_pending;
+  kk_bptr_t [N-1:0] marker_count;
+  mask_t            marker_popped;
+  mask_t            marker_lowest;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      marker_popped[c] = chm_pop_i && 32'(chm_o.channel) == c;
+    end
+    marker_lowest = marker_pending & (~marker_pending + mask_t'(1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      marker_pending <= '0;
+      marker_count   <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (core_clear_o) begin
+          marker_pending[c] <= 1'b0;
+        end else if (ingest_o[c].clear) begin
+          marker_pending[c] <= 1'b1;
+          marker_count[c] <= (marker_pending[c] && !marker_popped[c] ? marker_count[c] : '0) +
+              ingest_i[c].held_ptr - read_ref[c];
+        end else if (marker_popped[c]) begin
+          marker_pending[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_marker_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n) chm_o.valid == (marker_pending != '0));
+
+  a_marker_count :
+  assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+      chm_o.valid |-> (mask_t'(1) << chm_o.channel) == marker_lowest &&
+      chm_o.dropped == marker_count[chm_o.channel]);
 
 endmodule
 
