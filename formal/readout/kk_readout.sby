@@ -15,7 +15,10 @@
 #                  read pointer, which is where the last one ended, covers min(active burst,
 #                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
 #                  staging; one grant per enable; the active burst and count load at every
-#                  enable outside a transfer and at no other time; the scheduler never
+#                  enable at which the channel is not in a transfer once that enable's priority
+#                  or core reset has acted, and at no other time; every grant carries the burst
+#                  size active after its enable's load, and leaves a started or resumed transfer
+#                  active exactly while bursts of its count are left; the scheduler never
 #                  disagrees, and the staging unit only in the cycle after a ring read with an
 #                  error.
 #   service        bounded, enabled channels, transfers of one burst and no resets: a channel

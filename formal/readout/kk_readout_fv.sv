@@ -407,6 +407,34 @@ module kk_readout_fv
     end
   end
 
+  // priority and core resets as they act at an enable, before its grant decision
+  logic  prio_written;
+  logic  core_written;
+  logic  prio_waiting;
+  logic  prio_ends;
+  logic  core_ends;
+  mask_t completing;
+
+  assign completing = done ? mask_t'(1) << done_channel : '0;
+  assign prio_ends  = frame_en && (prio_written || prio_waiting) && (busy & ~completing) == '0;
+  assign core_ends  = frame_en && core_written;
+
+  // a reset written in the cycle of an enable waits for the next one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_written <= 1'b0;
+      core_written <= 1'b0;
+      prio_waiting <= 1'b0;
+    end else if (frame_en) begin
+      prio_written <= prio_reset_i;
+      core_written <= core_reset_i;
+      prio_waiting <= (prio_written || prio_waiting) && !prio_ends && !core_ends;
+    end else begin
+      prio_written <= prio_written || prio_reset_i;
+      core_written <= core_written || core_reset_i;
+    end
+  end
+
   // byte accounting
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     logic grant_here;
@@ -434,7 +462,9 @@ module kk_readout_fv
       end
     end
 
-    // the active burst and count load at an enable outside a transfer, and only there
+    // The active burst and count load at an enable at which the channel is not in a transfer
+    // once that enable's priority or core reset has acted, and only there.
+    logic       kept;
     logic [7:0] burst_before;
     logic [7:0] count_before;
     logic [7:0] burst_shadow_before;
@@ -442,12 +472,14 @@ module kk_readout_fv
     logic       load_before;
     logic       checked_before;
 
+    assign kept = ch_hw2reg[c].in_transfer && !prio_ends && !core_ends;
+
     always_ff @(posedge clk_i) begin
       burst_before <= ch_hw2reg[c].burst_active;
       count_before <= ch_hw2reg[c].count_active;
       burst_shadow_before <= burst_i[c];
       count_shadow_before <= count_i[c];
-      load_before <= frame_en && !ch_hw2reg[c].in_transfer;
+      load_before <= frame_en && !kept;
       checked_before <= check;
     end
 
@@ -461,6 +493,45 @@ module kk_readout_fv
           a_config_held :
           assert (ch_hw2reg[c].burst_active == burst_before &&
               ch_hw2reg[c].count_active == count_before);
+        end
+      end
+    end
+
+    // configuration of the enable's grant, and the bursts left in the channel's transfer
+    logic       kept_at_enable;
+    logic [7:0] burst_granted;
+    logic [7:0] count_granted;
+    logic [7:0] bursts_left;
+    logic [7:0] left_before;
+    logic       fill;
+
+    always_ff @(posedge clk_i) begin
+      if (frame_en) begin
+        kept_at_enable <= kept;
+        burst_granted  <= kept ? ch_hw2reg[c].burst_active : burst_i[c];
+        count_granted  <= kept ? ch_hw2reg[c].count_active : count_i[c];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bursts_left <= '0;
+      end else if (grant_here && !fill) begin
+        bursts_left <= left_before - 8'd1;
+      end
+    end
+
+    // a grant that leaves another channel's transfer active is a fill burst
+    assign fill = active_valid && 32'(active_channel) != c;
+    assign left_before = kept_at_enable ? bursts_left : count_granted;
+
+    always_comb begin
+      if (check && grant_here) begin
+        a_grant_config : assert (grant_burst == burst_granted);
+        if (!fill) begin
+          a_grant_transfer :
+          assert (32'(active_channel) == c && left_before != '0 &&
+              active_valid == (left_before != 8'd1));
         end
       end
     end

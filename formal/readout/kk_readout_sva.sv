@@ -19,6 +19,8 @@ module kk_readout_sva
     input kk_rec_head_t                         rec_head_o,
     input kk_rec_pull_t                         rec_pull_i,
     input logic                                 core_clear_o,
+    input kk_ch_t                               active_channel_o,
+    input logic                                 active_valid_o,
     input logic                                 prio_reset_pending_o,
     input logic                                 room,
     input logic                                 grant_valid,
@@ -126,6 +128,77 @@ module kk_readout_sva
     end
   end
 
+  // priority and core resets as they act at an enable, before its grant decision
+  logic  prio_written;
+  logic  core_written;
+  logic  prio_waiting;
+  logic  prio_ends;
+  logic  core_ends;
+  mask_t kept;
+
+  assign prio_ends = frame_en_i && (prio_written || prio_waiting) && (busy & ~done_here) == '0;
+  assign core_ends = frame_en_i && core_written;
+
+  // a reset written in the cycle of an enable waits for the next one
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      prio_written <= 1'b0;
+      core_written <= 1'b0;
+      prio_waiting <= 1'b0;
+    end else if (frame_en_i) begin
+      prio_written <= prio_reset_i;
+      core_written <= core_reset_i;
+      prio_waiting <= (prio_written || prio_waiting) && !prio_ends && !core_ends;
+    end else begin
+      prio_written <= prio_written || prio_reset_i;
+      core_written <= core_written || core_reset_i;
+    end
+  end
+
+  // Transfers that go on past the resets of this enable. These terms are kept in procedural
+  // code, because Verilator samples a net assigned inside the channel loop wrongly here.
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      kept[c] = ch_hw2reg_o[c].in_transfer && !prio_ends && !core_ends;
+    end
+  end
+
+  // configuration of the enable's grant, and the bursts left in each channel's transfer
+  mask_t              kept_at_enable;
+  logic  [N-1:0][7:0] burst_granted;
+  logic  [N-1:0][7:0] count_granted;
+  logic  [N-1:0][7:0] bursts_left;
+  logic  [N-1:0][7:0] left_before;
+  mask_t              fill;
+
+  // a grant that leaves another channel's transfer active is a fill burst
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      fill[c] = active_valid_o && 32'(active_channel_o) != c;
+      left_before[c] = kept_at_enable[c] ? bursts_left[c] : count_granted[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      kept_at_enable <= '0;
+      burst_granted <= '0;
+      count_granted <= '0;
+      bursts_left <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (frame_en_i) begin
+          kept_at_enable[c] <= kept[c];
+          burst_granted[c]  <= kept[c] ? ch_hw2reg_o[c].burst_active : ch_reg_i[c].burst_shadow;
+          count_granted[c]  <= kept[c] ? ch_hw2reg_o[c].count_active : ch_reg_i[c].count_shadow;
+        end
+        if (grant_here[c] && !fill[c]) begin
+          bursts_left[c] <= left_before[c] - 8'd1;
+        end
+      end
+    end
+  end
+
   // Service is counted for single-burst transfers only, because a longer transfer can hold the
   // grants for its whole count. Every reset or disable restarts the count.
   always_comb begin
@@ -199,10 +272,11 @@ module kk_readout_sva
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
         ingest_o[c].clear && !core_clear_o |-> !busy[c]);
 
-    // configuration swaps at enables outside a transfer, and only there
+    // Configuration swaps at enables at which the channel is not in a transfer once the
+    // enable's priority or core reset has acted, and only there.
     a_config_load :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-        frame_en_i && !ch_hw2reg_o[c].in_transfer |=>
+        frame_en_i && !kept[c] |=>
         ch_hw2reg_o[c].burst_active == $past(
         ch_reg_i[c].burst_shadow
     ) && ch_hw2reg_o[c].count_active == $past(
@@ -211,7 +285,7 @@ module kk_readout_sva
 
     a_config_held :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
-        !(frame_en_i && !ch_hw2reg_o[c].in_transfer) |=>
+        !(frame_en_i && !kept[c]) |=>
         $stable(
         ch_hw2reg_o[c].burst_active
     ) && $stable(
@@ -221,6 +295,15 @@ module kk_readout_sva
     a_grant_burst :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
         grant_here[c] |-> grant_burst == ch_hw2reg_o[c].burst_active);
+
+    a_grant_config :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] |-> grant_burst == burst_granted[c]);
+
+    a_grant_transfer :
+    assert property (@(posedge clk_i) disable iff (!rst_vote_n)
+        grant_here[c] && !fill[c] |-> 32'(active_channel_o) == c && left_before[c] != '0 &&
+        active_valid_o == (left_before[c] != 8'd1));
 
     // bounded service
     a_service :
