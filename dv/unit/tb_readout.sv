@@ -21,6 +21,7 @@ module tb_readout;
   localparam int DRAIN_FRAMES = N * R / 24 + 500;
   localparam int RANDOM_RUNS = 6;
   localparam int RANDOM_FRAMES = 1500;
+  localparam int RELOAD_FRAMES = 1200;
 
   // framer pull policies
   localparam int PULL_GREEDY = 0;
@@ -29,6 +30,7 @@ module tb_readout;
 
   // model of one held burst and the records it carries
   typedef struct {
+    int        id;
     int        channel;
     int        words;
     int        first;
@@ -168,6 +170,7 @@ module tb_readout;
   bit                  m_prio_request;
   bit                  m_prio_pending;
   bit                  m_core_request;
+  bit                  m_reloaded          [     N];
   int                  m_backlog;
   int                  m_last_words;
   int                  m_ring_tail;
@@ -204,6 +207,26 @@ module tb_readout;
   longint              clear_cycle         [     N];
   int                  min_stage_slack;
   longint              staged_cycle        [BURSTS];
+
+  // shadow loads at an enable whose priority reset or step 1 ended the transfer
+  int                  prio_restarts;
+  int                  drop_reloads;
+
+  // one transfer followed from its start: model grants, data records seen at the record head,
+  // and what the ports show of it
+  int                  follow_channel;
+  int                  follow_first;
+  bit                  follow_open;
+  int                  follow_expected     [     $];
+  int                  follow_seen         [     $];
+  int                  follow_enables;
+  bit                  follow_counting;
+  int                  follow_bursts;
+  int                  follow_first_grant;
+  int                  follow_port_burst;
+  int                  follow_port_count;
+  int                  follow_model_burst;
+  int                  follow_model_count;
 
   // ring upsets: flipped words not yet read, those of them with two bits flipped, reads of
   // those past the record, and the disagreement pulses due and seen
@@ -396,6 +419,7 @@ module tb_readout;
     bit          [15:0] difference;
     int                 words;
     int                 remaining;
+    slot.id = m_grants_total;
     slot.channel = channel;
     slot.start = m_read[channel];
     slot.commit = visible;
@@ -456,6 +480,18 @@ module tb_readout;
     return slot;
   endfunction
 
+  // shadow set into the active set of every channel out of a transfer
+  task automatic load_shadows();
+    for (int c = 0; c < N; c++) begin
+      m_reloaded[c] = 1'b0;
+      if (!(m_in_transfer && m_active == c)) begin
+        m_reloaded[c] = m_burst[c] != int'(shadow_burst[c]) || m_count[c] != int'(shadow_count[c]);
+        m_burst[c] = int'(shadow_burst[c]);
+        m_count[c] = int'(shadow_count[c]);
+      end
+    end
+  endtask
+
   function automatic int first_from(bit eligible[N], int start);
     for (int i = 0; i < N; i++) begin
       if (eligible[(start+i)%N]) return (start + i) % N;
@@ -465,13 +501,15 @@ module tb_readout;
 
   // model of one frame enable
   task automatic model_enable();
-    bit [15:0] visible   [N];
-    bit        request   [N];
-    bit        reset_now [N];
-    bit        eligible  [N];
+    bit [15:0] visible     [N];
+    bit        request     [N];
+    bit        reset_now   [N];
+    bit        eligible    [N];
     bit        prio_now;
     bit        prio_done;
     int        granted;
+    int        reset_ended;
+    int        drop_ended;
 
     // read backlog after the previous enable's grant
     m_backlog = m_backlog + m_last_words - FRAME;
@@ -494,17 +532,15 @@ module tb_readout;
       request[c] = commit[c] != shown[c];
       shown[c] = commit[c];
       m_commit[c] = visible[c];
-      if (!(m_in_transfer && m_active == c)) begin
-        m_burst[c] = int'(shadow_burst[c]);
-        m_count[c] = int'(shadow_count[c]);
-      end
       m_events[c] = 0;
     end
 
     // priority reset
-    prio_now  = m_prio_pending || m_prio_request;
+    prio_now = m_prio_pending || m_prio_request;
     prio_done = prio_now && !staging_any();
+    reset_ended = -1;
     if (prio_done) begin
+      if (m_in_transfer) reset_ended = m_active;
       m_in_transfer = 1'b0;
       m_rr = 0;
     end
@@ -537,6 +573,8 @@ module tb_readout;
       m_ring_tail = 0;
       in_record = 1'b0;
       taken = 0;
+      follow_open = 1'b0;
+      load_shadows();
       return;
     end
 
@@ -573,6 +611,7 @@ module tb_readout;
 
     // grant rule
     granted = -1;
+    drop_ended = -1;
     if (m_in_transfer && !staging(m_active) && !eligible[m_active]) begin
       if (room() && first_from(
               eligible, m_rr
@@ -583,7 +622,14 @@ module tb_readout;
       end
       m_in_transfer = 1'b0;
       m_rr = next_channel(m_active);
+      drop_ended = m_active;
     end
+
+    // The shadow set loads after the priority reset and step 1 have ended their transfers, so
+    // a channel whose transfer ended at this enable is granted on its new configuration.
+    load_shadows();
+    if (reset_ended >= 0 || drop_ended >= 0) follow_open = 1'b0;
+
     if (!room() && first_from(eligible, 0) >= 0) begin
       if (m_slots.size() == BURSTS) queue_holds++;
       else if (used_words() > USED_MAX) ring_holds++;
@@ -634,7 +680,11 @@ module tb_readout;
       m_grants.push_back(grant);
       grants_to[granted]++;
       last_grant_cycle[granted] = cycle;
+      if (follow_open && granted == follow_channel) follow_expected.push_back(slot.kept);
+      if (granted == reset_ended && m_reloaded[granted]) prio_restarts++;
     end
+    if (drop_ended >= 0 && m_reloaded[drop_ended]) drop_reloads++;
+    follow_open = follow_open && m_in_transfer && m_active == follow_channel;
 
     // pending and overflow
     for (int c = 0; c < N; c++) begin
@@ -790,6 +840,10 @@ module tb_readout;
       end
       in_record = 1'b1;
       taken = 0;
+      if (m_slots[0].channel == follow_channel && m_slots[0].id >= follow_first &&
+          !head_is_marker()) begin
+        follow_seen.push_back(rec_head.valid === 1'b1 ? int'(rec_head.length) : -1);
+      end
       if (head_flag() && !m_slots[0].flag) begin
         forced_flags++;
         forced_starts.push_back(m_slots[0].start);
@@ -909,6 +963,19 @@ module tb_readout;
         end
         event_pulses[c] = 0;
       end
+      // followed channel at the ports
+      if (follow_channel >= 0) begin
+        follow_enables++;
+        if (follow_enables == 1) begin
+          follow_port_burst  = int'(ch_hw2reg[follow_channel].burst_active);
+          follow_port_count  = int'(ch_hw2reg[follow_channel].count_active);
+          follow_model_burst = m_burst[follow_channel];
+          follow_model_count = m_count[follow_channel];
+        end
+        if (follow_bursts > 0 && ch_hw2reg[follow_channel].in_transfer !== 1'b1) begin
+          follow_counting = 1'b0;
+        end
+      end
       if (active_valid !== m_in_transfer || (m_in_transfer && int'(active_channel) != m_active)) begin
         fail($sformatf(
              "active %0b/%0d, expected %0b/%0d",
@@ -988,6 +1055,8 @@ module tb_readout;
     // grants, in order and inside their frame
     if (dut.grant_valid === 1'b1) begin
       dut_grants_to[dut.grant_channel]++;
+      if (follow_counting && follow_first_grant < 0) follow_first_grant = int'(dut.grant_channel);
+      if (follow_counting && int'(dut.grant_channel) == follow_channel) follow_bursts++;
       if (m_grants.size() == 0) begin
         fail($sformatf("unexpected grant to channel %0d", dut.grant_channel));
       end else begin
@@ -1233,6 +1302,11 @@ module tb_readout;
     ring_flipped.delete();
     ring_double.delete();
     double_reads_past = 0;
+    prio_restarts = 0;
+    drop_reloads = 0;
+    follow_channel = -1;
+    follow_open = 1'b0;
+    follow_counting = 1'b0;
     for (int c = 0; c < N; c++) begin
       grants_to[c] = 0;
       dut_grants_to[c] = 0;
@@ -2434,7 +2508,255 @@ module tb_readout;
     check_flags(0, 0);
   endtask
 
-  localparam int DIRECTED_CASES = 27;
+  // watch one channel's active set at the ports from the next enable
+  task automatic watch_config(int channel);
+    follow_channel = channel;
+    follow_first = m_grants_total;
+    follow_open = 1'b0;
+    follow_expected.delete();
+    follow_seen.delete();
+    follow_enables = 0;
+    follow_counting = 1'b0;
+    follow_bursts = 0;
+    follow_first_grant = -1;
+  endtask
+
+  task automatic check_config(string label);
+    $display("%s: channel %0d active burst %0d count %0d at the ports, expected %0d %0d", label,
+             follow_channel, follow_port_burst, follow_port_count, follow_model_burst,
+             follow_model_count);
+    if (follow_enables == 0 || follow_port_burst != follow_model_burst ||
+        follow_port_count != follow_model_count) begin
+      fail($sformatf(
+           "%s: active configuration %0d/%0d, expected %0d/%0d",
+           label,
+           follow_port_burst,
+           follow_port_count,
+           follow_model_burst,
+           follow_model_count
+           ));
+    end
+  endtask
+
+  // follow the transfer that the model started at the enable just run
+  task automatic begin_follow(int channel);
+    watch_config(channel);
+    follow_first = m_slots[$].id;
+    follow_open  = m_in_transfer && m_active == channel;
+    follow_expected.push_back(m_slots[$].kept);
+    follow_counting = 1'b1;
+  endtask
+
+  function automatic bit following();
+    return follow_open || follow_counting || follow_seen.size() < follow_expected.size();
+  endfunction
+
+  // The design's transfer ends at the first enable after one of its grants at which the port
+  // shows the channel out of a transfer. Records are compared in grant order.
+  task automatic finish_follow(string label);
+    string seen;
+    string expected;
+    for (int f = 0; f < 150 && following(); f++) run_frames(1);
+    check_config(label);
+    seen = "";
+    expected = "";
+    foreach (follow_expected[i]) begin
+      seen = {seen, $sformatf(" %0d", i < follow_seen.size() ? follow_seen[i] : -1)};
+      expected = {expected, $sformatf(" %0d", follow_expected[i])};
+    end
+    $display("%s: first grant to %0d, %0d bursts, record lengths%s, expected %0d, %0d,%s", label,
+             follow_first_grant, follow_bursts, seen, follow_channel, follow_expected.size(),
+             expected);
+    if (follow_first_grant != follow_channel) begin
+      fail($sformatf(
+           "%s: first grant to channel %0d, expected %0d", label, follow_first_grant, follow_channel
+           ));
+    end
+    if (follow_counting || follow_bursts != follow_expected.size()) begin
+      fail($sformatf(
+           "%s: %0d bursts in the transfer%s, expected %0d",
+           label,
+           follow_bursts,
+           follow_counting ? " and not ended" : "",
+           follow_expected.size()
+           ));
+    end
+    foreach (follow_expected[i]) begin
+      if (i >= follow_seen.size() || follow_seen[i] != follow_expected[i]) begin
+        fail($sformatf("%s: record lengths%s, expected%s", label, seen, expected));
+        break;
+      end
+    end
+    follow_channel  = -1;
+    follow_open     = 1'b0;
+    follow_counting = 1'b0;
+  endtask
+
+  // New shadows are written in a transfer of channel 0, then a priority reset, which completes
+  // at the enable where the channel's staged burst completes. The channel is granted again there
+  // and its new transfer must run on the new shadows. With other set, that channel receives data
+  // only once the reset is pending, so it takes no fill burst, and the round-robin pointer left
+  // at it would pick it if the reset did not restart at channel 0.
+  task automatic prio_reload(int other, string label);
+    longint granted_at;
+    longint restart;
+    int     pointer;
+    bit     waiting;
+    start_case(other < 0 ? 48 : 49);
+    for (int c = 0; c < N; c++) enable[c] = c == 0 || c == other;
+    set_config(0, 16, 12);
+    if (other >= 0) set_config(other, 24, 2);
+    repeat (4) offer_packet(0, pick(200, 255));
+    while (!(m_in_transfer && m_active == 0 && m_bursts_left == 10)) step();
+    granted_at = last_grant_cycle[0];
+    repeat (2) step();
+    shadow_burst[0] = 8'd40;
+    step();
+    shadow_count[0] = 8'd3;
+    step();
+    pulse_prio = 1'b1;
+    step();
+    if (other >= 0) begin
+      run_to_enable();
+      step();
+      repeat (3) offer_packet(other, pick(60, 120));
+    end
+
+    restart = -1;
+    pointer = -1;
+    for (int f = 0; f < 12 && restart < 0; f++) begin
+      run_to_enable();
+      waiting = m_prio_request || m_prio_pending;
+      pointer = m_rr;
+      step();
+      if (waiting && !m_prio_pending) restart = cycle - 1;
+    end
+    if (restart != granted_at + longint'(STAGE_CYCLES) || last_grant_cycle[0] != restart ||
+        !m_in_transfer || m_active != 0 || m_burst[0] != 40 || m_count[0] != 3 ||
+        prio_restarts != 1 || (other >= 0 && (pointer != other || m_read[other] == commit[other]))) begin
+      fail($sformatf(
+           "%s: priority reset at cycle %0d gave another restart than planned", label, restart));
+    end else begin
+      begin_follow(0);
+      finish_follow(label);
+    end
+    drain();
+  endtask
+
+  // Channel 0 runs out of committed data in a transfer of eight bursts, so step 1 ends the
+  // transfer at the enable where its last burst completes. Its shadows are written during the
+  // transfer in the first round and in the cycle of that enable in the second. The ports must
+  // show the new active set from the next enable, and the next transfer runs on it.
+  task automatic case_drop_reload();
+    int     bursts  [2];
+    int     counts  [2];
+    longint drop_at;
+    start_case(50);
+    bursts = '{48, 24};
+    counts = '{2, 3};
+    for (int c = 0; c < N; c++) enable[c] = c == 0;
+    for (int k = 0; k < 2; k++) begin
+      string label;
+      label = $sformatf("drop reload %0d", k);
+      set_config(0, 16, 8);
+      run_frames(1);
+      add_packet(0, 39);
+      while (!(m_slots.size() > 0 && m_slots[$].channel == 0 &&
+               m_slots[$].start + 16'(m_slots[$].length) == commit[0])) begin
+        step();
+      end
+      drop_at = last_grant_cycle[0] + longint'(STAGE_CYCLES);
+      if (k == 0) set_config(0, bursts[k], counts[k]);
+      while (cycle < drop_at) step();
+      if (k == 1) set_config(0, bursts[k], counts[k]);
+      step();
+      watch_config(0);
+      if (m_in_transfer || drop_reloads != k + 1 || m_burst[0] != bursts[k] ||
+          m_count[0] != counts[k]) begin
+        fail($sformatf("%s: step 1 at cycle %0d gave another end than planned", label, drop_at));
+        break;
+      end
+      run_frames(1);
+      check_config(label);
+
+      // eligible again, with exactly the bytes of its new transfer
+      add_packet(0, bursts[k] * counts[k] - 1);
+      run_to_enable();
+      step();
+      if (!m_in_transfer || m_active != 0 || last_grant_cycle[0] != cycle - 1) begin
+        fail($sformatf("%s: new transfer not started as planned", label));
+        break;
+      end
+      begin_follow(0);
+      finish_follow(label);
+    end
+    drain();
+  endtask
+
+  // An uplink core reset ends a transfer of channel 0 whose shadows were written during it. The
+  // ports must show the new active set from the enable after the reset.
+  task automatic case_core_reload();
+    start_case(51);
+    for (int c = 0; c < N; c++) enable[c] = c == 0;
+    set_config(0, 16, 12);
+    repeat (3) offer_packet(0, pick(200, 255));
+    while (!(m_in_transfer && m_active == 0 && m_bursts_left == 10)) step();
+    set_config(0, 32, 4);
+    repeat (3) step();
+    pulse_core = 1'b1;
+    step();
+    run_to_enable();
+    step();
+    watch_config(0);
+    if (core_clears != 1 || m_in_transfer || m_burst[0] != 32 || m_count[0] != 4) begin
+      fail("core reload: core reset gave another end than planned");
+    end else begin
+      run_frames(1);
+      check_config("core reload");
+      add_packet(0, 127);
+      run_to_enable();
+      step();
+      if (!m_in_transfer || m_active != 0 || last_grant_cycle[0] != cycle - 1) begin
+        fail("core reload: new transfer not started as planned");
+      end else begin
+        begin_follow(0);
+        finish_follow("core reload");
+      end
+    end
+    drain();
+  endtask
+
+  // shadow writes and priority resets at random enables, on four channels that run dry and
+  // fill again, with every grant checked against the model
+  task automatic case_reload_random(int seed);
+    start_case(seed);
+    for (int c = 0; c < N; c++) begin
+      enable[c] = c < 4;
+      traffic_mask[c] = c < 4;
+      if (c < 4) set_config(c, pick(8, 64), pick(2, 8));
+    end
+    traffic_on = 1'b1;
+    length_min = 10;
+    length_max = 120;
+    for (int f = 0; f < RELOAD_FRAMES; f++) begin
+      int write_at;
+      int reset_at;
+      if (f % 60 == 0) traffic_load = pick(5, 60);
+      write_at = chance(30) ? (chance(50) ? 0 : pick(1, FRAME - 1)) : -1;
+      reset_at = chance(12) ? pick(0, FRAME - 1) : -1;
+      for (int i = 0; i < FRAME; i++) begin
+        if (i == write_at) set_config(pick(0, 3), pick(1, 128), pick(1, 8));
+        if (i == reset_at) pulse_prio = 1'b1;
+        step();
+      end
+    end
+    drain();
+    $display("reload random seed %0d: %0d grants, %0d restarts and %0d step 1 ends on new shadows",
+             seed, m_grants_total, prio_restarts, drop_reloads);
+    if (prio_restarts == 0 || drop_reloads == 0) fail("no load at an enable that ended a transfer");
+  endtask
+
+  localparam int DIRECTED_CASES = 32;
   localparam string CASE_NAMES[DIRECTED_CASES] = '{
       "round_robin",
       "shadow_write",
@@ -2462,7 +2784,12 @@ module tb_readout;
       "damage_cut_flag",
       "damage_flag_reset",
       "damage_load",
-      "damage_flag_edge"
+      "damage_flag_edge",
+      "prio_reload",
+      "prio_reload_order",
+      "drop_reload",
+      "core_reload",
+      "reload_random"
   };
 
   task automatic run_case(string name, int index, int seed);
@@ -2497,6 +2824,11 @@ module tb_readout;
       24: case_damage_flag_reset();
       25: case_damage_load();
       26: case_damage_flag_edge();
+      27: prio_reload(-1, "prio reload");
+      28: prio_reload(1, "prio reload order");
+      29: case_drop_reload();
+      30: case_core_reload();
+      31: case_reload_random(seed);
       default: case_random(seed);
     endcase
     if (errors == previous) begin
