@@ -1163,7 +1163,14 @@ Unit testbenches
        cleared by a channel reset, a core reset (also one in the cycle after a
        damaged word is read) and ``rst_ni``
        (``damage_flag``, ``damage_since_flag``, ``damage_cut_flag``,
-       ``damage_load``, ``damage_flag_reset``)
+       ``damage_load``, ``damage_flag_reset``), and the shadow load at an
+       enable at which a priority reset, step 1 or an uplink core reset ends
+       the active transfer, seen at the ports in the active burst size and
+       count and in the grants and records of the next transfer, once with a
+       second channel that the round-robin pointer would pick if the priority
+       reset did not restart at channel 0 (``prio_reload``,
+       ``prio_reload_order``, ``drop_reload``, ``core_reload``), and with
+       shadow writes and priority resets at random enables (``reload_random``)
    * - ``dl_aligner``
      - aligner
      - lock from all 72 offsets, relock after every slip, 200,000 frames at a
