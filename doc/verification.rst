@@ -1295,12 +1295,12 @@ formal-long``. A frame is nine cycles.
        the last one ended, a grant covers min(active burst, K - P) bytes,
        completion comes exactly five enables after the grant, no channel has
        two bursts staging, at most one grant per enable, configuration loads
-       exactly at the enables at which the channel is not in a transfer once a
-       priority or uplink core reset at that enable has acted, every grant
-       carries the burst size active after that load, a started or resumed
-       transfer stays active exactly while bursts of its count are left, the
-       scheduler never disagrees, and the staging unit only in the cycle after
-       a ring read with an error
+       exactly at the enables at which the channel is not in a transfer once
+       that enable's uplink core reset, a completing priority reset and step 1
+       of the grant rule have acted, every grant carries the burst size active
+       after that load, a started or resumed transfer stays active exactly
+       while bursts of its count are left, the scheduler never disagrees, and
+       the staging unit only in the cycle after a ring read with an error
      - ``kk_readout`` (small size, resets and ring reads free)
      - bounded, depth 60 cycles (6.7 frames)
    * - with transfers of up to T bursts at C channels, a channel eligible at

@@ -15,12 +15,12 @@
 #                  read pointer, which is where the last one ended, covers min(active burst,
 #                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
 #                  staging; one grant per enable; the active burst and count load at every
-#                  enable at which the channel is not in a transfer once that enable's priority
-#                  or core reset has acted, and at no other time; every grant carries the burst
-#                  size active after its enable's load, and leaves a started or resumed transfer
-#                  active exactly while bursts of its count are left; the scheduler never
-#                  disagrees, and the staging unit only in the cycle after a ring read with an
-#                  error.
+#                  enable at which the channel is not in a transfer once that enable's core
+#                  reset, a completing priority reset and step 1 of the grant rule have acted,
+#                  and at no other time; every grant carries the burst size active after its
+#                  enable's load, and leaves a started or resumed transfer active exactly while
+#                  bursts of its count are left; the scheduler never disagrees, and the staging
+#                  unit only in the cycle after a ring read with an error.
 #   service        bounded, enabled channels, transfers of one burst and no resets: a channel
 #                  that is eligible at an enable with room is granted by the second such enable
 #                  (bound 2), depth 30 cycles (3.3 frames).

@@ -412,11 +412,13 @@ module kk_readout_fv
   logic  core_written;
   logic  prio_waiting;
   logic  prio_ends;
+  logic  prio_holds;
   logic  core_ends;
   mask_t completing;
 
   assign completing = done ? mask_t'(1) << done_channel : '0;
   assign prio_ends  = frame_en && (prio_written || prio_waiting) && (busy & ~completing) == '0;
+  assign prio_holds = (prio_written || prio_waiting) && !prio_ends;
   assign core_ends  = frame_en && core_written;
 
   // a reset written in the cycle of an enable waits for the next one
@@ -462,8 +464,35 @@ module kk_readout_fv
       end
     end
 
+    // channel reset pending from the enable after its write until the channel is cleared
+    logic reset_written;
+    logic reset_waiting;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reset_written <= 1'b0;
+        reset_waiting <= 1'b0;
+      end else if (frame_en) begin
+        reset_written <= channel_reset_i[c];
+        reset_waiting <= (reset_written || reset_waiting) && !ingest_ctrl[c].clear;
+      end else begin
+        reset_written <= reset_written || channel_reset_i[c];
+      end
+    end
+
+    // step 1 of the grant rule at the enable
+    logic staging;
+    logic eligible_now;
+    logic ends;
+
+    assign staging = busy[c] && !done_here;
+    assign eligible_now = enable_i[c] && commit[c] != (done_here ? burst_end[c] : read_ref[c]) &&
+        !staging && !reset_written && !reset_waiting && !prio_holds && !core_written;
+    assign ends = ch_hw2reg[c].in_transfer && !staging && !eligible_now;
+
     // The active burst and count load at an enable at which the channel is not in a transfer
-    // once that enable's priority or core reset has acted, and only there.
+    // once that enable's core reset, a completing priority reset and step 1 have acted, and
+    // only there.
     logic       kept;
     logic [7:0] burst_before;
     logic [7:0] count_before;
@@ -472,7 +501,7 @@ module kk_readout_fv
     logic       load_before;
     logic       checked_before;
 
-    assign kept = ch_hw2reg[c].in_transfer && !prio_ends && !core_ends;
+    assign kept = ch_hw2reg[c].in_transfer && !prio_ends && !core_ends && !ends;
 
     always_ff @(posedge clk_i) begin
       burst_before <= ch_hw2reg[c].burst_active;

@@ -133,10 +133,16 @@ module kk_readout_sva
   logic  core_written;
   logic  prio_waiting;
   logic  prio_ends;
+  logic  prio_holds;
   logic  core_ends;
+  mask_t reset_written;
+  mask_t reset_waiting;
+  mask_t staging;
+  mask_t eligible_now;
   mask_t kept;
 
   assign prio_ends = frame_en_i && (prio_written || prio_waiting) && (busy & ~done_here) == '0;
+  assign prio_holds = (prio_written || prio_waiting) && !prio_ends;
   assign core_ends = frame_en_i && core_written;
 
   // a reset written in the cycle of an enable waits for the next one
@@ -155,11 +161,34 @@ module kk_readout_sva
     end
   end
 
-  // Transfers that go on past the resets of this enable. These terms are kept in procedural
-  // code, because Verilator samples a net assigned inside the channel loop wrongly here.
+  // channel reset pending from the enable after its write until the channel is cleared
+  always_ff @(posedge clk_i or negedge rst_vote_n) begin
+    if (!rst_vote_n) begin
+      reset_written <= '0;
+      reset_waiting <= '0;
+    end else begin
+      for (int c = 0; c < N; c++) begin
+        if (frame_en_i) begin
+          reset_written[c] <= ch_reg_i[c].reset;
+          reset_waiting[c] <= (reset_written[c] || reset_waiting[c]) && !ingest_o[c].clear;
+        end else begin
+          reset_written[c] <= reset_written[c] || ch_reg_i[c].reset;
+        end
+      end
+    end
+  end
+
+  // Transfers that go on past the resets and step 1 of the grant rule at this enable. These
+  // terms are kept in procedural code, because Verilator samples a net assigned inside the
+  // channel loop wrongly here.
   always_comb begin
     for (int c = 0; c < N; c++) begin
-      kept[c] = ch_hw2reg_o[c].in_transfer && !prio_ends && !core_ends;
+      staging[c] = busy[c] && !done_here[c];
+      eligible_now[c] = ch_reg_i[c].enable &&
+          ingest_i[c].commit_ptr != (done_here[c] ? burst_end[c] : read_ref[c]) && !staging[c] &&
+          !reset_written[c] && !reset_waiting[c] && !prio_holds && !core_written;
+      kept[c] = ch_hw2reg_o[c].in_transfer && !prio_ends && !core_ends &&
+          (staging[c] || eligible_now[c]);
     end
   end
 
@@ -273,7 +302,7 @@ module kk_readout_sva
         ingest_o[c].clear && !core_clear_o |-> !busy[c]);
 
     // Configuration swaps at enables at which the channel is not in a transfer once the
-    // enable's priority or core reset has acted, and only there.
+    // enable's core reset, a completing priority reset and step 1 have acted, and only there.
     a_config_load :
     assert property (@(posedge clk_i) disable iff (!rst_vote_n)
         frame_en_i && !kept[c] |=>
