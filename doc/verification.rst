@@ -1182,7 +1182,14 @@ Unit testbenches
        cleared by a channel reset, a core reset (also one in the cycle after a
        damaged word is read) and ``rst_ni``
        (``damage_flag``, ``damage_since_flag``, ``damage_cut_flag``,
-       ``damage_load``, ``damage_flag_reset``)
+       ``damage_load``, ``damage_flag_reset``), and the shadow load at an
+       enable at which a priority reset, step 1 or an uplink core reset ends
+       the active transfer, seen at the ports in the active burst size and
+       count and in the grants and records of the next transfer, once with a
+       second channel that the round-robin pointer would pick if the priority
+       reset did not restart at channel 0 (``prio_reload``,
+       ``prio_reload_order``, ``drop_reload``, ``core_reload``), and with
+       shadow writes and priority resets at random enables (``reload_random``)
    * - ``dl_aligner``
      - aligner
      - lock from all 72 offsets, relock after every slip, 200,000 frames at a
@@ -1307,8 +1314,12 @@ formal-long``. A frame is nine cycles.
        the last one ended, a grant covers min(active burst, K - P) bytes,
        completion comes exactly five enables after the grant, no channel has
        two bursts staging, at most one grant per enable, configuration loads
-       only outside a transfer, the scheduler never disagrees, and the staging
-       unit only in the cycle after a ring read with an error
+       exactly at the enables at which the channel is not in a transfer once
+       that enable's uplink core reset, a completing priority reset and step 1
+       of the grant rule have acted, every grant carries the burst size active
+       after that load, a started or resumed transfer stays active exactly
+       while bursts of its count are left, the scheduler never disagrees, and
+       the staging unit only in the cycle after a ring read with an error
      - ``kk_readout`` (small size, resets and ring reads free)
      - bounded, depth 60 cycles (6.7 frames)
    * - with transfers of up to T bursts at C channels, a channel eligible at

@@ -15,11 +15,15 @@
 #                  read pointer, which is where the last one ended, covers min(active burst,
 #                  K - P) > 0 bytes and completes at the fifth enable; no channel has two bursts
 #                  staging; one grant per enable; the active burst and count load at every
-#                  enable outside a transfer and at no other time; the scheduler never
-#                  disagrees, and the staging unit only in the cycle after a ring read with an
-#                  error. Every channel-reset marker is pending from its clear until it is taken,
-#                  lowest channel first, and counts K - P of each clear since it was last taken,
-#                  with K the channel's held pointer at the clear.
+#                  enable at which the channel is not in a transfer once that enable's core
+#                  reset, a completing priority reset and step 1 of the grant rule have acted,
+#                  and at no other time; every grant carries the burst size active after its
+#                  enable's load, and leaves a started or resumed transfer active exactly while
+#                  bursts of its count are left; the scheduler never disagrees, and the staging
+#                  unit only in the cycle after a ring read with an error. Every channel-reset
+#                  marker is pending from its clear until it is taken, lowest channel first, and
+#                  counts K - P of each clear since it was last taken, with K the channel's held
+#                  pointer at the clear.
 #   service        bounded, enabled channels, transfers of one burst and no resets: a channel
 #                  that is eligible at an enable with room is granted by the second such enable
 #                  (bound 2), depth 30 cycles (3.3 frames).
