@@ -415,7 +415,8 @@ module kk_rd_sched
         end
         context_d[c].commit_ptr = ingest_i[c].commit_ptr;
 
-        if (!(control_q.in_transfer && !prio_done && !core_now && int'(control_q.active) == c && (staging_i[c] || eligible[c]))) begin
+        if (!(control_q.in_transfer && !prio_done && !core_now && int'(control_q.active) == c &&
+            (staging_i[c] || eligible[c]))) begin
           config_d[c] = '{burst: ch_reg_i[c].burst_shadow, count: ch_reg_i[c].count_shadow};
         end
 
