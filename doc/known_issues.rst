@@ -51,7 +51,7 @@ Missing features and unfinished checks
        top level's own logic (the reset synchronizers and their vote, and the
        gates between units) are therefore timed for setup only in the
        full-size synthesis, before layout and at the slow corner, where the
-       worst slack was +39.1 ps with an ideal clock and +33 ps estimated on
+       worst slack was +204.7 ps with an ideal clock and +92 ps estimated on
        release 1.5. The wires between units and the skew between their clock
        trees are not timed. The minimum delays do compose, because no unit may
        change an output before 80 ps and every unit is checked for hold with
@@ -65,7 +65,7 @@ Missing features and unfinished checks
        of a cycle on that interface.
    * - Reset tree timing
      - The full design is never laid out, so its synthesis keeps the recovery
-       checks from the three reset synchronizers. It reports +2,116.9 ps of
+       checks from the three reset synchronizers. It reports +2,265.1 ps of
        recovery slack (``reports/recovery_paths.txt``, release 1.5) on the
        voted reset net, whose 22,007 pins are driven by one gate, because the
        synthesis tool leaves reset nets unloaded until layout. It times no

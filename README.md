@@ -236,7 +236,7 @@ release 1.5 (see Known issues).
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
 | CI time | 75 minutes on two cores, about half an hour on eight | 55 minutes on two cores, 17 minutes on eight | `.ci/run` on a clean clone | 1.5 |
-| Clock at the slow corner, full size before layout | 360 MHz | +39.1 ps worst setup slack with an ideal clock, +33 ps with the estimated clock tree and wires (331,332 cells) | `make synth`, `make pnr` | 1.5 |
+| Clock at the slow corner, full size before layout | 360 MHz | +204.7 ps worst setup slack with an ideal clock, +92 ps with the estimated clock tree and wires (333,729 cells) | `make pnr` | 1.5 |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold | `make pnr` | 1.5 |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes, every output known in 2,702 of 2,702 cycles | `make pnr` | 1.5 |
 
@@ -263,7 +263,7 @@ leave each side 1,888 ps, so a unit that meets timing alone does not ensure
 the paths to its neighbours. The paths between units and the top level's own
 logic (the reset synchronizers and their vote, and the gates between units)
 are therefore timed for setup only in the full-size synthesis, before layout
-and at the slow corner: +39.1 ps with an ideal clock and +33 ps estimated on
+and at the slow corner: +204.7 ps with an ideal clock and +92 ps estimated on
 release 1.5. The minimum delays do compose, so the units' layouts cover the
 hold of these paths while the skew between the units' clock trees stays
 within 40 ps. That skew and the wires between units are not timed, and the
@@ -279,9 +279,9 @@ both delays on every port.
 | Unit | Cells | Area (µm²) | Setup slow | Setup fast | Hold slow | Hold fast |
 |---|---|---|---|---|---|---|
 | kk_frame_timer | 66 | 9 | 1466.9 | 1696.1 | 21.4 | 14.6 |
-| kk_ch_ingest | 6093 | 910 | 632.0 | 970.5 | 22.3 | 18.1 |
+| kk_ch_ingest | 6376 | 949 | 638.5 | 970.4 | 9.6 | 13.5 |
 | kk_buf_mgr | 25942 | 30036 | 72.0 | 582.7 | 67.0 | 18.4 |
-| kk_readout | 90902 | 13083 | 494.1 | 801.1 | 67.3 | 17.8 |
+| kk_readout | 91751 | 13091 | 466.8 | 778.0 | 59.8 | 14.7 |
 | kk_up_code | 631 | 91 | 1339.3 | 1627.4 | 12.8 | 13.1 |
 | kk_up_framer | 8389 | 1232 | 598.3 | 834.3 | 17.4 | 12.0 |
 | kk_up_encoder | 9999 | 1628 | 962.7 | 1452.5 | 30.9 | 15.6 |
@@ -295,11 +295,11 @@ both delays on every port.
 | kk_clk_mon | 7855 | 1167 | 385.8 | 423.0 | 21.4 | 10.9 |
 | kk_fe_bcast | 1796 | 241 | 1214.9 | 1569.5 | 2.2 | 14.6 |
 
-That run passed in 2,075 s with two layouts of two threads at a time
-(`CORES=4`) on six cores shared with proofs and simulations. Its full-size
-synthesis gave 331,332 cells, 64,118 registers and 687 voted cells with every
-copy kept, +39.1 ps worst setup slack with an ideal clock and +33 ps
-estimated, as `make synth` did, and its netlist was proved equal to the RTL.
+That run passed in 735 s with three layouts of two threads at a time
+(`CORES=6`) on eight cores shared with proofs. Its full-size synthesis gave
+333,729 cells, 65,270 registers and 711 voted cells with every copy kept,
++204.7 ps worst setup slack with an ideal clock and +92 ps estimated, and its
+netlist was proved equal to the RTL.
 Every unit's routed netlist was proved equal to its RTL, and `ded_short`
 passed on the netlist from unknown register values with every output known in
 2,702 of 2,702 cycles and 8,694 checks passed.
