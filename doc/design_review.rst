@@ -972,3 +972,63 @@ written.
        or an abort.
      - top-level ``bcast_resets`` (a start in cycle T + 1 after the watchdog's
        core reset)
+
+Faults found in the released design
+-----------------------------------
+
+Rows 93 to 95 were shown on the design itself, each with a case that the
+earlier tests did not reach. The readout testbench's reference shared the
+fault of row 93 and the model shared that of row 94, so those tests agreed
+with the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 93
+     - Channel 0 alone in a transfer of 12 bursts of 16 bytes, new shadows of
+       40 and 3 written, then a priority reset that completes at the enable
+       where channel 0's burst completes. Channel 0 was granted again with
+       its old active configuration and sent 12 bursts of 16 bytes. An uplink
+       core reset or step 1 of the grant rule ending a transfer left the
+       active copy stale for one frame in the same way.
+     - medium
+     - The shadow loads once that enable's core reset, a completing priority
+       reset and step 1 have acted (Channel state). The RTL, the model, the
+       unit testbench's reference and the readout proof's configuration
+       properties follow that rule, and a new proof property checks the
+       configuration that every grant carries.
+     - top-level ``prio_reset_shadow``, ``prio_reset_shadow_large``; readout
+       unit cases ``prio_reload``, ``prio_reload_order``, ``drop_reload``,
+       ``core_reload``, ``reload_random``; ``make formal``
+       (``readout:safety``)
+   * - 94
+     - A one-byte packet whose second CRC byte arrives in cycle t_w of a
+       channel reset, one cycle before the clearing enable. The marker
+       reported 0 bytes dropped where 2 were committed, because the count
+       was taken from the pointer visible to the scheduler, which follows a
+       commit only four cycles later. Packets ending in the three cycles
+       before the clear were lost from every count.
+     - medium
+     - The ingest exports its commit pointer one cycle ahead (Internal
+       interfaces), and the marker counts K - P from it, also when it is
+       added to a pending marker.
+     - top-level ``channel_reset_commit``, ``channel_reset_commit_random``
+       and their 32-channel variants (``+ACCOUNT_CHECK=1``); ``make formal``
+       (``ingest:pointer``, ``readout:safety``)
+   * - 95
+     - A full-size synthesis with -50 ps of worst setup slack passed ``make
+       synth`` and ``make pnr``, because the check read the full design's
+       summary only for its form.
+     - medium
+     - Both targets fail on a negative ideal or estimated full-size slack.
+       The port budgets of the units do not compose, so the paths between
+       units stay timed only in the full-size synthesis, as the known issues
+       state.
+     - ``make synth``, ``make pnr``, shown to fail on copies of the summary
+       with -50 ps
