@@ -1015,9 +1015,10 @@ with the design.
        commit only four cycles later. Packets ending in the three cycles
        before the clear were lost from every count.
      - medium
-     - The ingest exports its commit pointer one cycle ahead (Internal
-       interfaces), and the marker counts K - P from it, also when it is
-       added to a pending marker.
+     - The ingest exports a second commit pointer that covers every packet
+       whose last byte came before the enable (Internal interfaces), and the
+       marker counts K - P from it, also when it is added to a pending
+       marker.
      - top-level ``channel_reset_commit``, ``channel_reset_commit_random``
        and their 32-channel variants (``+ACCOUNT_CHECK=1``); ``make formal``
        (``ingest:pointer``, ``readout:safety``)

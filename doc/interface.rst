@@ -436,9 +436,9 @@ enables earlier, then applies the following steps with the state that results.
 4. Otherwise the first eligible channel at or after the round-robin pointer,
    in increasing order and wrapping at N, other than the active channel, is
    granted, and the round-robin pointer moves to the channel after it. If no
-   transfer is active, that channel starts one: it becomes the active channel,
-   its shadow configuration loads, and its bursts left are the transfer count
-   less one (a count of one ends the transfer at once). If a transfer is active
+   transfer is active, that channel starts one: it becomes the active channel
+   with the active configuration loaded at that enable (see Channel state), and
+   its bursts left are the transfer count less one (a count of one ends the transfer at once). If a transfer is active
    (its channel is staging), the grant is a single fill burst that leaves the
    granted channel's transfer state alone.
 
@@ -458,9 +458,10 @@ Priority reset
 ~~~~~~~~~~~~~~
 
 A priority reset (``CONTROL`` bit 1) written in cycle t_w (see Resets) becomes
-pending at the first frame enable after t_w and stops new grants. At the first frame enable at which no burst is staging,
-the active transfer ends, the round-robin pointer is set to channel 0 and the
-pending state clears, before that enable's grant decision. Bursts already
+pending at the first frame enable after t_w and stops new grants. At the first
+frame enable at which no burst is staging, the active transfer ends, the
+round-robin pointer is set to channel 0 and the pending state clears, before
+that enable's grant decision. Bursts already
 granted complete and are emitted first.
 
 Staging engine
@@ -1349,8 +1350,8 @@ interval as it was before that enable's load, so a newly written interval counts
 from the following enable. The timer counts frame enables from zero
 after ``rst_ni``, restarts at zero after queueing, and queues whenever it is at
 or above the interval less one, so with an unchanged interval I, messages are
-queued at enables I - 1, 2I - 1, 3I - 1 and so on. Its frame number is that of enable n (see Code
-changes). The status sequence number counts status messages from zero after
+queued at enables I - 1, 2I - 1, 3I - 1 and so on. Its frame number is that
+of enable n (see Code changes). The status sequence number counts status messages from zero after
 ``rst_ni``, including those dropped on a full queue.
 
 .. list-table::
@@ -1461,8 +1462,9 @@ arrives. The frame's last bit, k + 71, arrives in cycle ``t_last = (k + 71) / 8`
 * While locked, every frame at the locked offset is delivered to the decoder.
   Its header is accepted if it differs from ``0xE4`` in at most one bit. A frame
   is bad if its header is rejected or its codeword is uncorrectable. A frame
-  whose verdict falls after the lock dropped is not delivered: it gives no fast
-  command, user bits or slow-control word, and it is not counted.
+  at the old offset whose header was checked before the lock dropped and whose
+  verdict falls after it is not delivered. It gives no fast command, user bits
+  or slow-control word, and it is not counted.
 * The verdict of a frame is applied in cycle ``t_last + 4``: the lock state in
   that cycle and later includes it, and a check in that cycle may already
   relock. The lock drops when
@@ -2147,7 +2149,7 @@ ignore writes. Counters are 16 bits, saturate at ``0xFFFF`` and clear on any
 write. Configuration registers (marked shadow) are written into a shadow copy
 and read back from it; the logic uses the active copy, which loads from the
 shadow at the first frame enable after the write, except the per-channel burst
-size and transfer count, which load at the channel's transfer boundary. The
+size and transfer count, which load as given under Channel state. The
 per-channel active copies are readable. Write-one bits act once and read as
 zero. A write to a read-only register has no effect and is answered with status
 ``0x00``. The burst and count fields are bits 7:0 and the clamps apply to that
@@ -2163,9 +2165,9 @@ is pending.
 
 ``SCHED_STATUS`` bits 5:0 and 14, ``CH_STATUS`` bits 2:0, ``BURST_ACTIVE``,
 ``COUNT_ACTIVE``, ``READ_POINTER``, ``COMMIT_POINTER`` and ``OVERFLOWS`` show
-the state after the steps of the last frame enable n before the access. A read
-whose register access is in cycles 9n + 1 to 9n + 4 may show the state before
-or after enable n.
+the state after the steps of frame enable n to a read whose register access is
+in cycles 9n + 5 to 9n + 9. A read whose register access is in cycles 9n + 1
+to 9n + 4 may show the state before or after enable n.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -2856,7 +2858,8 @@ burst, the channel is cleared: its pointers are set to zero, its region is
 empty, the bytes it held (``K - P``) are reported in a marker with reason
 ``0x02``, and it hunts for idle from cycle T' + 1. If the previous
 channel-reset marker of the channel is still pending at T' (its record has not
-begun), the new bytes are added to it. Otherwise a new marker is sent. A
+begun), the new bytes are added to it, and the 16-bit count wraps at 65,536.
+Otherwise a new marker is sent. A
 channel that holds no burst is cleared at the first frame enable after the
 write.
 
@@ -2919,8 +2922,8 @@ Concurrent requests
      - served from the ingest in the same cycle, whether or not the word is
        written to its bank in that cycle
    * - shadow write and active load in one cycle
-     - the active copy takes the old shadow value; the new one loads at the next
-       boundary
+     - the active copy takes the old shadow value, and the new one loads at the
+       next load (see Channel state)
    * - counter event and clear in one cycle
      - the clear wins and the event is lost
    * - write of a channel's suppress bit or of ``SUPPRESS_KEEP`` while the
@@ -3092,10 +3095,10 @@ disagreement of the three synchronized resets separately.
      - scheduler
      - ``kk_ingest_status_t``
      - ``commit_ptr`` in cycle T covers packets whose last byte was in a cycle
-       up to T - 4; ``held_ptr`` in cycle T is the commit pointer K after
-       every packet whose last byte was in a cycle up to T - 1, a commit that a
-       clear in cycle T overrides included, and gives the marker count at a
-       channel reset; ``request`` is high in cycle T when ``commit_ptr``
+       up to T - 4. ``held_ptr`` in cycle T is the commit pointer K after
+       every packet whose last byte was in a cycle up to T - 1, including a
+       commit that a clear in cycle T overrides, and gives the marker count at
+       a channel reset. ``request`` is high in cycle T when ``commit_ptr``
        differs from the value covered at the previous enable; ``bad_packet``
        and ``drop`` events come one cycle after the byte that causes them
    * - scheduler

@@ -50,24 +50,25 @@ Missing features and unfinished checks
        3,776 ps and still pass both layouts. The paths between units and the
        top level's own logic (the reset synchronizers and their vote, and the
        gates between units) are therefore timed for setup only in the
-       full-size synthesis, before layout and at the slow corner, where the
-       worst slack was +204.7 ps with an ideal clock and +92 ps estimated on
-       release 1.5. The wires between units and the skew between their clock
-       trees are not timed. The minimum delays do compose, because no unit may
-       change an output before 80 ps and every unit is checked for hold with
-       inputs from 60 ps on, so hold between units is covered while that skew
-       stays within 40 ps. Maximum delays that add up to the period less the
-       uncertainty cannot be given to the ports between units, because eight
-       units have combinational paths from an input port to an output port
-       (see Paths through units). With 830 ps at the inputs and 1,888 ps at the
-       outputs, these eight miss setup in synthesis and the other eight meet
-       it. Registering one end of each such path would remove it, at the cost
-       of a cycle on that interface.
+       full-size synthesis, before layout and at the slow corner. There the
+       worst slack on release 1.5 was +204.7 ps with an ideal clock and +92 ps
+       estimated, on a path from the frame builder's state into a staging
+       burst register. The wires between units and the skew between their
+       clock trees are not timed. The minimum delays do compose, because no
+       unit may change an output before 80 ps and every unit is checked for
+       hold with inputs from 60 ps on. That leaves 20 ps for the skew between
+       two units' clock trees, or 40 ps if the 20 ps of hold uncertainty that
+       each unit carries is spent on it too. Maximum delays that add up to the
+       period less the uncertainty cannot be given to the ports between units,
+       because eight units have combinational paths from an input port to an
+       output port (see Paths through units). With 830 ps at the inputs and
+       1,888 ps at the outputs, these eight missed setup in synthesis and the
+       other eight met it. Registering one end of each such path would remove
+       it, at the cost of a cycle on that interface.
    * - Reset tree timing
      - The full design is never laid out, so its synthesis keeps the recovery
        checks from the three reset synchronizers. It reports +2,265.1 ps of
-       recovery slack (``reports/recovery_paths.txt``, release 1.5) on the
-       voted reset net, whose 22,007 pins are driven by one gate, because the
+       recovery slack (``make pnr``, release 1.5) on the voted reset net, whose 22,007 pins are driven by one gate, because the
        synthesis tool leaves reset nets unloaded until layout. It times no
        removal check. Neither check is meaningful before the reset nets are
        buffered, and no layout of the top level buffers them.
@@ -221,6 +222,12 @@ Weaknesses
        read of each of these, and the tests avoid them. A nonzero
        ``SRAM_DED`` depends on the scrub pass, so the tests read it only where
        it must be zero.
+   * - Merged channel-reset counts
+     - A channel-reset marker that takes the bytes of several resets while its
+       record waits (for example over a PRBS pause) wraps its 16-bit count
+       past 65,535 bytes, as the specification states, instead of
+       saturating. No test and no proof reaches that sum, because the proof
+       runs at small regions.
    * - Specified reads the model does not predict
      - The model refuses a read of ``SCHED_STATUS`` outside a transfer or after
        the saved record resumed, and a loopback payload whose enable is near
@@ -281,10 +288,12 @@ Paths through units
 -------------------
 
 These are the worst paths from an input port to an output port of each unit,
-in synthesis of the final design of release 1.5 at the slow corner with an
-ideal clock. The first delay is reached with the current budgets, the second
-with 1,888 ps of output delay on the ports between units. The input and
-output delays then add up to the period less the uncertainty, so any delay
+in synthesis at the slow corner with an ideal clock. The first delay is that
+of the unit synthesis in ``make pnr`` on the final design of release 1.5, with
+the current budgets. The second was reached with 1,888 ps of output delay on
+the ports between units, on release 1.5 before the corrections of the
+scheduler's configuration load and the channel-reset marker count. The input
+and output delays then add up to the period less the uncertainty, so any delay
 through a unit misses setup.
 
 .. list-table::
@@ -307,8 +316,8 @@ through a unit misses setup.
      - 41
    * - ``kk_readout``
      - ``frame_en_i``
-     - ``ingest_o``, ``rec_head_o``
-     - 555
+     - ``ingest_o``
+     - 532
      - 178
    * - ``kk_regfile``
      - ``reg_req_i``

@@ -257,18 +257,12 @@ the full-size synthesis with an ideal clock or estimated, a port without both
 delays, an unrouted net, a router violation or a failed gate-level run. `make
 synth` fails on the same full-size slacks.
 
-Every port of a unit laid out alone takes the block's port budgets, 830 ps of
-input and of output delay in the 2,778 ps period. Between two units these
-leave each side 1,888 ps, so a unit that meets timing alone does not ensure
-the paths to its neighbours. The paths between units and the top level's own
-logic (the reset synchronizers and their vote, and the gates between units)
-are therefore timed for setup only in the full-size synthesis, before layout
-and at the slow corner: +204.7 ps with an ideal clock and +92 ps estimated on
-release 1.5. The minimum delays do compose, so the units' layouts cover the
-hold of these paths while the skew between the units' clock trees stays
-within 40 ps. That skew and the wires between units are not timed, and the
-recovery and removal of the reset tree cannot be, because no layout buffers
-its nets. Known issues gives the reasons and figures.
+Every port of a unit laid out alone takes the block's port budgets, so a unit
+that meets timing alone does not ensure the paths to its neighbours. Those
+paths and the top level's own logic are timed for setup only in the full-size
+synthesis, before layout and at the slow corner, with +204.7 ps of worst slack
+with an ideal clock and +92 ps estimated (`make pnr`). Known issues gives what
+remains untimed and why.
 
 The table gives the layout of each unit at 360 MHz, measured by one run of the
 whole `make pnr` on the final design of release 1.5, with slack in ps at the
