@@ -3386,7 +3386,36 @@ release 1.5 described above were made with this split.
 What was run
 ------------
 
-On the final design of release 1.5, after the per-channel registers moved into
+On the final design of release 1.5, with the scheduler's configuration load
+and the channel-reset marker count corrected (design review rows 93 and 94)
+and the full-size slacks judged (row 95):
+
+* @@CI@@
+* ``make test`` (ten of ten unit tests, 101 of 101 top-level tests) in the
+  team simulator, ``make lint``, and the readout and ingest proofs of ``make
+  formal``.
+* ``make test TEST=seu_campaign UPSETS=5000`` at seeds 1, 2 and 3 in
+  Verilator, each with 5,500 upsets in 5,000 events over all 2,139 sites.
+* The whole ``make pnr`` (735 s, see the README's layout table), with
+  full-size recovery slack of +2,265.1 ps. The configuration load condition
+  was then wrapped over two lines, and the readout's routed netlist and the
+  full-size netlist were proved equal to the wrapped RTL again.
+* The new top-level tests ``prio_reset_shadow`` and
+  ``channel_reset_commit`` with their variants, first on the RTL before the
+  corrections, where each failed as its row of the design review gives, and
+  then on the corrected RTL, where each passed. The readout unit testbench's
+  new cases failed and passed in the same way in both simulators.
+* The readout proof's new properties on the RTL before the corrections,
+  where ``a_config_load`` and ``a_marker_count`` failed, and the synthesis
+  of every unit with 1,888 ps of output delay between units (see the known
+  issues, Paths through units), on the RTL before the corrections.
+
+Not run on this design: ``make formal-long``, ``make model``, ``make test
+TEST=ber`` and ``make test TEST=dl_aligner``, the top-level list at seeds
+other than 1, and ``make synth`` on its own (its synthesis is the one in
+``make pnr``). The downlink units are unchanged since the runs below.
+
+On release 1.5 before those corrections, after the per-channel registers moved into
 ``kk_regfile_channels``, the check unit's decoder and syndrome registers were
 each written from one process, and the campaign took every feature's traffic:
 
@@ -3416,16 +3445,8 @@ each written from one process, and the campaign took every feature's traffic:
 * ``make pnr-unit UNIT=kk_regfile`` after the split, whose routed netlist
   was proved equal to the new RTL and to the RTL from before the split, and
   the planted faults m06, m08, m13, m26 and m36 in the team simulator.
-* After the full-size slacks became a check, ``make synth`` (331,332 cells,
-  +39.1 ps with an ideal clock, +33 ps estimated and +2,116.9 ps of recovery
-  slack), the synthesis of every unit with the current port budgets and with
-  1,888 ps of output delay between units (see the known issues, Paths through
-  units), and ``make pnr-unit UNIT=kk_fc_timing``, which passed with the
-  figures of the README's layout table.
-
-Not run on the final design: the top-level list at seeds other than 1 and 2,
-the top-level tests of the default build at seed 2 in Verilator, and the
-whole ``make pnr`` after the full-size slacks became a check.
+Not run on that design: the top-level list at seeds other than 1 and 2, and
+the top-level tests of the default build at seed 2 in Verilator.
 
 On release 1.5 before those changes, with the configuration broadcast:
 
