@@ -1420,8 +1420,8 @@ value in every step. The readout proof script merges them, which leaves the
 solver a third of the state. Masking of a corrupted copy is proved on each kind
 of voted cell (``kk_tmr_reg``, ``kk_tmr_counter``, ``kk_tmr_fsm``). The bounded
 readout proofs use abc bmc3, which was about twice as fast as smtbmc on them,
-and the covers use smtbmc with yices, except ``readout:records_cover``, which
-uses boolector. In ``readout:service_cover`` and ``damage_cover`` the covers
+except ``readout:safety``, which uses bitwuzla. The covers use smtbmc with
+yices, except ``readout:records_cover``, which uses boolector. In ``readout:service_cover`` and ``damage_cover`` the covers
 are checked only from a few steps before the first step at which their late
 cover can be reached (the skip option of the task), because the checks at the
 earlier steps took most of the time. Their other covers are reached there as
@@ -1530,11 +1530,11 @@ release 1.4, and those of the ``clk_mon`` tasks (release 1.4) and the
      - 23
      - 22
    * - ``readout:safety``
-     - bmc, abc bmc3
+     - bmc, smtbmc bitwuzla
      - 60 cycles (6.7 frames)
      - 2400
-     - 318
-     - 188
+     - 309
+     - 312
    * - ``readout:service``
      - bmc, abc bmc3
      - 30 cycles (3.3 frames)
@@ -1658,6 +1658,15 @@ engine changes below, the same target passed in 1998 s with 2577 s of processor
 time, beside ``make mutants JOBS=2`` and single proof tasks on the same two
 cores.
 
+The ``readout:safety`` row is later. It was measured with ``python3
+formal/run.py --only readout:safety --jobs 1`` on the loaded machine, beside
+one other proof task, after the configuration load and channel-reset marker
+properties were added. With abc bmc3 the same task then took 1390 s of
+processor time. With bitwuzla it fails ``a_marker_count`` at step 11 on a
+scheduler that counts a marker from the commit pointer instead of the held
+pointer, and ``a_config_load`` at step 56 on one whose configuration load
+ignores a completing priority reset.
+
 For the largest tasks the other engines that work here were tried during
 release 1.4 on the same property, depth and skip, one task at a time on the
 same two loaded cores.
@@ -1685,6 +1694,10 @@ steps) in less processor time.
      - smtbmc yices: 50
      - smtbmc bitwuzla: no verdict after 70 s, stopped
      - smtbmc yices
+   * - ``readout:safety`` (later, with the marker properties)
+     - abc bmc3: 1390
+     - smtbmc bitwuzla: 312, depth 60 passed
+     - smtbmc bitwuzla
    * - ``readout:records_cover``
      - smtbmc yices: 293
      - smtbmc boolector: 247, the same five covers at step 56

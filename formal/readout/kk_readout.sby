@@ -23,7 +23,8 @@
 #                  unit only in the cycle after a ring read with an error. Every channel-reset
 #                  marker is pending from its clear until it is taken, lowest channel first, and
 #                  counts K - P of each clear since it was last taken, with K the channel's held
-#                  pointer at the clear.
+#                  pointer at the clear. With these properties bitwuzla took 312 s of processor
+#                  time and abc bmc3 1390 s.
 #   service        bounded, enabled channels, transfers of one burst and no resets: a channel
 #                  that is eligible at an enable with room is granted by the second such enable
 #                  (bound 2), depth 30 cycles (3.3 frames).
@@ -160,7 +161,7 @@ damage_cover_wide: timeout 2400
 records_cover_wide: timeout 3600
 
 [engines]
-safety: abc bmc3
+safety: smtbmc bitwuzla
 service: abc bmc3
 service_2: abc bmc3
 service_3: abc bmc3
