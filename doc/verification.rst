@@ -1665,7 +1665,9 @@ properties were added. With abc bmc3 the same task then took 1390 s of
 processor time. With bitwuzla it fails ``a_marker_count`` at step 11 on a
 scheduler that counts a marker from the commit pointer instead of the held
 pointer, and ``a_config_load`` at step 56 on one whose configuration load
-ignores a completing priority reset.
+ignores a completing priority reset. In the second case bitwuzla found the
+failure after 230 s but had not written the trace 25 minutes later, so a
+failing run of this task can last until its time-out.
 
 For the largest tasks the other engines that work here were tried during
 release 1.4 on the same property, depth and skip, one task at a time on the
