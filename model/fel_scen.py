@@ -2189,6 +2189,23 @@ SCENARIOS.update({scenario.name: scenario for scenario in (
     UpMode, SchedStatus, DlPrbs, DlPrbsGap, Sbe, StatusWrap)})
 
 
+class LoopbackPhase(UpMode):
+    frames = 700
+    switches = ((200, 2), (300, 0), (400, 2), (500, 0))
+    phase = 7
+
+    def setup(self, run):
+        super().setup(run)
+
+        # every downlink frame then has t_last mod 9 equal to the phase
+        run.drop = 64 - 8 * self.phase + run.drop % 8
+
+
+for phase in range(9):
+    SCENARIOS[f"loopback_phase{phase}"] = type(f"LoopbackPhase{phase}", (LoopbackPhase,),
+                                                {"name": f"loopback_phase{phase}", "phase": phase})
+
+
 class CodeScenario(Scenario):
     """Code changes under traffic, with the checks every such run must meet."""
     lead_reads = ()

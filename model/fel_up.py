@@ -57,11 +57,8 @@ MODE_PRBS = 1
 MODE_LOOPBACK = 2
 LOOPBACK_BYTES = 6
 
-# A frame is looped back from the first enable at or after its verdict
-# (t_last + 4). A verdict in the cycle next to an enable is refused, because
-# the specification leaves that edge open.
-LOOPBACK_VERDICT = 4
-LOOPBACK_MARGIN = 2
+# the payload of enable n loops back frames with t_last up to 9n - 2
+LOOPBACK_LEAD = 2
 
 # frames without a record boundary that make a watchdog event
 WATCHDOG_FRAMES = 16
@@ -1082,15 +1079,12 @@ class Uplink:
         return self.up_mode == MODE_RECORDS
 
     def _loopback(self, n):
-        cycle = FRAME_CYCLES * n
+        last = FRAME_CYCLES * n - LOOPBACK_LEAD
         chosen = None
         for frame in self.timeline.frames:
-            verdict = frame.t_last + LOOPBACK_VERDICT
-            if verdict > cycle + LOOPBACK_MARGIN:
+            if frame.t_last > last:
                 break
-            if abs(verdict - cycle) < LOOPBACK_MARGIN:
-                raise ModelError(f"loopback at enable {n} meets the verdict of a frame")
-            if frame.good and verdict <= cycle:
+            if frame.good:
                 chosen = frame
         if chosen is None or not chosen.user_valid:
             raise ModelError(f"loopback at enable {n} has no good frame after a good frame")

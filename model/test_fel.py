@@ -2605,3 +2605,16 @@ def test_priority_reset_written_in_the_cycle_before_an_enable_waits_for_the_next
     assert not uplink.priority_pending
     uplink._enable(4)
     assert uplink.priority_pending
+
+
+@pytest.mark.parametrize("phase, lead", [(4, 5), (5, 4), (6, 3), (7, 2), (8, 10), (0, 9), (1, 8)])
+def test_loopback_takes_the_last_frame_ending_by_enable_less_two(phase, lead):
+    run = Run(Build(), SCENARIOS[f"loopback_phase{phase}"](), 700, 3, 0.0, 0).execute()
+    frames = {frame.t_last: frame for frame in run.uplink.timeline.frames if frame.good}
+    assert frames and all(t_last % 9 == phase for t_last in frames)
+    loops = [n for n, mode in enumerate(run.uplink.payload_modes) if mode == 2]
+    assert loops
+    for n in loops:
+        frame = frames[9 * n - lead]
+        data = (frame.user << 24) | (frame.sc << 8) | frame.fc
+        assert run.uplink.payloads[n][:6] == data.to_bytes(6, "big")
