@@ -230,9 +230,17 @@ Weaknesses
        runs at small regions.
    * - Specified reads the model does not predict
      - The model refuses a read of ``SCHED_STATUS`` outside a transfer or after
-       the saved record resumed, and a loopback payload whose enable is near
-       the verdict of a downlink frame, although the specification gives both.
-       The tests avoid them, so these rules are not checked at the top level.
+       the saved record resumed, so the tests avoid such reads and the rules
+       for them are not checked at the top level. The specification does not
+       give the cycle from which a record choice sets bit 13 and bits 12:8,
+       or what bits 12:8 read while bit 13 is clear.
+   * - Event cycles not measured
+     - The cycles given for counting ``DL_CORRECTED``, ``DL_UNCORRECTABLE``,
+       ``DL_PRBS`` (t_last + 6), ``SC_CRC`` and ``SC_ABORT`` (t_last + 22) and
+       ``DROPPED`` were not measured against the design. A reading of the
+       slow-control agent puts its events at t_last + 6 or t_last + 7, which
+       disagrees with t_last + 22. ``OVERFLOWS`` has no event cycle. These
+       cycles decide only a clear that meets an event, which no test makes.
    * - Readout protocol model
      - The Murphi model of the readout leaves out the word-level bypass,
        transfer counts above one, fill bursts, start flags, the region wrap,
