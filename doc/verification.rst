@@ -242,9 +242,9 @@ comparison of ``seu_alarm_o`` shows that the alarm stays set.
      - yes
 
 The final design of release 1.5 gave these results with ``make test
-TEST=seu_campaign UPSETS=5000 SEED=n`` in Verilator (the runs took 96 to 101 s
-each after a build, beside other work). Each seed hit all 2,067 sites of the
-upset list.
+TEST=seu_campaign UPSETS=5000 SEED=n`` in Verilator (the runs took 165 to
+187 s each after a build of 334 s, beside other work). Each seed hit all 2,139
+sites of the upset list.
 
 .. list-table::
    :header-rows: 1
@@ -261,7 +261,7 @@ upset list.
      - 5,000
      - 5,500
      - 500
-     - 6
+     - 7
      - 8,999
      - 260,996
      - pass
@@ -292,65 +292,65 @@ The upsets of each seed fell on the units as follows.
      - Seed 2
      - Seed 3
    * - 0 ingest
-     - 1,813
-     - 1,863
-     - 1,803
+     - 1,928
+     - 1,959
+     - 1,941
    * - 1 buffer
-     - 196
-     - 216
-     - 210
+     - 217
+     - 208
+     - 194
    * - 2 scheduler
-     - 715
-     - 688
-     - 709
+     - 673
+     - 680
+     - 677
    * - 3 staging
-     - 407
-     - 427
-     - 403
+     - 395
+     - 393
+     - 368
    * - 4 frame builder
-     - 166
-     - 147
-     - 151
-   * - 5 encoder
-     - 162
-     - 166
-     - 182
-   * - 6 aligner
-     - 112
-     - 111
+     - 156
      - 129
+     - 143
+   * - 5 encoder
+     - 134
+     - 164
+     - 171
+   * - 6 aligner
+     - 110
+     - 116
+     - 126
    * - 7 decoder
      - 56
-     - 47
-     - 54
+     - 56
+     - 50
    * - 8 fast command
+     - 39
      - 30
-     - 34
-     - 38
+     - 33
    * - 9 slow control
-     - 45
-     - 43
-     - 54
+     - 48
+     - 58
+     - 51
    * - 10 register file
-     - 1,330
-     - 1,317
-     - 1,318
+     - 1,308
+     - 1,298
+     - 1,281
    * - 11 monitor and reset tree
      - 22
-     - 22
-     - 26
+     - 25
+     - 19
    * - 12 check unit
-     - 184
-     - 197
-     - 181
+     - 180
+     - 162
+     - 193
    * - 13 clock-phase monitor
-     - 216
-     - 181
-     - 200
+     - 193
+     - 179
+     - 204
    * - 14 configuration broadcast
-     - 46
      - 41
-     - 42
+     - 43
+     - 49
 
 ``seu_campaign_short`` took the traffic of ``seu_alarm`` in 3,000 frames
 before. The full traffic costs more simulation per frame, so the short run was
@@ -2414,7 +2414,7 @@ top-level figures include the ten-cycle output latency of the fast commands.
      - 1.5 (seed 1), 1.1
    * - Upsets without a changed frame or fast command
      - 5,000
-     - 5,500 upsets in 5,000 events at each of seeds 1 to 3, over all 2,067
+     - 5,500 upsets in 5,000 events at each of seeds 1 to 3, over all 2,139
        sites, under every feature's traffic (see Upset campaign), every frame,
        fast command, alarm change, configuration line, receiver byte and
        monitor read as predicted, in Verilator

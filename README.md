@@ -213,7 +213,7 @@ release 1.5 (see Known issues).
 | Code changes | exactly at the announced frame | 20 switches taken at their announced frames (13 in `fec8_second_write`), 54 header bursts of 5 to 16 bits costing one count each | `make test TEST=fec8_second_write`, `fec8_switch`, `fec8_switch_resets`, `fec8_header_burst` | 1.5 |
 | Replies across an uplink core reset in FEC8 | none lost | 13 of 13 at 24 channels, queue reaching five entries (also at 32 channels on release 1.1) | `make test TEST=fec8_core_reset_sc`, `fec8_core_reset_sc_large` | 1.5, 1.1 |
 | Replies across back-to-back uplink core resets | each sent or counted in `SC_LOST` | ten core resets five frames apart, queue at six entries, 4 of 16 replies and 1 of 4 status messages lost and `SC_LOST` read as 5, the rest sent in order | `make test TEST=core_reset_run_sc` and its three variants | 1.5 |
-| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at each of seeds 1 to 3 over all 2,067 sites, under every feature's traffic at once, every frame, fast command, alarm change, configuration line, receiver byte and monitor read as predicted | `make test TEST=seu_campaign UPSETS=5000 SEED=1` to `3` | 1.5 |
+| Upsets without a changed frame or fast command | 5,000 | 5,500 upsets in 5,000 events at each of seeds 1 to 3 over all 2,139 sites, under every feature's traffic at once, every frame, fast command, alarm change, configuration line, receiver byte and monitor read as predicted | `make test TEST=seu_campaign UPSETS=5000 SEED=1` to `3` | 1.5 |
 | Double-bit errors never passed on silently | every SEC-DED word | bank, ring, ingest and priority-queue words each marked as specified | `make test TEST=ded`, `ded_ring`, `ded_ingest`, `ded_prio` | 1.5 |
 | Packets lost to a damaged staging record | those with a byte in it | exactly those: at seed 1, 1.0 packets (at most 189 bytes) per damaged record at 128-byte bursts and 1.4 (at most 2) at 32-byte bursts; 1.0 to 3.0 packets (at most 253 bytes) at seeds 1 to 3 on release 1.1 | `make test TEST=ded_ring`, `ded_ring_burst32` and two more variants | 1.5, 1.1 |
 | Check unit decoding | bounded distance, t = 2 or 4 | every single-symbol error, 2,000 frames a code within t and 2,000 beyond, every counter and status field compared in every cycle with an independent reference | `make test TEST=up_check` | 1.5 |
