@@ -3405,7 +3405,10 @@ On the final design of release 1.5, with the scheduler's configuration load
 and the channel-reset marker count corrected (design review rows 93 and 94)
 and the full-size slacks judged (row 95):
 
-* @@CI@@
+* ``.ci/run`` on a clean clone with an empty home folder, on all eight cores,
+  in 1,579 s: 108 top-level tests, lines 99.4%, branches 99.8%, 64 of 64
+  cover points, 71 proof tasks and 72 planted faults (66 killed, 1 waived, 5
+  proved equivalent). It was not run on two cores.
 * ``make test`` (ten of ten unit tests, 101 of 101 top-level tests) in the
   team simulator, ``make lint``, and the readout and ingest proofs of ``make
   formal``.
