@@ -3463,6 +3463,7 @@ each written from one process, and the campaign took every feature's traffic:
 * ``make pnr-unit UNIT=kk_regfile`` after the split, whose routed netlist
   was proved equal to the new RTL and to the RTL from before the split, and
   the planted faults m06, m08, m13, m26 and m36 in the team simulator.
+
 Not run on that design: the top-level list at seeds other than 1 and 2, and
 the top-level tests of the default build at seed 2 in Verilator.
 
