@@ -8,6 +8,7 @@ HEADER = 0xE4
 FRAME_BITS = 72
 FC_LATENCY = 10
 VERDICT_LATENCY = 4
+# DL_CORRECTED and DL_UNCORRECTABLE count in cycle t_last + 6, with the decoded fields
 FIELDS_LATENCY = 6
 
 FC_L1A = 0x01
@@ -265,11 +266,10 @@ class DownlinkTimeline:
                 locked = False
                 if issue < cycles:
                     self.lock_changes.append((issue, 0))
-            verdict = frame.t_last + VERDICT_LATENCY
             if frame.status == DL_CORRECTED:
-                self.corrected_cycles.append(verdict)
+                self.corrected_cycles.append(frame.t_last + FIELDS_LATENCY)
             if not frame.good:
-                self.uncorrectable_cycles.append(verdict)
+                self.uncorrectable_cycles.append(frame.t_last + FIELDS_LATENCY)
         self._lock_cycles = [cycle for cycle, _ in self.lock_changes]
         self._lock_values = [value for _, value in self.lock_changes]
         self.bc0_cycles = [cycle for cycle, _, fc, _ in self.fc_events if fc & FC_BC0]

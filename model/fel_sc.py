@@ -11,6 +11,7 @@ from fel_bcast import ADDRESSES as BCAST_ADDRESSES
 from fel_prbs import EVENT_GUARD, DownlinkPrbsCheck
 
 SC_LATENCY = 16
+SC_EVENT_LATENCY = FIELDS_LATENCY + 1
 
 START_TAG = 0xA
 CMD_WRITE = 0x1
@@ -169,7 +170,7 @@ class Agent:
         self.words = []
 
     def frame(self, good, word, t_last):
-        event_cycle = t_last + FIELDS_LATENCY
+        event_cycle = t_last + SC_EVENT_LATENCY
         if not good:
             if self.state in (self.ADDRESS, self.DATA, self.CHECK):
                 self.events["SC_ABORT"].append(event_cycle)
@@ -199,7 +200,7 @@ class Agent:
             key = (start & 0xFF, (start >> 8) & 0xF, address, data)
             duplicate = key == self.last
             if duplicate:
-                self.events["SC_DUPLICATE"].append(event_cycle)
+                self.events["SC_DUPLICATE"].append(t_last + SC_LATENCY + 1)
             self.last = key
             self.accesses.append(Access(t_last + SC_LATENCY, *key, duplicate))
 
@@ -320,8 +321,10 @@ class CheckTap:
             self.cycle += 1
 
 
+# events are kept as the cycle they count in, so a read shows those before its own
+# cycle and a clear loses the one in its own cycle
 def _count(events, clear, cycle):
-    return min(0xFFFF, sum(1 for event in events if clear < event <= cycle))
+    return min(0xFFFF, sum(1 for event in events if clear < event < cycle))
 
 
 class RegisterFile:

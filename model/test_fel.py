@@ -1095,9 +1095,10 @@ def test_agent_duplicates_and_errors():
     agent.frame(False, 0, 9 * len(stream))
     assert [access.duplicate for access in agent.accesses] == [False, True, False]
     assert agent.accesses[0].cycle == 9 * 4 + 16
-    assert len(agent.events["SC_CRC"]) == 1
-    assert len(agent.events["SC_ABORT"]) == 2
-    assert len(agent.events["SC_DUPLICATE"]) == 1
+    # the duplicate counts in the cycle after its access
+    assert agent.events["SC_CRC"] == [9 * 19 + 7]
+    assert agent.events["SC_ABORT"] == [9 * 21 + 7, 9 * 25 + 7]
+    assert agent.events["SC_DUPLICATE"] == [9 * 9 + 17]
 
 
 def test_request_through_the_downlink():
