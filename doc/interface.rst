@@ -2429,15 +2429,16 @@ Global registers
      - delivered downlink frames that were bad, counted in cycle t_last + 6
    * - 2
      - ``SC_CRC``
-     - slow-control check word failures, counted in cycle t_last + 22 of the
+     - slow-control check word failures, counted in cycle t_last + 7 of the
        frame that causes the event
    * - 3
      - ``SC_ABORT``
-     - slow-control aborts, counted in cycle t_last + 22 of the frame that
+     - slow-control aborts, counted in cycle t_last + 7 of the frame that
        causes the event
    * - 4
      - ``SC_DUPLICATE``
-     - duplicate requests answered by replay
+     - duplicate requests answered by replay, counted in cycle t_last + 17 of
+       the frame carrying the check word
    * - 5
      - ``SC_LOST``
      - priority messages dropped on a full queue
@@ -2453,7 +2454,7 @@ Global registers
        cycle t_last + 6
    * - 9
      - ``WATCHDOG``
-     - watchdog events
+     - watchdog events, counted in cycle 9n + 1 for an event at enable n
    * - 10 to 12
      - ``ALIGN_RESYNC0`` to ``2``
      - cycles in which aligner core k disagreed with the vote

@@ -240,13 +240,14 @@ Weaknesses
        for them are not checked at the top level. The specification does not
        give the cycle from which a record choice sets bit 13 and bits 12:8,
        or what bits 12:8 read while bit 13 is clear.
-   * - Event cycles not measured
-     - The cycles given for counting ``DL_CORRECTED``, ``DL_UNCORRECTABLE``,
-       ``DL_PRBS`` (t_last + 6), ``SC_CRC`` and ``SC_ABORT`` (t_last + 22) and
-       ``DROPPED`` were not measured against the design. A reading of the
-       slow-control agent puts its events at t_last + 6 or t_last + 7, which
-       disagrees with t_last + 22. ``OVERFLOWS`` has no event cycle. These
-       cycles decide only a clear that meets an event, which no test makes.
+   * - Counter cycles outside CI
+     - The counting cycles that the register tables give were measured once
+       against the design (see Verification, What was run). No top-level test
+       at seed 1 reads or clears one of those counters within 12 cycles of one
+       of its events, so CI would not notice a counting cycle moved by a few
+       cycles. ``SC_CRC`` and ``SC_ABORT`` events are at least 9 cycles from
+       every register access, because after a check word the agent waits for
+       an idle word and raises no event in the next frame.
    * - Readout protocol model
      - The Murphi model of the readout leaves out the word-level bypass,
        transfer counts above one, fill bursts, start flags, the region wrap,

@@ -3428,6 +3428,57 @@ and the full-size slacks judged (row 95):
   of every unit with 1,888 ps of output delay between units (see the known
   issues, Paths through units), on the RTL before the corrections.
 
+* The counting cycles of the counters, measured once on this design in
+  Verilator at the counters' increment inputs. A probe module was added to a
+  copy of the testbench for this and is not in the tree. Each event was
+  compared with the t_last of its downlink frame, or with the length-byte
+  cycle, in the model's run of the same test. The tests were
+  ``sc_roundtrip``, ``sc_roundtrip_large``, ``slip_in_sc``, ``ber_short``,
+  ``dl_prbs``, ``all_channels``, ``watchdog_boundary`` and
+  ``core_reset_run_sc``.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Counter
+       - Events
+       - Counted in
+     * - ``DL_CORRECTED``
+       - 304
+       - t_last + 6
+     * - ``DL_UNCORRECTABLE``
+       - 16
+       - t_last + 6
+     * - ``DL_PRBS``
+       - 8
+       - t_last + 6
+     * - ``SC_CRC``
+       - 2
+       - t_last + 7
+     * - ``SC_ABORT``
+       - 3
+       - t_last + 7
+     * - ``SC_DUPLICATE``
+       - 2
+       - t_last + 17 of the check word's frame
+     * - ``SC_LOST``
+       - 5
+       - the cycle in which the message meets the full queue
+     * - ``WATCHDOG``
+       - 1
+       - 9n + 1 for an event at enable n
+     * - ``DROPPED``
+       - 1,333
+       - the cycle after the length byte
+
+  Every event was counted in the cycle given. The model now keeps the
+  events of ``DL_CORRECTED``, ``DL_UNCORRECTABLE``, ``SC_CRC``, ``SC_ABORT``
+  and ``SC_DUPLICATE`` in these cycles, and a read of a global counter other
+  than ``SRAM_SBE`` and ``SRAM_DED`` shows the events of the cycles before
+  its register access. Its vectors for the 109 top-level tests that run
+  without an upset plan came out unchanged, and the eight tests with an
+  upset plan passed.
+
 Not run on this design: ``make formal-long``, ``make model``, ``make test
 TEST=ber`` and ``make test TEST=dl_aligner``, the top-level list at seeds
 other than 1, and ``make synth`` on its own (its synthesis is the one in
