@@ -126,12 +126,6 @@ Missing features and unfinished checks
        Both were run on the final design of release 1.5, ``ber`` at seed 1 in
        Verilator and the campaign at seeds 1 to 3 (see Verification, Measured
        results).
-   * - CI time on two cores
-     - The corrected design of release 1.5 took 1,579 s of ``.ci/run`` on eight
-       cores, against 1,024 s before the corrections, with more top-level
-       tests and a longer readout proof. Its time on two cores was not
-       measured. Scaled by processor time, it may be above the 75 minutes that
-       CI aims at there, while staying well inside CI's limit.
    * - Figures of earlier releases
      - A few figures in the README and in Verification were read on an
        earlier release and not read again on release 1.5, although their

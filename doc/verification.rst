@@ -3405,10 +3405,14 @@ On the final design of release 1.5, with the scheduler's configuration load
 and the channel-reset marker count corrected (design review rows 93 and 94)
 and the full-size slacks judged (row 95):
 
-* ``.ci/run`` on a clean clone with an empty home folder, on all eight cores,
-  in 1,579 s: 108 top-level tests, lines 99.4%, branches 99.8%, 64 of 64
-  cover points, 71 proof tasks and 72 planted faults (66 killed, 1 waived, 5
-  proved equivalent). It was not run on two cores.
+* ``.ci/run`` on clean clones with an empty home folder, with the model's
+  counter cycles given in the last bullet, on all eight cores in 762 s and on two
+  cores (``taskset``, nothing else on those two) in 3,381 s. Both passed with
+  108 top-level tests, lines 99.4%, branches 99.8%, 64 of 64 cover points,
+  71 proof tasks and 72 planted faults (66 killed, 1 waived, 5 proved
+  equivalent). On two cores the proofs took 2,101 s, ``make coverage``
+  1,996 s and the planted faults 812 s. An earlier run on eight cores,
+  before the model's change, took 1,579 s.
 * ``make test`` (ten of ten unit tests, 101 of 101 top-level tests) in the
   team simulator, ``make lint``, and the readout and ingest proofs of ``make
   formal``.

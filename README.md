@@ -235,7 +235,7 @@ release 1.5 (see Known issues).
 | Upsets under every feature's traffic, in CI | every line and frame unchanged | 600 upsets in 1,600 frames of the campaign's traffic, every line, receiver byte and frame as predicted | `make test TEST=seu_campaign_short` | 1.5 |
 | Line and branch coverage | 90% | 99.4% of lines, 99.8% of branches, 64 of 64 cover points | `make coverage` | 1.5 |
 | Planted faults | 30, at most two waived | 72 faults: 66 killed, 1 waived (m09), 5 proved equivalent, no survivor | `make mutants` | 1.5 |
-| CI time | 75 minutes on two cores, about half an hour on eight | 26 minutes on eight cores on the corrected design (17 minutes before it), 55 minutes on two cores before it, not measured since | `.ci/run` on a clean clone | 1.5 |
+| CI time | 75 minutes on two cores, about half an hour on eight | 56 minutes on two cores, 13 minutes on eight | `.ci/run` on a clean clone | 1.5 |
 | Clock at the slow corner, full size before layout | 360 MHz | +204.7 ps worst setup slack with an ideal clock, +92 ps with the estimated clock tree and wires (333,729 cells) | `make pnr` | 1.5 |
 | Clock at both corners after layout | 360 MHz | every unit laid out alone meets setup and hold, worst +72.0 ps setup and +1.8 ps hold | `make pnr` | 1.5 |
 | Netlist from unknown state | one top-level test, every control output known after reset | `ded_short` passes, every output known in 2,702 of 2,702 cycles | `make pnr` | 1.5 |
