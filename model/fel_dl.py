@@ -266,10 +266,11 @@ class DownlinkTimeline:
                 locked = False
                 if issue < cycles:
                     self.lock_changes.append((issue, 0))
+            counted = frame.t_last + FIELDS_LATENCY
             if frame.status == DL_CORRECTED:
-                self.corrected_cycles.append(frame.t_last + FIELDS_LATENCY)
+                self.corrected_cycles.append(counted)
             if not frame.good:
-                self.uncorrectable_cycles.append(frame.t_last + FIELDS_LATENCY)
+                self.uncorrectable_cycles.append(counted)
         self._lock_cycles = [cycle for cycle, _ in self.lock_changes]
         self._lock_values = [value for _, value in self.lock_changes]
         self.bc0_cycles = [cycle for cycle, _, fc, _ in self.fc_events if fc & FC_BC0]

@@ -199,10 +199,11 @@ class Agent:
                 return
             key = (start & 0xFF, (start >> 8) & 0xF, address, data)
             duplicate = key == self.last
+            access = t_last + SC_LATENCY
             if duplicate:
-                self.events["SC_DUPLICATE"].append(t_last + SC_LATENCY + 1)
+                self.events["SC_DUPLICATE"].append(access + 1)
             self.last = key
-            self.accesses.append(Access(t_last + SC_LATENCY, *key, duplicate))
+            self.accesses.append(Access(access, *key, duplicate))
 
 
 class PriorityQueue:
